@@ -1,0 +1,514 @@
+// =============================================================================
+// usk_pkg.sv : build options, tags, stream types and record layouts
+// =============================================================================
+
+`ifndef USK_MAX_WIDTH
+`define USK_MAX_WIDTH 8192
+`endif
+`ifndef USK_MAX_HEIGHT
+`define USK_MAX_HEIGHT 8192
+`endif
+`ifndef USK_LABELS
+`define USK_LABELS 8192
+`endif
+`ifndef USK_GRAY_STAGE
+`define USK_GRAY_STAGE 1
+`endif
+`ifndef USK_MORPH
+`define USK_MORPH 1
+`endif
+`ifndef USK_GRAY_STATS
+`define USK_GRAY_STATS 1
+`endif
+`ifndef USK_LABEL_IMAGE
+`define USK_LABEL_IMAGE 1
+`endif
+
+package usk_pkg;
+
+  // ===========================================================================
+  // Build options
+  // ===========================================================================
+  localparam int unsigned MAX_WIDTH = `USK_MAX_WIDTH;
+  localparam int unsigned MAX_HEIGHT = `USK_MAX_HEIGHT;
+  localparam int unsigned LABELS = `USK_LABELS;
+  localparam bit GRAY_STAGE = `USK_GRAY_STAGE;
+  localparam bit MORPH = `USK_MORPH;
+  localparam bit GRAY_STATS = `USK_GRAY_STATS;
+  localparam bit LABEL_IMAGE = `USK_LABEL_IMAGE;
+
+  // One 3x3 stage in the gray stage, two in the morphology
+  localparam int unsigned NUM_3X3 = (GRAY_STAGE ? 1 : 0) + (MORPH ? 2 : 0);
+  // Rows injected after every frame: one per 3x3 stage plus the closing sweep
+  localparam int unsigned FLUSH_ROWS = NUM_3X3 + 1;
+
+  // ===========================================================================
+  // Named widths
+  // ===========================================================================
+  localparam int unsigned CAMERAS = 4;
+  localparam int unsigned CAM_W = 2;
+  localparam int unsigned SETS = 8;
+  localparam int unsigned SET_W = 3;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SEQ_W = 16;
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned PIX_W = 12;
+  localparam int unsigned AXIS_W = LANES * PIX_W;
+
+  localparam int unsigned COL_W = $clog2(MAX_WIDTH);
+  localparam int unsigned ROW_W = $clog2(MAX_HEIGHT);
+  localparam int unsigned DIM_W = COL_W + 1;
+  localparam int unsigned HEIGHT_W = ROW_W + 1;
+  localparam int unsigned BEAT_W = COL_W - LANE_W;
+  localparam int unsigned LINE_BEATS = MAX_WIDTH / LANES;
+
+  localparam int unsigned LABEL_W = $clog2(LABELS);
+  localparam int unsigned RANK_W = ROW_W + COL_W;
+  localparam int unsigned TIMEOUT_W = 24;
+
+  // Label 0 is never allocated and means "no label"
+  localparam logic [LABEL_W-1:0] NO_LABEL = '0;
+
+  // ===========================================================================
+  // Frame tag
+  // ===========================================================================
+  typedef struct packed {
+    logic [CAM_W-1:0]  cam;
+    logic [SET_W-1:0]  set;
+    logic [SLOT_W-1:0] slot;
+    logic [SEQ_W-1:0]  seq;
+  } usk_tag_t;
+
+  // ===========================================================================
+  // Context parameter set
+  // ===========================================================================
+  localparam int unsigned ROIS = 8;
+  localparam int unsigned SRC_W = 3;
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned AREA_W = 27;
+
+  // Gray sources seen by the classifier
+  typedef enum logic [SRC_W-1:0] {
+    SRC_RAW    = 3'd0,
+    SRC_SMOOTH = 3'd1,
+    SRC_SOBEL  = 3'd2,
+    SRC_MAX    = 3'd3,
+    SRC_MIN    = 3'd4
+  } usk_src_e;
+
+  typedef enum logic [2:0] {
+    COMB_THRESH = 3'd0,
+    COMB_LUT    = 3'd1,
+    COMB_AND    = 3'd2,
+    COMB_OR     = 3'd3,
+    COMB_XOR    = 3'd4
+  } usk_comb_e;
+
+  typedef enum logic [1:0] {
+    MORPH_PASS   = 2'd0,
+    MORPH_ERODE  = 2'd1,
+    MORPH_DILATE = 2'd2
+  } usk_morph_e;
+
+  typedef struct packed {
+    logic [COL_W-1:0] x0;
+    logic [COL_W-1:0] x1;
+    logic [ROW_W-1:0] y0;
+    logic [ROW_W-1:0] y1;
+  } usk_roi_t;
+
+  typedef struct packed {
+    usk_morph_e mode;
+    logic [8:0] mask;
+  } usk_morph_cfg_t;
+
+  typedef struct packed {
+    logic [DIM_W-1:0]     width;
+    logic [HEIGHT_W-1:0]  height;
+    logic [TIMEOUT_W-1:0] timeout;
+    logic [1:0]           sobel_shift;
+    usk_src_e             thr_src;
+    logic [PIX_W-1:0]     thr_lo;
+    logic [PIX_W-1:0]     thr_hi;
+    logic                 lut_pair;
+    usk_src_e             lut_src_a;
+    usk_src_e             lut_src_b;
+    logic                 lut_page;
+    usk_comb_e            combine;
+    logic                 invert;
+    logic [ROIS-1:0]      roi_enable;
+    usk_roi_t [ROIS-1:0]  roi;
+    usk_morph_cfg_t [1:0] morph;
+    logic [AREA_W-1:0]    area_min;
+    logic [AREA_W-1:0]    area_max;
+    logic                 border_remove;
+    logic                 label_image;
+  } usk_ctx_t;
+
+  // ===========================================================================
+  // Pixel streams
+  // ===========================================================================
+  typedef logic [LANES-1:0][PIX_W-1:0] usk_pix4_t;
+
+  // One beat of four pixels. Row flags repeat on every beat of the row.
+  typedef struct packed {
+    usk_pix4_t         gray;
+    logic [LANES-1:0]  fg;
+    logic [LANES-1:0]  in_frame;
+    logic [BEAT_W-1:0] beat;
+    logic [ROW_W-1:0]  row;
+    logic [SLOT_W-1:0] slot;
+    logic              first_beat;
+    logic              last_beat;
+    logic              first_row;
+    logic              last_row;
+    logic              flush;
+    logic              trunc;
+  } usk_beat_t;
+
+  // Beat with the gray stage's derived sources (smooth, Sobel, max, min)
+  typedef struct packed {
+    usk_beat_t                                base;
+    logic [SOURCES-2:0][LANES-1:0][PIX_W-1:0] derived;
+  } usk_gray_beat_t;
+
+  // ===========================================================================
+  // Segments: runs cut at beat boundaries
+  // ===========================================================================
+  localparam int unsigned SEG_AREA_W = 3;
+  localparam int unsigned SEG_SUMX_W = COL_W + 2;
+  localparam int unsigned SEG_SUMX2_W = 2 * COL_W + 2;
+  localparam int unsigned SEG_GSUM_W = PIX_W + 2;
+  localparam int unsigned SEG_QUAD_W = 3;
+
+  // Bit-quad window classes
+  typedef enum logic [1:0] {
+    QUAD_NONE = 2'd0,
+    QUAD_Q1   = 2'd1,
+    QUAD_Q2   = 2'd2
+  } usk_upper_quad_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   cont;
+    logic                   open;
+    logic [COL_W-1:0]       x_start;
+    logic [COL_W-1:0]       x_end;
+    logic [SEG_AREA_W-1:0]  area;
+    logic [SEG_SUMX_W-1:0]  sum_x;
+    logic [SEG_SUMX2_W-1:0] sum_x2;
+    logic [SEG_GSUM_W-1:0]  gray_sum;
+    logic [PIX_W-1:0]       gray_min;
+    logic [PIX_W-1:0]       gray_max;
+    logic [SEG_QUAD_W-1:0]  q1;
+    logic [SEG_QUAD_W-1:0]  q2;
+    logic [SEG_QUAD_W-1:0]  q3;
+    logic [SEG_QUAD_W-1:0]  qd;
+  } usk_seg_t;
+
+  // One transfer per input beat, with or without segments
+  typedef struct packed {
+    usk_seg_t [1:0]            seg;
+    usk_upper_quad_e [LANES:0] upper_quad;
+    logic [BEAT_W-1:0]         beat;
+    logic [ROW_W-1:0]          row;
+    logic [SLOT_W-1:0]         slot;
+    logic                      first_beat;
+    logic                      last_beat;
+    logic                      first_row;
+    logic                      last_row;
+    logic                      flush;
+    logic                      trunc;
+  } usk_segbeat_t;
+
+  // ===========================================================================
+  // Feature operations from the labeler
+  // ===========================================================================
+  localparam int unsigned RUN_AREA_W = DIM_W;
+  localparam int unsigned RUN_SUMX_W = 2 * COL_W + 1;
+  localparam int unsigned RUN_SUMX2_W = 3 * COL_W;
+  localparam int unsigned RUN_GSUM_W = PIX_W + DIM_W;
+  localparam int unsigned RUN_QUAD_W = DIM_W + 1;
+
+  localparam int unsigned FEAT_ADD_LANES = 4;
+  localparam int unsigned FEAT_MERGE_LANES = 2;
+  localparam int unsigned FEAT_CLOSE_LANES = 2;
+
+  // Whole run, or an upper run's bit-quad tally with zero area
+  typedef struct packed {
+    logic [LABEL_W-1:0]     label;
+    logic                   fresh;
+    logic                   poison;
+    logic [SLOT_W-1:0]      slot;
+    logic [ROW_W-1:0]       row;
+    logic [COL_W-1:0]       x_start;
+    logic [COL_W-1:0]       x_end;
+    logic [RUN_AREA_W-1:0]  area;
+    logic [RUN_SUMX_W-1:0]  sum_x;
+    logic [RUN_SUMX2_W-1:0] sum_x2;
+    logic [RUN_GSUM_W-1:0]  gray_sum;
+    logic [PIX_W-1:0]       gray_min;
+    logic [PIX_W-1:0]       gray_max;
+    logic [RUN_QUAD_W-1:0]  q1;
+    logic [RUN_QUAD_W-1:0]  q2;
+    logic [RUN_QUAD_W-1:0]  q3;
+    logic [RUN_QUAD_W-1:0]  qd;
+  } usk_run_feat_t;
+
+  typedef struct packed {
+    logic [LABEL_W-1:0] winner;
+    logic [LABEL_W-1:0] loser;
+    logic               poison;
+  } usk_merge_t;
+
+  typedef struct packed {
+    logic [LABEL_W-1:0] label;
+    logic [SLOT_W-1:0]  slot;
+  } usk_close_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              truncated;
+    logic              overflowed;
+    logic [ROW_W-1:0]  last_row;
+    logic [AREA_W-1:0] unlabeled;
+  } usk_frame_end_t;
+
+  // Applied in this order: adds, merges (lane 0 first), closes, frame end
+  typedef struct packed {
+    logic [FEAT_ADD_LANES-1:0]          add_valid;
+    usk_run_feat_t [FEAT_ADD_LANES-1:0] add;
+    logic [FEAT_MERGE_LANES-1:0]        merge_valid;
+    usk_merge_t [FEAT_MERGE_LANES-1:0]  merge;
+    logic [FEAT_CLOSE_LANES-1:0]        close_valid;
+    usk_close_t [FEAT_CLOSE_LANES-1:0]  close;
+    logic                               frame_end_valid;
+    usk_frame_end_t                     frame_end;
+  } usk_featop_t;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  localparam int unsigned REC_BITS = 512;
+  localparam int unsigned REC_BYTES = REC_BITS / 8;
+  localparam int unsigned HIST_BINS = 256;
+  localparam int unsigned HIST_BIN_W = 32;
+  localparam int unsigned HIST_RECS = HIST_BINS * HIST_BIN_W / REC_BITS;
+
+  typedef enum logic [1:0] {
+    KIND_COMPONENT = 2'd0,
+    KIND_FRAME_END = 2'd1
+  } usk_rec_kind_e;
+
+  typedef struct packed {
+    logic [1:0]    reserved;
+    logic          overflowed;
+    logic          poisoned;
+    logic          incomplete;
+    logic          border;
+    usk_rec_kind_e kind;
+  } usk_rec_flags_t;
+
+  // Component record, bit 0 of flags is bit 0 of the record
+  typedef struct packed {
+    logic signed [25:0] euler;
+    logic [26:0]        quad_diag;
+    logic [26:0]        quad_edge;
+    logic [26:0]        quad_corner;
+    logic [13:0]        span_xmy;
+    logic [13:0]        span_xpy;
+    logic [49:0]        sum_xy;
+    logic [50:0]        sum_y2;
+    logic [50:0]        sum_x2;
+    logic [37:0]        sum_y;
+    logic [37:0]        sum_x;
+    logic [37:0]        gray_sum;
+    logic [11:0]        gray_max;
+    logic [11:0]        gray_min;
+    logic [12:0]        y_max;
+    logic [12:0]        y_min;
+    logic [12:0]        x_max;
+    logic [12:0]        x_min;
+    logic [26:0]        area;
+    usk_rec_flags_t     flags;
+  } usk_comp_rec_t;
+
+  // Frame-end record status bits
+  typedef struct packed {
+    logic [6:0] reserved;
+    logic       dropped_before;
+    logic       label_image_valid;
+    logic       histogram;
+    logic       timeout;
+    logic       early_sof;
+    logic       long_line;
+    logic       short_line;
+    logic       overflowed;
+    logic       truncated;
+  } usk_frame_status_t;
+
+  typedef struct packed {
+    logic [242:0]   reserved;
+    logic [15:0]    ecc_uncorrected;
+    logic [15:0]    ecc_corrected;
+    logic [26:0]    unlabeled;
+    logic [26:0]    fg_pixels;
+    logic [26:0]    filtered;
+    logic [26:0]    components;
+    logic [12:0]    last_row;
+    logic [13:0]    height;
+    logic [13:0]    width;
+    logic [15:0]    status;
+    logic [15:0]    seq;
+    logic [7:0]     set;
+    logic [7:0]     camera;
+    logic [23:0]    records;
+    logic [7:0]     reserved_flags;
+    usk_rec_flags_t flags;
+  } usk_end_rec_t;
+
+  // Record queue entry; camera and sequence travel beside the 512 bits
+  typedef enum logic [1:0] {
+    ENTRY_COMPONENT = 2'd0,
+    ENTRY_HISTOGRAM = 2'd1,
+    ENTRY_FRAME_END = 2'd2
+  } usk_entry_e;
+
+  typedef struct packed {
+    usk_entry_e          kind;
+    logic [CAM_W-1:0]    cam;
+    logic [SEQ_W-1:0]    seq;
+    logic [REC_BITS-1:0] data;
+  } usk_rec_entry_t;
+
+  // ===========================================================================
+  // Errors, ECC and injection
+  // ===========================================================================
+  typedef enum logic [4:0] {
+    ERR_NONE         = 5'd0,
+    ERR_SHORT_LINE   = 5'd1,
+    ERR_LONG_LINE    = 5'd2,
+    ERR_NO_SOF       = 5'd3,
+    ERR_EARLY_SOF    = 5'd4,
+    ERR_EXTRA_LINE   = 5'd5,
+    ERR_TIMEOUT      = 5'd6,
+    ERR_ECC_DOUBLE   = 5'd7,
+    ERR_EXHAUSTED    = 5'd8,
+    ERR_RING_FULL    = 5'd9,
+    ERR_SLVERR       = 5'd10,
+    ERR_DECERR       = 5'd11,
+    ERR_STRAY_RESP   = 5'd12,
+    ERR_WATCH_FULL   = 5'd13,
+    ERR_LIMG_FULL    = 5'd14,
+    ERR_RESTART_DROP = 5'd15
+  } usk_err_code_e;
+
+  typedef struct packed {
+    usk_err_code_e    code;
+    logic [CAM_W-1:0] cam;
+    logic [SEQ_W-1:0] seq;
+    logic [15:0]      detail;
+  } usk_err_t;
+
+  // Protected memories, as numbered in the injection register
+  typedef enum logic [2:0] {
+    MEM_EQUIV  = 3'd0,
+    MEM_PARENT = 3'd1,
+    MEM_LOG    = 3'd2,
+    MEM_FEAT   = 3'd3,
+    MEM_FREE   = 3'd4
+  } usk_mem_e;
+  localparam int unsigned MEMS = 5;
+
+  typedef struct packed {
+    logic       arm;
+    usk_mem_e   mem;
+    logic       double_bit;
+    logic [9:0] bit_a;
+    logic [9:0] bit_b;
+  } usk_inject_t;
+
+  // ===========================================================================
+  // Internal register bus
+  // ===========================================================================
+  localparam int unsigned CSR_ADDR_W = 16;
+  localparam int unsigned CSR_DATA_W = 32;
+
+  // ===========================================================================
+  // AXI4 manager
+  // ===========================================================================
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // ===========================================================================
+  // APB register map (byte addresses)
+  // ===========================================================================
+  localparam int unsigned APB_ADDR_W = 16;
+
+  localparam logic [31:0] ID_VALUE = 32'h5553_4B31;
+
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_CTRL = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_ERR_IRQ = 16'h0010;
+  localparam logic [15:0] REG_ERR_IRQ_EN = 16'h0014;
+  localparam logic [15:0] REG_ERRLOG_COUNT = 16'h0020;
+  localparam logic [15:0] REG_ERRLOG_HEAD0 = 16'h0024;
+  localparam logic [15:0] REG_ERRLOG_HEAD1 = 16'h0028;
+  localparam logic [15:0] REG_ERRLOG_POP = 16'h002C;
+  localparam logic [15:0] REG_ECC_CORR = 16'h0030;
+  localparam logic [15:0] REG_ECC_UNCORR = 16'h0034;
+  localparam logic [15:0] REG_INJECT = 16'h0038;
+  localparam logic [15:0] REG_INJECT_BITS = 16'h003C;
+  localparam logic [15:0] REG_LUT_ADDR = 16'h0040;
+  localparam logic [15:0] REG_LUT_DATA = 16'h0044;
+
+  // Camera blocks at CAM_BASE + cam * CAM_STRIDE
+  localparam logic [15:0] CAM_BASE = 16'h0100;
+  localparam logic [15:0] CAM_STRIDE = 16'h0080;
+  localparam logic [15:0] CAM_CTRL = 16'h0000;
+  localparam logic [15:0] CAM_SELECT = 16'h0004;
+  localparam logic [15:0] CAM_RING_BASE_LO = 16'h0008;
+  localparam logic [15:0] CAM_RING_BASE_HI = 16'h000C;
+  localparam logic [15:0] CAM_RING_SIZE = 16'h0010;
+  localparam logic [15:0] CAM_RING_HEAD = 16'h0014;
+  localparam logic [15:0] CAM_RING_TAIL = 16'h0018;
+  localparam logic [15:0] CAM_STATUS = 16'h001C;
+  localparam logic [15:0] CAM_IRQ = 16'h0020;
+  localparam logic [15:0] CAM_IRQ_EN = 16'h0024;
+  localparam logic [15:0] CAM_FRAMES = 16'h0028;
+  localparam logic [15:0] CAM_DROPS = 16'h002C;
+  localparam logic [15:0] CAM_TRUNCS = 16'h0030;
+  localparam logic [15:0] CAM_LIMG_BASE_LO = 16'h0034;
+  localparam logic [15:0] CAM_LIMG_BASE_HI = 16'h0038;
+  localparam logic [15:0] CAM_LIMG_STRIDE = 16'h003C;
+  localparam logic [15:0] CAM_REMAP_BASE_LO = 16'h0040;
+  localparam logic [15:0] CAM_REMAP_BASE_HI = 16'h0044;
+  localparam logic [15:0] CAM_SEQ = 16'h0048;
+
+  // Context sets at SET_BASE + cam * 0x400 + set * SET_STRIDE
+  localparam logic [15:0] SET_BASE = 16'h1000;
+  localparam logic [15:0] SET_STRIDE = 16'h0080;
+  localparam logic [15:0] SET_FRAME_SIZE = 16'h0000;
+  localparam logic [15:0] SET_TIMEOUT = 16'h0004;
+  localparam logic [15:0] SET_THRESH = 16'h0008;
+  localparam logic [15:0] SET_CLASSIFY = 16'h000C;
+  localparam logic [15:0] SET_ROI_ENABLE = 16'h0010;
+  localparam logic [15:0] SET_MORPH = 16'h0014;
+  localparam logic [15:0] SET_AREA_MIN = 16'h0018;
+  localparam logic [15:0] SET_AREA_MAX = 16'h001C;
+  localparam logic [15:0] SET_OPTIONS = 16'h0020;
+  localparam logic [15:0] SET_ROI_BASE = 16'h0040;
+
+endpackage
