@@ -432,6 +432,21 @@ package usk_pkg;
   } usk_inject_t;
 
   // ===========================================================================
+  // SECDED
+  // ===========================================================================
+  // Check bits of an extended Hamming code over data_w bits
+  function automatic int unsigned secded_check_w(input int unsigned data_w);
+    int unsigned r;
+    r = 2;
+    while ((1 << (r - 1)) < data_w + r) r++;
+    return r;
+  endfunction
+
+  function automatic int unsigned secded_code_w(input int unsigned data_w);
+    return data_w + secded_check_w(data_w);
+  endfunction
+
+  // ===========================================================================
   // Internal register bus
   // ===========================================================================
   localparam int unsigned CSR_ADDR_W = 16;
