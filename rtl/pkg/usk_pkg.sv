@@ -176,63 +176,60 @@ package usk_pkg;
   } usk_gray_beat_t;
 
   // ===========================================================================
-  // Segments: runs cut at beat boundaries
+  // Run stream from the run encoder to the labeler
   // ===========================================================================
-  localparam int unsigned SEG_AREA_W = 3;
-  localparam int unsigned SEG_SUMX_W = COL_W + 2;
-  localparam int unsigned SEG_SUMX2_W = 2 * COL_W + 2;
-  localparam int unsigned SEG_GSUM_W = PIX_W + 2;
-  localparam int unsigned SEG_QUAD_W = 3;
-
-  // Bit-quad window classes
-  typedef enum logic [1:0] {
-    QUAD_NONE = 2'd0,
-    QUAD_Q1   = 2'd1,
-    QUAD_Q2   = 2'd2
-  } usk_upper_quad_e;
-
-  typedef struct packed {
-    logic                   valid;
-    logic                   cont;
-    logic                   open;
-    logic [COL_W-1:0]       x_start;
-    logic [COL_W-1:0]       x_end;
-    logic [SEG_AREA_W-1:0]  area;
-    logic [SEG_SUMX_W-1:0]  sum_x;
-    logic [SEG_SUMX2_W-1:0] sum_x2;
-    logic [SEG_GSUM_W-1:0]  gray_sum;
-    logic [PIX_W-1:0]       gray_min;
-    logic [PIX_W-1:0]       gray_max;
-    logic [SEG_QUAD_W-1:0]  q1;
-    logic [SEG_QUAD_W-1:0]  q2;
-    logic [SEG_QUAD_W-1:0]  q3;
-    logic [SEG_QUAD_W-1:0]  qd;
-  } usk_seg_t;
-
-  // One transfer per input beat, with or without segments
-  typedef struct packed {
-    usk_seg_t [1:0]            seg;
-    usk_upper_quad_e [LANES:0] upper_quad;
-    logic [BEAT_W-1:0]         beat;
-    logic [ROW_W-1:0]          row;
-    logic [SLOT_W-1:0]         slot;
-    logic                      first_beat;
-    logic                      last_beat;
-    logic                      first_row;
-    logic                      last_row;
-    logic                      flush;
-    logic                      trunc;
-  } usk_segbeat_t;
-
-  // ===========================================================================
-  // Feature operations from the labeler
-  // ===========================================================================
+  localparam int unsigned RUN_LANES = 2;
   localparam int unsigned RUN_AREA_W = DIM_W;
   localparam int unsigned RUN_SUMX_W = 2 * COL_W + 1;
   localparam int unsigned RUN_SUMX2_W = 3 * COL_W;
   localparam int unsigned RUN_GSUM_W = PIX_W + DIM_W;
   localparam int unsigned RUN_QUAD_W = DIM_W + 1;
+  localparam int unsigned MARKER_BEATS = 16;
+  localparam int unsigned RUN_FIFO_DEPTH = 512;
 
+  // A whole run, or a piece of a run that is still open at the scan column.
+  // Features cover only the pixels of this piece.
+  typedef struct packed {
+    logic                   valid;
+    logic                   head;
+    logic                   open;
+    logic [COL_W-1:0]       x_start;
+    logic [COL_W-1:0]       x_end;
+    logic [RUN_SUMX_W-1:0]  sum_x;
+    logic [RUN_SUMX2_W-1:0] sum_x2;
+    logic [RUN_GSUM_W-1:0]  gray_sum;
+    logic [PIX_W-1:0]       gray_min;
+    logic [PIX_W-1:0]       gray_max;
+    logic [RUN_QUAD_W-1:0]  q1;
+    logic [RUN_QUAD_W-1:0]  q2;
+    logic [RUN_QUAD_W-1:0]  q3;
+    logic [RUN_QUAD_W-1:0]  qd;
+  } usk_run_t;
+
+  // Windows below one upper run whose foreground lies only in the upper row
+  typedef struct packed {
+    logic                  valid;
+    logic [RUN_QUAD_W-1:0] q1;
+    logic [RUN_QUAD_W-1:0] q2;
+  } usk_tally_t;
+
+  // One run-stream transfer. run[0] lies left of run[1], and tallies follow
+  // the order of the upper row's runs.
+  typedef struct packed {
+    usk_run_t [RUN_LANES-1:0]   run;
+    usk_tally_t [RUN_LANES-1:0] tally;
+    logic [COL_W-1:0]           scan_col;
+    logic [ROW_W-1:0]           row;
+    logic [SLOT_W-1:0]          slot;
+    logic                       first_row;
+    logic                       last_row;
+    logic                       row_end;
+    logic                       flush;
+  } usk_runbeat_t;
+
+  // ===========================================================================
+  // Feature operations from the labeler
+  // ===========================================================================
   localparam int unsigned FEAT_ADD_LANES = 4;
   localparam int unsigned FEAT_MERGE_LANES = 2;
   localparam int unsigned FEAT_CLOSE_LANES = 2;
@@ -288,6 +285,50 @@ package usk_pkg;
     logic                               frame_end_valid;
     usk_frame_end_t                     frame_end;
   } usk_featop_t;
+
+  // ===========================================================================
+  // Per-label feature record as the store keeps it
+  // ===========================================================================
+  localparam int unsigned F_AREA_W = 32;
+  localparam int unsigned F_GSUM_W = 40;
+  localparam int unsigned F_SUM_W = 64;
+  localparam int unsigned F_DIAG_W = 15;
+  localparam int unsigned F_QUAD_W = 28;
+
+  // x + y and x - y + MAX_HEIGHT, both unsigned
+  typedef struct packed {
+    logic [F_AREA_W-1:0] area;
+    logic [COL_W-1:0]    x_min;
+    logic [COL_W-1:0]    x_max;
+    logic [ROW_W-1:0]    y_min;
+    logic [ROW_W-1:0]    y_max;
+    logic [F_GSUM_W-1:0] gray_sum;
+    logic [PIX_W-1:0]    gray_min;
+    logic [PIX_W-1:0]    gray_max;
+    logic [F_SUM_W-1:0]  sum_x;
+    logic [F_SUM_W-1:0]  sum_y;
+    logic [F_SUM_W-1:0]  sum_x2;
+    logic [F_SUM_W-1:0]  sum_y2;
+    logic [F_SUM_W-1:0]  sum_xy;
+    logic [F_DIAG_W-1:0] xpy_min;
+    logic [F_DIAG_W-1:0] xpy_max;
+    logic [F_DIAG_W-1:0] xmy_min;
+    logic [F_DIAG_W-1:0] xmy_max;
+    logic [F_QUAD_W-1:0] q1;
+    logic [F_QUAD_W-1:0] q2;
+    logic [F_QUAD_W-1:0] q3;
+    logic [F_QUAD_W-1:0] qd;
+  } usk_feat_t;
+
+  // Finished component or frame end, from the store to the filter
+  typedef struct packed {
+    logic               frame_end;
+    logic [LABEL_W-1:0] label;
+    logic [SLOT_W-1:0]  slot;
+    logic               poison;
+    usk_feat_t          feat;
+    usk_frame_end_t     end_info;
+  } usk_done_t;
 
   // ===========================================================================
   // Records
@@ -379,10 +420,25 @@ package usk_pkg;
 
   typedef struct packed {
     usk_entry_e          kind;
+    logic [SLOT_W-1:0]   slot;
     logic [CAM_W-1:0]    cam;
     logic [SEQ_W-1:0]    seq;
     logic [REC_BITS-1:0] data;
   } usk_rec_entry_t;
+
+  // ===========================================================================
+  // In-flight frame slots
+  // ===========================================================================
+  // Each unit indexes this array with the slot carried by a row or record
+  typedef struct packed {
+    logic              busy;
+    usk_tag_t          tag;
+    usk_ctx_t          ctx;
+    logic              cut;
+    logic [ROW_W-1:0]  cut_row;
+    logic [COL_W-1:0]  cut_col;
+    usk_frame_status_t status;
+  } usk_slot_t;
 
   // ===========================================================================
   // Errors, ECC and injection
@@ -464,6 +520,33 @@ package usk_pkg;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // ===========================================================================
+  // Register fields seen by the units
+  // ===========================================================================
+  localparam int unsigned RING_W = 24;
+  localparam int unsigned STRIDE_W = 24;
+  localparam int unsigned COUNT_W = 32;
+
+  typedef struct packed {
+    logic                  enable;
+    logic [SET_W-1:0]      select;
+    logic [AXI_ADDR_W-1:0] ring_base;
+    logic [RING_W-1:0]     ring_size;
+    logic [RING_W-1:0]     ring_tail;
+    logic                  restart;
+    logic [AXI_ADDR_W-1:0] limg_base;
+    logic [STRIDE_W-1:0]   limg_stride;
+    logic [AXI_ADDR_W-1:0] remap_base;
+  } usk_cam_cfg_t;
+
+  typedef struct packed {
+    logic [RING_W-1:0] head;
+    logic              halted;
+    logic              frame_done;
+    logic              drop;
+    logic              halt;
+  } usk_cam_stat_t;
 
   // ===========================================================================
   // APB register map (byte addresses)

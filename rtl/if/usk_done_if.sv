@@ -1,16 +1,16 @@
 // =============================================================================
-// usk_seg_if.sv : segment beats from run encoder to labeler
+// usk_done_if.sv : finished components from feature store to filter
 // =============================================================================
 
-interface usk_seg_if (
+interface usk_done_if (
     input logic clk,
     input logic rst_n
 );
   import usk_pkg::*;
 
-  logic         valid;
-  logic         ready;
-  usk_segbeat_t data;
+  logic      valid;
+  logic      ready;
+  usk_done_t data;
 
   modport src(output valid, output data, input ready);
   modport dst(input valid, input data, output ready);
