@@ -1,0 +1,845 @@
+==========================================
+Ustka-CCL Interface Specification
+==========================================
+
+1 Overview
+==========
+
+Ustka-CCL labels the 8-connected foreground components of images from four
+cameras and writes one 64-byte record per finished component into a
+per-camera descriptor ring in memory. It runs on one clock ``clk`` with one
+synchronous active-low reset ``rst_n`` and takes four pixels per clock. Frames
+from the four cameras share one pixel pipeline and one labeling core, one frame
+at a time. No frame is stored.
+
+This document specifies what is seen at the ports and registers. A block that
+meets it is correct, and the testbench checks exactly these rules.
+
+2 Ports
+=======
+
+The top module ``usk_top`` has flat ports, listed below. Every port is
+synchronous to ``clk``. Vectors indexed by camera hold camera ``c`` at
+``[c]`` for one-bit signals and at ``[48*c+47:48*c]`` for ``s_axis_tdata``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Core clock, 575 MHz
+   * - rst_n
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - s_axis_tvalid
+     - in
+     - 4
+     - Video input valid, one bit per camera
+   * - s_axis_tready
+     - out
+     - 4
+     - Video input ready
+   * - s_axis_tdata
+     - in
+     - 4 x 48
+     - Four 12-bit pixels per beat
+   * - s_axis_tuser
+     - in
+     - 4
+     - Start of frame, on the first beat of a frame
+   * - s_axis_tlast
+     - in
+     - 4
+     - End of line, on the last beat of each line
+   * - paddr
+     - in
+     - 16
+     - APB4 byte address
+   * - psel, penable, pwrite
+     - in
+     - 1 each
+     - APB4 control
+   * - pwdata
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb
+     - in
+     - 4
+     - APB4 write strobes
+   * - pprot
+     - in
+     - 3
+     - APB4 protection (ignored)
+   * - prdata
+     - out
+     - 32
+     - APB4 read data
+   * - pready
+     - out
+     - 1
+     - APB4 ready
+   * - pslverr
+     - out
+     - 1
+     - APB4 error
+   * - m_axi_aw*
+     - out/in
+     - AXI4
+     - Write address: awid (4), awaddr (40), awlen (8), awsize (3),
+       awburst (2), awcache (4), awprot (3), awvalid, awready
+   * - m_axi_w*
+     - out/in
+     - AXI4
+     - Write data: wdata (128), wstrb (16), wlast, wvalid, wready
+   * - m_axi_b*
+     - in/out
+     - AXI4
+     - Write response: bid (4), bresp (2), bvalid, bready
+   * - irq_cam
+     - out
+     - 4
+     - Per-camera interrupt, level, active high
+   * - irq_err
+     - out
+     - 1
+     - Error interrupt, level, active high
+
+The AXI4 manager only writes, so it has no read channels.
+
+3 Video Input
+=============
+
+3.1 Beat Format
+---------------
+
+Each camera input is an AXI4-Stream with 48-bit TDATA. Pixel ``i`` of a beat
+is ``TDATA[12*i+11:12*i]``, and pixel 0 is the leftmost. ``TUSER[0]`` is set
+on the first beat of a frame and ``TLAST`` on the last beat of each line. A
+line of width W has ceil(W/4) beats, and the pixels past W in its last beat
+are ignored. Horizontal and vertical blanking are gaps in TVALID. The width W
+and height H of a frame come from the context set committed for it (section
+4).
+
+The input sustains one beat per clock on the granted camera. With at least 32
+cycles of horizontal blanking per line and widths up to 8,192, TREADY of the
+granted camera stays high. A camera that is not granted sees TREADY fall once
+its input buffer is full, so its receiver must hold its data.
+
+3.2 Arbitration
+---------------
+
+The arbiter grants one camera from the start of frame until the frame ends,
+in round-robin order among enabled cameras whose buffered data begins with a
+start of frame. A camera whose ``CAM_CTRL.ENABLE`` bit, or the global
+``CTRL.ENABLE`` bit, is clear has its beats accepted and discarded. Setting
+the bit takes effect at the next start of frame.
+
+3.3 Frame Integrity
+-------------------
+
+Every line is checked against the frame's width and height. The table below
+gives the action for each fault. Every fault is logged with the camera and
+the frame's sequence number (section 9), and the other cameras continue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Status bit
+   * - Short line (TLAST before W pixels)
+     - The rest of the line is padded with background, the frame is
+       truncated and ended. The camera's data is dropped until its next start
+       of frame.
+     - short_line
+   * - Long line (no TLAST at W pixels)
+     - Beats are dropped until TLAST. The frame continues.
+     - long_line
+   * - Data before any start of frame
+     - Beats are dropped until the next start of frame.
+     - none (no frame)
+   * - Start of frame before H lines
+     - The current frame is truncated and ended, and the new frame starts
+       with that beat.
+     - early_sof
+   * - Lines after H before the next start of frame
+     - Dropped.
+     - none (the frame has ended)
+   * - No beat for the context's timeout while granted
+     - The current line is padded, the frame is truncated and ended, and the
+       grant is released.
+     - timeout
+
+A truncated frame has a cut point, the row R and column C of its first
+missing pixel. C is 0 when whole rows are missing. Rows past the cut are not
+processed, and the frame's last processed row is the padded one (or row R - 1
+when C is 0).
+
+4 Frames, Contexts and Slots
+============================
+
+Each camera has eight context sets (section 5.4) and a selector
+(``CAM_SELECT``). When the first beat of a frame is accepted, the selected set
+is copied into one of four in-flight slots, together with the camera number,
+the set number and the camera's 16-bit sequence number, which then
+increments. The copy is the commit. A register write in the same cycle as a
+commit does not reach the copy. Firmware rewrites a set that the selector
+does not name and then switches with one selector write.
+
+A slot stays in use until the record DMA has written or discarded the frame's
+frame-end record and every write of the frame has its response. While all
+four slots are in use, the commit waits and TREADY of the waiting camera falls
+once its buffer is full.
+
+A frame with no data for its last rows still completes, because the block
+pads the pipeline on its own after a frame ends. The frame-end record of a
+frame therefore never waits for the next frame.
+
+5 Registers
+===========
+
+5.1 Access Rules
+----------------
+
+The register port is APB4 with 32-bit data. Every access completes within
+four cycles of the access phase. An access to an unmapped address, or to a
+register of a feature that is not built, completes with PSLVERR and has no
+effect. Writes to read-only registers are ignored without error. PSTRB must be
+all ones for a write. A write with other strobes is ignored and answers
+PSLVERR. PREADY is low while ``rst_n`` is low. Reserved bits read as zero.
+
+Write-one-to-clear bits are cleared by writing 1. If hardware sets a bit in
+the same cycle, the bit stays set. A counter write clears the counter, and an
+event in the same cycle is counted after the clear, so the counter reads 1.
+
+5.2 Global Registers
+--------------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x55534B31
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [0] GRAY_STAGE, [1] MORPH, [2] GRAY_STATS, [3] LABEL_IMAGE,
+       [15:8] log2(LABELS), [23:16] log2(MAX_WIDTH), [31:24] log2(MAX_HEIGHT)
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE: cameras are processed only while set
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [3:0] slot in use, one bit per slot
+   * - 0x010
+     - ERR_IRQ
+     - W1C
+     - 0
+     - [0] ENTRY: an error was logged, [1] OVERFLOW: an error was lost
+   * - 0x014
+     - ERR_IRQ_EN
+     - RW
+     - 0
+     - Enables of ERR_IRQ bits. irq_err = \|(ERR_IRQ & ERR_IRQ_EN)
+   * - 0x020
+     - ERRLOG_COUNT
+     - RO
+     - 0
+     - [7:0] entries held, [31:16] entries lost (saturating)
+   * - 0x024
+     - ERRLOG_HEAD0
+     - RO
+     - 0
+     - Oldest entry: [4:0] code, [9:8] camera, [31:16] sequence number
+   * - 0x028
+     - ERRLOG_HEAD1
+     - RO
+     - 0
+     - Oldest entry: [15:0] detail, [31] valid
+   * - 0x02C
+     - ERRLOG_POP
+     - WO
+     - -
+     - Any write removes the oldest entry
+   * - 0x030
+     - ECC_CORR
+     - RW
+     - 0
+     - Corrected single-bit errors (saturating). A write clears it
+   * - 0x034
+     - ECC_UNCORR
+     - RW
+     - 0
+     - Detected double-bit errors (saturating). A write clears it
+   * - 0x038
+     - INJECT
+     - RW
+     - 0
+     - [0] ARM, [3:1] memory, [4] DOUBLE. ARM clears when the injection
+       has been applied
+   * - 0x03C
+     - INJECT_BITS
+     - RW
+     - 0
+     - [9:0] first bit, [25:16] second bit
+   * - 0x040
+     - LUT_ADDR
+     - RW
+     - 0
+     - [11:0] index, [12] page
+   * - 0x044
+     - LUT_DATA
+     - RW
+     - 0
+     - [0] LUT bit at LUT_ADDR. A write also increments LUT_ADDR
+
+5.3 Camera Registers
+--------------------
+
+Each camera ``c`` has the registers below at ``0x100 + 0x80*c`` plus the
+offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CAM_CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] RESTART (write 1 to restart a halted ring, reads 0)
+   * - 0x04
+     - CAM_SELECT
+     - RW
+     - 0
+     - [2:0] context set for the next frame
+   * - 0x08
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:6] ring base address bits 31:6 (64-byte aligned)
+   * - 0x0C
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [7:0] ring base address bits 39:32
+   * - 0x10
+     - RING_SIZE
+     - RW
+     - 0
+     - [23:0] ring size in 64-byte slots
+   * - 0x14
+     - RING_HEAD
+     - RO
+     - 0
+     - [23:0] next slot the block will publish
+   * - 0x18
+     - RING_TAIL
+     - RW
+     - 0
+     - [23:0] next slot software will read
+   * - 0x1C
+     - CAM_STATUS
+     - RO
+     - 0
+     - [0] HALTED
+   * - 0x20
+     - CAM_IRQ
+     - W1C
+     - 0
+     - [0] FRAME published, [1] DROP, [2] HALT, [3] TRUNC
+   * - 0x24
+     - CAM_IRQ_EN
+     - RW
+     - 0
+     - Enables of CAM_IRQ bits. irq_cam[c] = \|(CAM_IRQ & CAM_IRQ_EN)
+   * - 0x28
+     - CAM_FRAMES
+     - RW
+     - 0
+     - Frames committed. A write clears it
+   * - 0x2C
+     - CAM_DROPS
+     - RW
+     - 0
+     - Frames dropped by the record DMA. A write clears it
+   * - 0x30
+     - CAM_TRUNCS
+     - RW
+     - 0
+     - Truncated frames. A write clears it
+   * - 0x34 to 0x44
+     - Label image
+     - RW
+     - 0
+     - Present only when LABEL_IMAGE is built
+   * - 0x48
+     - CAM_SEQ
+     - RO
+     - 0
+     - [15:0] sequence number of the camera's next frame
+
+5.4 Context Sets
+----------------
+
+Set ``s`` of camera ``c`` is at ``0x1000 + 0x400*c + 0x80*s`` plus the
+offset in the table below. Every set register can be read back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - SET_FRAME_SIZE
+     - max
+     - [13:0] width W (1 to MAX_WIDTH), [29:16] height H (1 to MAX_HEIGHT).
+       Resets to MAX_WIDTH and MAX_HEIGHT
+   * - 0x04
+     - SET_TIMEOUT
+     - 0
+     - [23:0] cycles without a beat while granted before the frame is
+       truncated. 0 disables the timeout
+   * - 0x08
+     - SET_THRESH
+     - 0
+     - [11:0] low threshold, [27:16] high threshold
+   * - 0x0C
+     - SET_CLASSIFY
+     - 0
+     - [2:0] threshold source, [6:4] LUT source A, [10:8] LUT source B,
+       [12] LUT pair addressing, [13] LUT page, [18:16] combination,
+       [20] invert, [25:24] Sobel shift
+   * - 0x10
+     - SET_ROI_ENABLE
+     - 0
+     - [7:0] one enable per ROI
+   * - 0x14
+     - SET_MORPH
+     - 0
+     - [1:0] stage 0 mode, [12:4] stage 0 mask, [17:16] stage 1 mode,
+       [28:20] stage 1 mask
+   * - 0x18
+     - SET_AREA_MIN
+     - 0
+     - [26:0] smallest area kept
+   * - 0x1C
+     - SET_AREA_MAX
+     - 0
+     - [26:0] largest area kept, 0 for no limit
+   * - 0x20
+     - SET_OPTIONS
+     - 0
+     - [0] border removal, [1] label image
+   * - 0x40 + 8r
+     - SET_ROI_X(r)
+     - 0
+     - [12:0] x0, [28:16] x1 of ROI r
+   * - 0x44 + 8r
+     - SET_ROI_Y(r)
+     - 0
+     - [12:0] y0, [28:16] y1 of ROI r
+
+The sources are 0 raw gray, 1 smoothed, 2 Sobel magnitude, 3 3x3 maximum and
+4 3x3 minimum. Without the gray stage every source is the raw gray. The
+combinations are 0 threshold, 1 LUT, 2 AND, 3 OR and 4 XOR. Morphology modes
+are 0 pass, 1 erode and 2 dilate.
+
+5.5 Classification
+------------------
+
+A pixel of value v is foreground by threshold when low <= v <= high, with v
+taken from the threshold source. The LUT bit is ``LUT[page][a]``, where a is
+the 12-bit LUT source A, or ``{A[11:6], B[11:6]}`` when pair addressing is
+set. The combination of the two is then inverted when invert is set. When any
+ROI is enabled, a pixel stays foreground only inside the union of the enabled
+rectangles, with x0 <= x <= x1 and y0 <= y <= y1. Pixels past the width are
+background.
+
+A LUT write takes effect between two beats. Pixels of an in-flight frame
+classified after the write see the new bit, so the boundary inside a frame is
+not defined. Firmware writes the page that no in-flight frame uses and
+switches pages through a context set.
+
+6 Records
+=========
+
+6.1 Component Record
+--------------------
+
+Every record is 512 bits. The component record holds exact values for frames
+up to 8,192 x 8,192 in the fields below. Coordinates are x (column, 0 at the
+left) and y (row, 0 at the top) within the frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 7:0
+     - flags
+     - [1:0] kind (0 component, 1 frame end), [2] border, [3] incomplete,
+       [4] poisoned, [5] overflowed
+   * - 34:8
+     - area
+     - Pixel count
+   * - 47:35
+     - x_min
+     - Smallest x
+   * - 60:48
+     - x_max
+     - Largest x
+   * - 73:61
+     - y_min
+     - Smallest y
+   * - 86:74
+     - y_max
+     - Largest y
+   * - 98:87
+     - gray_min
+     - Smallest raw gray value
+   * - 110:99
+     - gray_max
+     - Largest raw gray value
+   * - 148:111
+     - gray_sum
+     - Sum of raw gray values
+   * - 186:149
+     - sum_x
+     - Sum of x
+   * - 224:187
+     - sum_y
+     - Sum of y
+   * - 275:225
+     - sum_x2
+     - Sum of x squared
+   * - 326:276
+     - sum_y2
+     - Sum of y squared
+   * - 376:327
+     - sum_xy
+     - Sum of x times y
+   * - 390:377
+     - span_xpy
+     - max(x + y) - min(x + y)
+   * - 404:391
+     - span_xmy
+     - max(x - y) - min(x - y)
+   * - 431:405
+     - quad_corner
+     - Q1 + Q3
+   * - 458:432
+     - quad_edge
+     - Q2
+   * - 485:459
+     - quad_diag
+     - QD
+   * - 511:486
+     - euler
+     - (Q1 - Q3 - 2 QD) / 4, two's complement
+
+The bit-quad counts are taken over every 2x2 window of the frame padded with
+background on all four sides, so a window may hang one pixel over any edge.
+A window belongs to the component whose pixels it holds. Q1 counts windows
+with one foreground pixel, Q2 windows with two pixels sharing an edge, Q3
+windows with three, and QD windows with two pixels on a diagonal. The
+perimeter estimate of the Image Analysis Preprocessor (Fujii, section 3.5) is
+then (Q1 + Q3) / sqrt2 + Q2 + 2 QD / sqrt2, and the 8-connected Euler number
+is the euler field.
+
+The border flag is set when the bounding box touches column 0, column W - 1,
+row 0 or row H - 1. The poisoned flag marks a record that an uncorrectable
+memory error may have changed. The overflowed flag marks every record of a
+frame that ran out of labels.
+
+6.2 Incomplete Components
+-------------------------
+
+For a truncated frame with cut point (R, C), let S be the number of 3x3 stages
+built (one for the gray stage, two for the morphology). A component is
+flagged incomplete when y_max >= R - S, or when y_max = R - S - 1 and its
+rightmost run on row y_max ends at column C - S - 1 or later. Components of a
+frame that was not truncated are never incomplete.
+
+6.3 Filter
+----------
+
+A component record is dropped when its area is below SET_AREA_MIN, when
+SET_AREA_MAX is not 0 and the area is above it, or when border removal is set
+and the border flag is set. A dropped record is counted in the frame-end
+record and is not written.
+
+6.4 Frame-End Record
+--------------------
+
+Each frame ends with one frame-end record, written after all of its component
+records. Its fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 7:0
+     - flags
+     - Kind 1, other flag bits 0
+   * - 15:8
+     - reserved
+     - 0
+   * - 39:16
+     - records
+     - Component records written for the frame before this one
+   * - 47:40
+     - camera
+     - Camera number
+   * - 55:48
+     - set
+     - Context set number
+   * - 71:56
+     - seq
+     - Sequence number of the frame
+   * - 87:72
+     - status
+     - [0] truncated, [1] overflowed, [2] short_line, [3] long_line,
+       [4] early_sof, [5] timeout, [6] histogram follows, [7] label image
+       valid, [8] frames were dropped since the previous frame-end record
+       of this ring
+   * - 101:88
+     - width
+     - W
+   * - 115:102
+     - height
+     - H
+   * - 128:116
+     - last_row
+     - Last row processed
+   * - 155:129
+     - components
+     - Components found, kept or dropped
+   * - 182:156
+     - filtered
+     - Components dropped by the filter
+   * - 209:183
+     - fg_pixels
+     - Foreground pixels of the frame
+   * - 236:210
+     - unlabeled
+     - Foreground pixels that got no label (label exhaustion)
+   * - 252:237
+     - ecc_corrected
+     - Corrected single-bit errors during the frame
+   * - 268:253
+     - ecc_uncorrected
+     - Detected double-bit errors during the frame
+   * - 511:269
+     - reserved
+     - 0
+
+The sum of the areas of all components of a frame, kept or dropped, plus
+``unlabeled`` equals ``fg_pixels``.
+
+7 Record Rings
+==============
+
+7.1 Ring Protocol
+-----------------
+
+Each camera has a ring of RING_SIZE slots of 64 bytes at RING_BASE. Slot i is
+at RING_BASE + 64 i. The block writes slot RING_HEAD onward and software reads
+from RING_TAIL. The ring is empty when RING_HEAD equals RING_TAIL. The block
+never writes the slot before RING_TAIL, so at most RING_SIZE - 1 slots hold
+unread records.
+
+A frame's component records are written in completion order, followed by its
+frame-end record, in consecutive slots. RING_HEAD moves past the frame-end
+record, and CAM_IRQ.FRAME is set, only after every write of the frame has
+returned OKAY. RING_HEAD never stops in the middle of a frame.
+
+If a frame's records would reach the slot before RING_TAIL, the frame is
+dropped whole. Its slots past RING_HEAD may have been written and are not
+published, its later records are discarded, CAM_DROPS increments,
+CAM_IRQ.DROP is set, an error is logged, and the next frame-end record
+written to the ring has status bit 8 set.
+
+7.2 Bus Transfers
+-----------------
+
+Every record is one INCR burst of four 16-byte beats (AWLEN 3, AWSIZE 4,
+AWBURST INCR, all strobes set) to its 64-byte aligned slot, so no burst
+crosses a 4 KB boundary. Beat k carries record bits [128k+127:128k], and byte
+j of a beat is bits [8j+7:8j] of that beat. AWID is the camera number.
+AWCACHE is 0011 and AWPROT 000. Write data of a burst may be sent before,
+with or after its address. Several bursts may be outstanding, and their
+responses may return in any order allowed by AXI4 for their IDs.
+
+A response that matches no outstanding write is ignored, and an error is
+logged.
+
+7.3 Bus Errors
+--------------
+
+An SLVERR or DECERR response halts that camera's ring. The frame in progress
+is not published, later records of that camera are discarded, CAM_STATUS.HALTED
+and CAM_IRQ.HALT are set, and an error is logged. The other cameras continue.
+Writing CAM_CTRL.RESTART clears HALTED. Writing starts again at RING_HEAD with
+the first frame of the camera committed after the restart. A frame of the
+camera already committed at the restart is dropped whole and counted in
+CAM_DROPS.
+
+8 Interrupts
+============
+
+Both interrupt outputs are levels. ``irq_cam[c]`` is high while any bit of
+CAM_IRQ of camera c is set together with its enable in CAM_IRQ_EN, and
+``irq_err`` likewise with ERR_IRQ and ERR_IRQ_EN. CAM_IRQ.TRUNC is set when a
+truncated frame of the camera is published.
+
+9 Errors
+========
+
+The error log holds up to 16 entries in arrival order. Each entry has a code,
+the camera, the frame's sequence number and a detail word. When the log is
+full a new entry is lost, the lost count increments and ERR_IRQ.OVERFLOW is
+set. The codes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Detail
+   * - 1
+     - SHORT_LINE
+     - Row of the short line
+   * - 2
+     - LONG_LINE
+     - Row of the long line
+   * - 3
+     - NO_SOF
+     - 0
+   * - 4
+     - EARLY_SOF
+     - Rows received
+   * - 5
+     - EXTRA_LINE
+     - 0
+   * - 6
+     - TIMEOUT
+     - Row being received
+   * - 7
+     - ECC_DOUBLE
+     - Memory number
+   * - 8
+     - EXHAUSTED
+     - Row of the first unlabeled run
+   * - 9
+     - RING_FULL
+     - 0
+   * - 10
+     - SLVERR
+     - 0
+   * - 11
+     - DECERR
+     - 0
+   * - 12
+     - STRAY_RESP
+     - Response ID
+   * - 13
+     - WATCH_FULL
+     - 0
+   * - 15
+     - RESTART_DROP
+     - 0
+
+Codes that have no frame (NO_SOF) carry the camera's next sequence number.
+
+9.1 Error Injection
+-------------------
+
+Writing INJECT with ARM set flips the chosen bit, or both chosen bits when
+DOUBLE is set, of the codeword presented to the decoder on the next read of
+the chosen memory. The memories are 0 the equivalence table entry, 1 the
+duplicate parent codeword, 2 the merge log, 3 the feature store and 4 the
+free lists. A single-bit injection is corrected and counted in ECC_CORR. A
+double-bit injection is counted in ECC_UNCORR, logged, and flags poisoned
+every record it can affect.
+
+10 Reset
+========
+
+``rst_n`` resets the whole block and all of its interfaces. The stream
+sources, the APB host and the AXI4 subordinate are reset with it, as AXI4
+requires. While ``rst_n`` is low, s_axis_tready, pready, awvalid, wvalid and
+bready are low, and the interrupts are low. Reset discards every frame in
+flight and every buffered beat, record and error entry, and sets every
+register to its reset value. A transfer offered in the first cycle after
+``rst_n`` rises is accepted as usual.
+
+11 Requests That Meet
+=====================
+
+The outcome is fixed wherever two requests meet on one register or resource,
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Write to CAM_SELECT or a context set in the cycle of a commit
+     - The commit copies the old value
+   * - W1C write to an interrupt bit in the cycle hardware sets it
+     - The bit stays set
+   * - Counter clear in the cycle of an event
+     - The counter reads 1
+   * - ERRLOG_POP in the cycle an entry arrives
+     - Both take effect
+   * - RING_TAIL write while a frame is being written
+     - The new tail is seen within four cycles. Which record first sees it
+       is not defined
+   * - CAM_CTRL.RESTART in the cycle of a bus error on that ring
+     - The ring is halted
+   * - INJECT write while an injection is armed
+     - The new value replaces the armed one
+   * - LUT write while a frame is classified
+     - Section 5.5
+
+12 Throughput and Latency
+=========================
+
+The block sustains four pixels per clock with no input stall at widths up to
+8,192 and 32 cycles of horizontal blanking, as long as the record rate stays
+within the bus bandwidth. Each component record is on the bus within two line
+times plus 256 cycles of the cycle its component's last pixel enters the run
+encoder. Records beyond the bus bandwidth queue, and a full queue holds back
+the labeler and then the input, without losing a record.
