@@ -1,0 +1,4 @@
+rtl/pkg/usk_pkg.sv
+-f rtl/prim.f
+dv/unit/prim/usk_lfsr_check.sv
+dv/unit/prim/usk_lfsr_tb.sv

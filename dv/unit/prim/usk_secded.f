@@ -1,0 +1,4 @@
+rtl/pkg/usk_pkg.sv
+-f rtl/prim.f
+dv/unit/prim/usk_secded_check.sv
+dv/unit/prim/usk_secded_tb.sv
