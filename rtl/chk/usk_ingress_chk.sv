@@ -1,0 +1,69 @@
+// =============================================================================
+// usk_ingress_chk.sv : ingress stream and buffer assertions
+// =============================================================================
+
+module usk_ingress_chk
+  import usk_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic      [CAMERAS-1:0] cam_tready,
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input usk_beat_t               out_data,
+    input logic                    elastic_push,
+    input logic                    elastic_ready,
+    input logic                    event_push,
+    input logic                    event_ready,
+    input logic                    commit_req,
+    input logic      [  CAM_W-1:0] commit_cam,
+    input logic                    commit_ack
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  a_tready_reset :
+  assert property (@(posedge clk) !rst_n |-> cam_tready == '0);
+
+  // ===========================================================================
+  // Output stream
+  // ===========================================================================
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+      out_data
+  ));
+
+  a_out_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_data.first_beat == (out_data.beat == '0));
+
+  a_flush_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_data.flush |-> out_data.in_frame == '0);
+
+  // ===========================================================================
+  // Buffers
+  // ===========================================================================
+  a_elastic_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) elastic_push |-> elastic_ready);
+
+  a_event_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
+
+  // ===========================================================================
+  // Commit request
+  // ===========================================================================
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_req && !commit_ack |=> commit_req && $stable(
+      commit_cam
+  ));
+
+  a_commit_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |=> !commit_req);
+
+endmodule
