@@ -1,0 +1,125 @@
+// =============================================================================
+// usk_record_dma_chk.sv : AXI4 manager and record DMA assertions
+// =============================================================================
+
+module usk_record_dma_chk
+  import usk_pkg::*;
+#(
+    parameter int unsigned OUTSTANDING = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [           7:0] awlen,
+    input logic [           2:0] awsize,
+    input logic [           1:0] awburst,
+    input logic [           3:0] awcache,
+    input logic [           2:0] awprot,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [AXI_DATA_W-1:0] wdata,
+    input logic [AXI_STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  bvalid,
+    input logic                  bready,
+
+    input logic           rec_valid,
+    input logic           rec_ready,
+    input usk_rec_entry_t rec_data,
+
+    input usk_slot_t [ SLOTS-1:0] slot_info,
+    input logic                   release_valid,
+    input logic      [SLOT_W-1:0] release_slot,
+
+    input logic [$clog2(OUTSTANDING+1)-1:0] inflight
+);
+
+  // ===========================================================================
+  // Burst bookkeeping
+  // ===========================================================================
+  localparam int unsigned BURST_BEATS = REC_BITS / AXI_DATA_W;
+
+  logic              aw_fire;
+  logic              w_fire;
+  logic        [1:0] beat;
+  logic signed [7:0] bursts_open;
+
+  assign aw_fire = awvalid && awready;
+  assign w_fire  = wvalid && wready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat        <= '0;
+      bursts_open <= '0;
+    end else begin
+      if (w_fire) beat <= wlast ? '0 : beat + 1'b1;
+      bursts_open <= bursts_open + 8'(aw_fire) - 8'(w_fire && wlast);
+    end
+  end
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready && !rec_ready);
+
+  // ===========================================================================
+  // Write address channel
+  // ===========================================================================
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
+  ));
+
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+      awlen == 8'(BURST_BEATS - 1) && awsize == 3'd4 && awburst == 2'b01 &&
+      awcache == 4'b0011 && awprot == 3'b000 && awaddr[5:0] == 6'd0 &&
+      awid < AXI_ID_W'(CAMERAS));
+
+  // ===========================================================================
+  // Write data channel
+  // ===========================================================================
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+
+  a_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+
+  a_w_last_fourth :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |->
+      wlast == (beat == 2'(BURST_BEATS - 1)));
+
+  // Data never runs ahead of an address that has at least been presented
+  a_w_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> int'(bursts_open) + int'(awvalid) > 0);
+
+  // ===========================================================================
+  // Responses and outstanding bursts
+  // ===========================================================================
+  a_b_no_hang :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> ##[0:3] bready);
+
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= ($bits(inflight))'(OUTSTANDING));
+
+  // ===========================================================================
+  // Record input and slots
+  // ===========================================================================
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=>
+      rec_valid && $stable(
+      rec_data
+  ));
+
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |->
+      slot_info[release_slot].busy);
+
+endmodule

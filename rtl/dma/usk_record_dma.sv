@@ -1,0 +1,235 @@
+// =============================================================================
+// usk_record_dma.sv : AXI4 write manager for the record rings
+// =============================================================================
+
+module usk_record_dma
+  import usk_pkg::*;
+#(
+    parameter int unsigned OUTSTANDING = 16,
+    parameter int unsigned QUEUE_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    usk_rec_if.dst    rec,
+    usk_axi_wr_if.mgr axi,
+
+    input  usk_cam_cfg_t  [CAMERAS-1:0] cam_cfg,
+    output usk_cam_stat_t [CAMERAS-1:0] cam_stat,
+    output logic          [CAMERAS-1:0] cam_trunc_pub,
+
+    usk_slot_if.dma slots,
+    usk_err_if.src  err
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned PEND_W = $clog2(OUTSTANDING + QUEUE_DEPTH + 4) + 1;
+  localparam int unsigned WRITERS = 1;
+  localparam int unsigned REC_WRITER = 0;
+  localparam logic [7:0] REC_LEN = 8'(REC_BITS / AXI_DATA_W - 1);
+
+  // ===========================================================================
+  // Record admission and ring state
+  // ===========================================================================
+  logic                    rec_ready;
+  logic                    issue_room;
+  logic                    issue_reserve;
+  logic                    issue_valid;
+  logic     [   CAM_W-1:0] issue_cam;
+  logic     [  SLOT_W-1:0] issue_slot;
+  logic     [  RING_W-1:0] issue_index;
+  logic     [REC_BITS-1:0] issue_data;
+  logic                    done_valid;
+  logic     [   CAM_W-1:0] done_cam;
+  logic     [  SLOT_W-1:0] done_slot;
+  logic     [         1:0] done_resp;
+  logic                    full_busy;
+  logic                    full_valid;
+  usk_err_t                full_event;
+  logic                    bus_valid;
+  usk_err_t                bus_event;
+  logic     [   SLOTS-1:0] restart_valid;
+  usk_err_t [   SLOTS-1:0] restart_event;
+
+  // Nothing is taken while rst_n is low
+  assign rec.ready = rec_ready && rst_n;
+
+  usk_dma_ring #(
+      .PEND_W(PEND_W)
+  ) u_ring (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rec_valid          (rec.valid),
+      .rec_ready          (rec_ready),
+      .rec_entry          (rec.data),
+      .cam_cfg            (cam_cfg),
+      .cam_stat           (cam_stat),
+      .cam_trunc_pub      (cam_trunc_pub),
+      .slot_info          (slots.info),
+      .release_valid      (slots.release_valid),
+      .release_slot       (slots.release_slot),
+      .issue_room         (issue_room),
+      .issue_reserve      (issue_reserve),
+      .issue_valid        (issue_valid),
+      .issue_cam          (issue_cam),
+      .issue_slot         (issue_slot),
+      .issue_index        (issue_index),
+      .issue_data         (issue_data),
+      .done_valid         (done_valid),
+      .done_cam           (done_cam),
+      .done_slot          (done_slot),
+      .done_resp          (done_resp),
+      .full_busy          (full_busy),
+      .full_event_valid   (full_valid),
+      .full_event         (full_event),
+      .bus_event_valid    (bus_valid),
+      .bus_event          (bus_event),
+      .restart_event_valid(restart_valid),
+      .restart_event      (restart_event)
+  );
+
+  // ===========================================================================
+  // Record bursts
+  // ===========================================================================
+  logic                  track_room;
+  logic                  rec_aw_valid;
+  logic                  rec_aw_ready;
+  logic [  AXI_ID_W-1:0] rec_aw_id;
+  logic [AXI_ADDR_W-1:0] rec_aw_addr;
+  logic [    SLOT_W-1:0] rec_aw_slot;
+  logic                  rec_w_valid;
+  logic                  rec_w_ready;
+  logic [AXI_DATA_W-1:0] rec_w_data;
+  logic                  rec_w_last;
+
+  usk_dma_issue #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_issue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cam_cfg   (cam_cfg),
+      .reserve   (issue_reserve),
+      .room      (issue_room),
+      .in_valid  (issue_valid),
+      .in_cam    (issue_cam),
+      .in_slot   (issue_slot),
+      .in_index  (issue_index),
+      .in_data   (issue_data),
+      .track_room(track_room),
+      .aw_valid  (rec_aw_valid),
+      .aw_ready  (rec_aw_ready),
+      .aw_id     (rec_aw_id),
+      .aw_addr   (rec_aw_addr),
+      .aw_slot   (rec_aw_slot),
+      .w_valid   (rec_w_valid),
+      .w_ready   (rec_w_ready),
+      .w_data    (rec_w_data),
+      .w_last    (rec_w_last)
+  );
+
+  // ===========================================================================
+  // Write channel arbiter
+  // ===========================================================================
+  // Writer 0 carries the records and has priority. The label image, remap
+  // table and histogram writers are to take the following writer ports.
+  logic [WRITERS-1:0]                 arb_aw_valid;
+  logic [WRITERS-1:0]                 arb_aw_ready;
+  logic [WRITERS-1:0][  AXI_ID_W-1:0] arb_aw_id;
+  logic [WRITERS-1:0][AXI_ADDR_W-1:0] arb_aw_addr;
+  logic [WRITERS-1:0][           7:0] arb_aw_len;
+  logic [WRITERS-1:0]                 arb_w_valid;
+  logic [WRITERS-1:0]                 arb_w_ready;
+  logic [WRITERS-1:0][AXI_DATA_W-1:0] arb_w_data;
+  logic [WRITERS-1:0]                 arb_w_last;
+
+  assign arb_aw_valid[REC_WRITER] = rec_aw_valid;
+  assign arb_aw_id[REC_WRITER]    = rec_aw_id;
+  assign arb_aw_addr[REC_WRITER]  = rec_aw_addr;
+  assign arb_aw_len[REC_WRITER]   = REC_LEN;
+  assign arb_w_valid[REC_WRITER]  = rec_w_valid;
+  assign arb_w_data[REC_WRITER]   = rec_w_data;
+  assign arb_w_last[REC_WRITER]   = rec_w_last;
+  assign rec_aw_ready             = arb_aw_ready[REC_WRITER];
+  assign rec_w_ready              = arb_w_ready[REC_WRITER];
+
+  usk_dma_arb #(
+      .WRITERS(WRITERS)
+  ) u_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .aw_valid(arb_aw_valid),
+      .aw_ready(arb_aw_ready),
+      .aw_id   (arb_aw_id),
+      .aw_addr (arb_aw_addr),
+      .aw_len  (arb_aw_len),
+      .w_valid (arb_w_valid),
+      .w_ready (arb_w_ready),
+      .w_data  (arb_w_data),
+      .w_last  (arb_w_last),
+      .awvalid (axi.awvalid),
+      .awready (axi.awready),
+      .awid    (axi.awid),
+      .awaddr  (axi.awaddr),
+      .awlen   (axi.awlen),
+      .awsize  (axi.awsize),
+      .awburst (axi.awburst),
+      .awcache (axi.awcache),
+      .awprot  (axi.awprot),
+      .wvalid  (axi.wvalid),
+      .wready  (axi.wready),
+      .wdata   (axi.wdata),
+      .wstrb   (axi.wstrb),
+      .wlast   (axi.wlast)
+  );
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+  logic     resp_busy;
+  logic     stray_valid;
+  usk_err_t stray_event;
+
+  usk_dma_resp #(
+      .OUTSTANDING(OUTSTANDING)
+  ) u_resp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .track_valid(rec_aw_valid && rec_aw_ready),
+      .track_cam  (CAM_W'(rec_aw_id)),
+      .track_slot (rec_aw_slot),
+      .track_room (track_room),
+      .bid        (axi.bid),
+      .bresp      (axi.bresp),
+      .bvalid     (axi.bvalid),
+      .bready     (axi.bready),
+      .done_valid (done_valid),
+      .done_cam   (done_cam),
+      .done_slot  (done_slot),
+      .done_resp  (done_resp),
+      .event_busy (resp_busy),
+      .stray_valid(stray_valid),
+      .stray_event(stray_event)
+  );
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+  // A bus error and a stray response come from different responses, so they
+  // never meet in one cycle.
+  usk_dma_err u_err (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .resp_valid   (bus_valid || stray_valid),
+      .resp_event   (stray_valid ? stray_event : bus_event),
+      .resp_busy    (resp_busy),
+      .full_valid   (full_valid),
+      .full_event   (full_event),
+      .full_busy    (full_busy),
+      .restart_valid(restart_valid),
+      .restart_event(restart_event),
+      .err          (err)
+  );
+
+endmodule
