@@ -1,0 +1,53 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Ustka-CCL
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD_DIR   ?= build
+JOBS        ?= $(shell nproc)
+TOP         := usk_top
+
+# Shipped builds and their options
+BUILDS      := minimal
+DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
+DEFS_default :=
+
+plusdefs     = $(addprefix +define+,$(DEFS_$(1)))
+dashdefs     = $(addprefix -D,$(DEFS_$(1)))
+
+.PHONY: all lint test elab clean versions
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(call dashdefs,$*) \
+	  -f rtl/usk.f -f rtl/usk_chk.f
+	slang --top $(TOP) $(call dashdefs,$*) -f rtl/usk.f -f rtl/usk_chk.f \
+	  -Wextra --error-limit=20
+
+# =============================================================================
+# Tests
+# =============================================================================
+test:
+	@mkdir -p $(BUILD_DIR)/test
+	SIM_CMD_PREFIX="$(SIM_BIN) sim" KNOWN_ISSUES=doc/known_issues.rst \
+	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call ELAB_CMD,rtl/usk.f,$(TOP),$(call dashdefs,$*))
+
+versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run the test list in parallel and count results
+# =============================================================================
+# Usage: run_tests.sh LIST BUILD_DIR JOBS
+# Each list line: name | file list | top | options. The simulator command
+# comes from $SIM_CMD_PREFIX, so this script names no tool.
+set -u
+list=$1
+out=$2
+jobs=${3:-4}
+mkdir -p "$out"
+
+run_one() {
+  local name=$1 flist=$2 top=$3 opts=$4
+  local log="$out/$name.log"
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD_PREFIX -f "$flist" --top "$top" $opts >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
+    echo "PASS $name" >"$out/$name.result"
+  else
+    {
+      echo "FAIL $name (exit $rc, log $log)"
+      tail -n 5 "$log" | sed 's/^/    /'
+    } >"$out/$name.result"
+  fi
+  cat "$out/$name.result"
+}
+
+rm -f "$out"/*.result
+while IFS='|' read -r name flist top opts; do
+  name=$(echo "$name" | xargs)
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$name" "$(echo "$flist" | xargs)" "$(echo "$top" | xargs)" "$opts" &
+done <"$list"
+wait
+cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
+
+# A failing test named as ``test NAME`` in the known-issues list does not
+# fail the run, and is reported on its own line.
+known=""
+unexpected=0
+while read -r _ name _; do
+  if [ -f "${KNOWN_ISSUES:-}" ] && grep -q "test \`\`$name\`\`" "$KNOWN_ISSUES"; then
+    known="$known $name"
+  else
+    unexpected=$((unexpected + 1))
+  fi
+done < <(grep '^FAIL' "$out/results.txt")
+passed=$(grep -c '^PASS' "$out/results.txt")
+[ -n "$known" ] && echo "known failures, listed in the known-issues list:$known"
+echo "$passed passed, $unexpected failed"
+[ "$passed" -gt 0 ] && [ "$unexpected" -eq 0 ]
