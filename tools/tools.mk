@@ -2,10 +2,9 @@
 # tools.mk : commands of the simulator, synthesis and equivalence tools
 # =============================================================================
 
-# Simulation: $(call SIM_CMD,file-list,top,seed,extra-options)
+# Simulation of one test: tools/sim.sh FILE_LIST TOP SEED RANDOM_MODULES ARGS
 SIM_BIN       ?= poppy
-SIM_CMD        = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) $(4)
-SIM_RANDOM    ?= --two-state=random:$(1) --two-state-module $(2)
+SIM_WRAPPER    = tools/sim.sh
 
 # Elaboration check: $(call ELAB_CMD,file-list,top,defines)
 ELAB_BIN      ?= gatesyn
