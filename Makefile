@@ -35,7 +35,7 @@ lint-%:
 # =============================================================================
 test:
 	@mkdir -p $(BUILD_DIR)/test
-	SIM_CMD_PREFIX="$(SIM_BIN) sim" KNOWN_ISSUES=doc/known_issues.rst \
+	SIM_WRAPPER=$(SIM_WRAPPER) SIM_BIN=$(SIM_BIN) KNOWN_ISSUES=doc/known_issues.rst \
 	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
 
 # =============================================================================

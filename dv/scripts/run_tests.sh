@@ -3,8 +3,8 @@
 # run_tests.sh : run the test list in parallel and count results
 # =============================================================================
 # Usage: run_tests.sh LIST BUILD_DIR JOBS
-# Each list line: name | file list | top | options. The simulator command
-# comes from $SIM_CMD_PREFIX, so this script names no tool.
+# Each list line: name | file list | top | seed | random-start modules | args.
+# The simulator is reached through $SIM_WRAPPER, so this script names no tool.
 set -u
 list=$1
 out=$2
@@ -12,10 +12,10 @@ jobs=${3:-4}
 mkdir -p "$out"
 
 run_one() {
-  local name=$1 flist=$2 top=$3 opts=$4
+  local name=$1 flist=$2 top=$3 seed=$4 random=$5 args=$6
   local log="$out/$name.log"
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-600}" $SIM_CMD_PREFIX -f "$flist" --top "$top" $opts >"$log" 2>&1
+  timeout "${TEST_TIMEOUT:-600}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" $args >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     echo "PASS $name" >"$out/$name.result"
@@ -29,12 +29,13 @@ run_one() {
 }
 
 rm -f "$out"/*.result
-while IFS='|' read -r name flist top opts; do
+while IFS='|' read -r name flist top seed random args; do
   name=$(echo "$name" | xargs)
   [ -z "$name" ] && continue
   case "$name" in \#*) continue ;; esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$name" "$(echo "$flist" | xargs)" "$(echo "$top" | xargs)" "$opts" &
+  run_one "$name" "$(echo "$flist" | xargs)" "$(echo "$top" | xargs)" \
+    "$(echo "$seed" | xargs)" "$(echo "$random" | xargs)" "$args" &
 done <"$list"
 wait
 cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
