@@ -129,17 +129,22 @@ and height H of a frame come from the context set committed for it (section
 
 The input sustains one beat per clock on the granted camera. With at least 32
 cycles of horizontal blanking per line and widths up to 8,192, TREADY of the
-granted camera stays high. A camera that is not granted sees TREADY fall once
-its input buffer is full, so its receiver must hold its data.
+granted camera stays high. Each camera has an input buffer of eight beats. A
+camera that is not granted sees TREADY fall once its input buffer is full, so
+its receiver must hold its data. TREADY is low during reset and in the first
+cycle after ``rst_n`` rises, so a beat offered in that cycle is held by the
+source and accepted in the next one.
 
 3.2 Arbitration
 ---------------
 
 The arbiter grants one camera from the start of frame until the frame ends,
-in round-robin order among enabled cameras whose buffered data begins with a
-start of frame. A camera whose ``CAM_CTRL.ENABLE`` bit, or the global
-``CTRL.ENABLE`` bit, is clear has its beats accepted and discarded. Setting
-the bit takes effect at the next start of frame.
+in round-robin order, starting after the camera granted last, among cameras
+whose buffered data begins with a start of frame. Enable is sampled on each
+start-of-frame beat. A frame that starts while the camera's
+``CAM_CTRL.ENABLE`` bit, or the global ``CTRL.ENABLE`` bit, is clear is
+accepted and discarded whole without an error. Setting the bit therefore
+takes effect at the next start of frame.
 
 3.3 Frame Integrity
 -------------------
@@ -177,10 +182,19 @@ the frame's sequence number (section 9), and the other cameras continue.
        grant is released.
      - timeout
 
+Beats without a start of frame after reset, after a timeout, or after the
+rest of a short line's frame are dropped. Only those after reset or a timeout
+are logged (NO_SOF), once per run of dropped beats. EXTRA_LINE is logged once
+per frame. A long line is logged on every long line.
+
 A truncated frame has a cut point, the row R and column C of its first
-missing pixel. C is 0 when whole rows are missing. Rows past the cut are not
-processed, and the frame's last processed row is the padded one (or row R - 1
-when C is 0).
+missing pixel, where C is four times the beats of row R received before the
+cut. C is 0 when row R is missing whole (start of frame or timeout at a row
+boundary). The rest of row R is padded with background. When C > 0 and
+R < H - 1, one more row of background follows, so the frame's last processed
+row is R + 1. Otherwise it is R. Rows past that are not processed. The cut
+point is stored in the frame's slot before any padded pixel leaves the
+ingress.
 
 4 Frames, Contexts and Slots
 ============================
@@ -188,8 +202,8 @@ when C is 0).
 Each camera has eight context sets (section 5.4) and a selector
 (``CAM_SELECT``). When the first beat of a frame is accepted, the selected set
 is copied into one of four in-flight slots, together with the camera number,
-the set number and the camera's 16-bit sequence number, which then
-increments. The copy is the commit. A register write in the same cycle as a
+the set number and the camera's 16-bit sequence number, which is 0 after
+reset and then increments by one per committed frame. The copy is the commit. A register write in the same cycle as a
 commit does not reach the copy. Firmware rewrites a set that the selector
 does not name and then switches with one selector write.
 
@@ -409,63 +423,53 @@ offset.
 ----------------
 
 Set ``s`` of camera ``c`` is at ``0x1000 + 0x400*c + 0x80*s`` plus the
-offset in the table below. Every set register can be read back.
+offset in the table below. Every set register can be read back. Reserved
+offsets read as zero and ignore writes. The sets are held in RAM and are not
+reset, so firmware writes every set before it selects it. A width or height
+of 0 is taken as 1, and one above the build's maximum as that maximum.
 
 .. list-table::
    :header-rows: 1
 
    * - Offset
      - Name
-     - Reset
      - Fields
    * - 0x00
      - SET_FRAME_SIZE
-     - max
-     - [13:0] width W (1 to MAX_WIDTH), [29:16] height H (1 to MAX_HEIGHT).
-       Resets to MAX_WIDTH and MAX_HEIGHT
+     - [13:0] width W (1 to MAX_WIDTH), [29:16] height H (1 to MAX_HEIGHT)
    * - 0x04
      - SET_TIMEOUT
-     - 0
      - [23:0] cycles without a beat while granted before the frame is
        truncated. 0 disables the timeout
    * - 0x08
      - SET_THRESH
-     - 0
      - [11:0] low threshold, [27:16] high threshold
    * - 0x0C
      - SET_CLASSIFY
-     - 0
      - [2:0] threshold source, [6:4] LUT source A, [10:8] LUT source B,
        [12] LUT pair addressing, [13] LUT page, [18:16] combination,
        [20] invert, [25:24] Sobel shift
    * - 0x10
      - SET_ROI_ENABLE
-     - 0
      - [7:0] one enable per ROI
    * - 0x14
      - SET_MORPH
-     - 0
-     - [1:0] stage 0 mode, [12:4] stage 0 mask, [17:16] stage 1 mode,
-       [28:20] stage 1 mask
+     - [8:0] stage 0 mask, [10:9] stage 0 mode, [24:16] stage 1 mask,
+       [26:25] stage 1 mode
    * - 0x18
      - SET_AREA_MIN
-     - 0
      - [26:0] smallest area kept
    * - 0x1C
      - SET_AREA_MAX
-     - 0
      - [26:0] largest area kept, 0 for no limit
    * - 0x20
      - SET_OPTIONS
-     - 0
      - [0] border removal, [1] label image
    * - 0x40 + 8r
      - SET_ROI_X(r)
-     - 0
      - [12:0] x0, [28:16] x1 of ROI r
    * - 0x44 + 8r
      - SET_ROI_Y(r)
-     - 0
      - [12:0] y0, [28:16] y1 of ROI r
 
 The sources are 0 raw gray, 1 smoothed, 2 Sobel magnitude, 3 3x3 maximum and
@@ -702,19 +706,27 @@ AWCACHE is 0011 and AWPROT 000. Write data of a burst may be sent before,
 with or after its address. Several bursts may be outstanding, and their
 responses may return in any order allowed by AXI4 for their IDs.
 
-A response that matches no outstanding write is ignored, and an error is
-logged.
+A response that matches no outstanding write is ignored and logged as
+STRAY_RESP with camera ID[1:0], sequence number 0 and the ID as detail. Up to
+16 bursts are outstanding. Frames are published, and their slots released, in
+the order their frame-end records reached the DMA, so a slow response on one
+camera can delay another camera's publication.
 
 7.3 Bus Errors
 --------------
 
 An SLVERR or DECERR response halts that camera's ring. The frame in progress
 is not published, later records of that camera are discarded, CAM_STATUS.HALTED
-and CAM_IRQ.HALT are set, and an error is logged. The other cameras continue.
-Writing CAM_CTRL.RESTART clears HALTED. Writing starts again at RING_HEAD with
-the first frame of the camera committed after the restart. A frame of the
-camera already committed at the restart is dropped whole and counted in
-CAM_DROPS.
+and CAM_IRQ.HALT are set, and the error is logged once. Further error
+responses on a halted ring are not logged. The other cameras continue.
+Frames discarded while the ring is halted are not counted in CAM_DROPS, and
+the next frame-end record written to the ring has status bit 8 set.
+
+Writing CAM_CTRL.RESTART clears HALTED. A restart of a ring that is not
+halted is ignored. Writing starts again at RING_HEAD with the first frame of
+the camera committed after the restart. A frame of the camera already
+committed at the restart is dropped whole, counted in CAM_DROPS and logged as
+RESTART_DROP.
 
 8 Interrupts
 ============
@@ -781,7 +793,8 @@ set. The codes are listed below.
      - RESTART_DROP
      - 0
 
-Codes that have no frame (NO_SOF) carry the camera's next sequence number.
+NO_SOF and EXTRA_LINE carry the sequence number of the camera's last
+committed frame, or 0 before the first.
 
 9.1 Error Injection
 -------------------
