@@ -325,9 +325,11 @@ The global registers are listed below.
      - [11:0] index, [12] page
    * - 0x044
      - LUT_DATA
-     - RW
-     - 0
-     - [0] LUT bit at LUT_ADDR. A write also increments LUT_ADDR
+     - WO
+     - -
+     - [0] LUT bit written at LUT_ADDR in all four lane copies. The write
+       then increments LUT_ADDR, wrapping from page 1 index 4095 to page 0
+       index 0. Reads return 0
 
 5.3 Camera Registers
 --------------------
@@ -473,8 +475,9 @@ of 0 is taken as 1, and one above the build's maximum as that maximum.
      - [12:0] y0, [28:16] y1 of ROI r
 
 The sources are 0 raw gray, 1 smoothed, 2 Sobel magnitude, 3 3x3 maximum and
-4 3x3 minimum. Without the gray stage every source is the raw gray. The
-combinations are 0 threshold, 1 LUT, 2 AND, 3 OR and 4 XOR. Morphology modes
+4 3x3 minimum, and codes 5 to 7 select the raw gray. Without the gray stage
+every source is the raw gray. The combinations are 0 threshold, 1 LUT, 2 AND,
+3 OR and 4 XOR, and codes 5 to 7 mean threshold only. Morphology modes
 are 0 pass, 1 erode and 2 dilate.
 
 5.5 Classification
@@ -488,7 +491,9 @@ ROI is enabled, a pixel stays foreground only inside the union of the enabled
 rectangles, with x0 <= x <= x1 and y0 <= y <= y1. Pixels past the width are
 background.
 
-A LUT write takes effect between two beats. Pixels of an in-flight frame
+A LUT write takes effect between two beats. A write that needs a LUT word
+the classifier does not hold yet (the first write after a LUT_ADDR write, or
+one that crosses a 64-entry boundary) holds the pixel input for a few cycles. Pixels of an in-flight frame
 classified after the write see the new bit, so the boundary inside a frame is
 not defined. Firmware writes the page that no in-flight frame uses and
 switches pages through a context set.

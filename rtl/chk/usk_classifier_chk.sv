@@ -1,0 +1,58 @@
+// =============================================================================
+// usk_classifier_chk.sv : classifier handshake and register assertions
+// =============================================================================
+
+module usk_classifier_chk
+  import usk_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           in_valid,
+    input logic           in_ready,
+    input usk_gray_beat_t in_data,
+    input logic           out_valid,
+    input logic           out_ready,
+    input usk_beat_t      out_data,
+    input logic           csr_req,
+    input logic           csr_ack
+);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+  out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  reset_closed :
+  assert property (@(posedge clk) !rst_n |=> !in_ready);
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  ack_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |-> csr_req);
+
+  ack_single :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |=> !csr_ack);
+
+  // ===========================================================================
+  // Foreground
+  // ===========================================================================
+  fg_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> (out_data.fg & ~out_data.in_frame) == '0);
+
+  flush_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_data.flush |-> out_data.fg == '0);
+
+endmodule
