@@ -25,10 +25,10 @@ all: lint test elab
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	verilator --lint-only -Wall --top-module $(TOP) $(call dashdefs,$*) \
+	verilator --lint-only -Wall --top-module $(TOP) $(call dashdefs,$*) rtl/lint/usk_waivers.vlt \
 	  -f rtl/usk.f -f rtl/usk_chk.f
 	slang --top $(TOP) $(call dashdefs,$*) -f rtl/usk.f -f rtl/usk_chk.f \
-	  -Wextra --error-limit=20
+	  -Werror --error-limit=20
 
 # =============================================================================
 # Tests
