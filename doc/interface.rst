@@ -223,11 +223,18 @@ frame therefore never waits for the next frame.
 ----------------
 
 The register port is APB4 with 32-bit data. Every access completes within
-four cycles of the access phase. An access to an unmapped address, or to a
-register of a feature that is not built, completes with PSLVERR and has no
-effect. Writes to read-only registers are ignored without error. PSTRB must be
-all ones for a write. A write with other strobes is ignored and answers
-PSLVERR. PREADY is low while ``rst_n`` is low. Reserved bits read as zero.
+four cycles of the access phase, except a context-set access and a LUT_DATA
+write, which complete within 16. A write takes effect in the first cycle of
+its access phase. An access to an unmapped or unaligned address, or to a
+global or camera register of a feature that is not built, completes with
+PSLVERR and has no effect. The context-set registers exist in every build.
+Writes to read-only registers are ignored without error, and reads of
+write-only registers return 0. PSTRB must be all ones for a write. A write
+with other strobes is ignored and answers PSLVERR. PREADY is low while
+``rst_n`` is low. Reserved bits read as zero.
+
+Counters are 32 bits wide and wrap, except ECC_CORR and ECC_UNCORR, which
+saturate.
 
 Write-one-to-clear bits are cleared by writing 1. If hardware sets a bit in
 the same cycle, the bit stays set. A counter write clears the counter, and an
@@ -739,12 +746,16 @@ RESTART_DROP.
 Both interrupt outputs are levels. ``irq_cam[c]`` is high while any bit of
 CAM_IRQ of camera c is set together with its enable in CAM_IRQ_EN, and
 ``irq_err`` likewise with ERR_IRQ and ERR_IRQ_EN. CAM_IRQ.TRUNC is set when a
-truncated frame of the camera is published.
+truncated frame of the camera is published, while CAM_TRUNCS counts every
+truncated frame when the ingress cuts it, so a truncated frame that is later
+dropped is counted without an interrupt.
 
 9 Errors
 ========
 
-The error log holds up to 16 entries in arrival order. Each entry has a code,
+The error log holds up to 16 entries in arrival order. Entries that arrive
+in the same cycle are stored in the order ingress, labeler, filter, record
+DMA, memory errors. Each entry has a code,
 the camera, the frame's sequence number and a detail word. When the log is
 full a new entry is lost, the lost count increments and ERR_IRQ.OVERFLOW is
 set. The codes are listed below.
