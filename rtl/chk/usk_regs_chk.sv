@@ -26,6 +26,13 @@ module usk_regs_chk
 );
 
   localparam int unsigned ACCESS_LIMIT = 4;
+  localparam int unsigned SLOW_ACCESS_LIMIT = 16;
+
+  logic slow_access;
+  logic set_window;
+
+  assign set_window  = paddr >= SET_BASE && paddr < SET_BASE + 16'h1000;
+  assign slow_access = set_window || (pwrite && paddr == REG_LUT_DATA);
 
   default clocking @(posedge clk);
   endclocking
@@ -78,11 +85,18 @@ module usk_regs_chk
   a_access_bound :
   assert property (disable iff (!rst_n) psel && penable && !$past(
       penable
-  ) |-> ##[0:ACCESS_LIMIT-1] pready)
+  ) && !slow_access |-> ##[0:ACCESS_LIMIT-1] pready)
   else $error("usk_regs: access took more than four cycles");
 
+  a_slow_access_bound :
+  assert property (disable iff (!rst_n) psel && penable && !$past(
+      penable
+  ) && slow_access |-> ##[0:SLOW_ACCESS_LIMIT-1] pready)
+  else $error("usk_regs: context-set or LUT access took more than 16 cycles");
+
+  // Context sets live in RAM without reset, so only their reads may be unknown
   a_read_known :
-  assert property (disable iff (!rst_n) pready && !pwrite |-> !$isunknown(prdata))
+  assert property (disable iff (!rst_n) pready && !pwrite && !set_window |-> !$isunknown(prdata))
   else $error("usk_regs: unknown read data");
 
   // ===========================================================================
