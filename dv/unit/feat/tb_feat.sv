@@ -1,0 +1,1010 @@
+// =============================================================================
+// tb_feat.sv : feature store and completion unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_feat;
+  import usk_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and units
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  usk_featop_if featop_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_done_if done_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_rec_if rec_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_free_if free_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_slot_if slot_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  usk_inject_t inject;
+  logic        ecc_corr;
+  logic        ecc_uncorr;
+
+  usk_feature_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .featop    (featop_if.dst),
+      .done      (done_if.src),
+      .inject    (inject),
+      .ecc_corr  (ecc_corr),
+      .ecc_uncorr(ecc_uncorr)
+  );
+
+  usk_completion u_comp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done_if.dst),
+      .slots(slot_if.user),
+      .rec  (rec_if.src),
+      .free (free_if.src)
+  );
+
+  // ===========================================================================
+  // Reference records
+  // ===========================================================================
+  typedef struct {
+    longint area;
+    longint x_min;
+    longint x_max;
+    longint y_min;
+    longint y_max;
+    longint gray_sum;
+    longint gray_min;
+    longint gray_max;
+    longint sum_x;
+    longint sum_y;
+    longint sum_x2;
+    longint sum_y2;
+    longint sum_xy;
+    longint xpy_min;
+    longint xpy_max;
+    longint xmy_min;
+    longint xmy_max;
+    longint q1;
+    longint q2;
+    longint q3;
+    longint qd;
+    longint last_end;
+    bit     poison;
+    bit     garbage;
+  } ref_rec_t;
+
+  typedef struct {
+    bit             frame_end;
+    int             label;
+    int             slot;
+    ref_rec_t       rec;
+    usk_frame_end_t end_info;
+  } exp_done_t;
+
+  ref_rec_t       model                 [int];
+  exp_done_t      exp_done              [    $];
+  usk_rec_entry_t exp_rec               [    $];
+  bit             pending_free          [int];
+  int             pool                  [    $];
+  bit             slot_free             [SLOTS];
+  int             frame_count           [SLOTS];
+  int             frame_filtered        [SLOTS];
+  longint         frame_area            [SLOTS];
+  int             frame_poisoned        [SLOTS];
+
+  int             errors = 0;
+  int             dones_seen = 0;
+  int             recs_seen = 0;
+  int             frees_seen = 0;
+  int             corr_seen = 0;
+  int             uncorr_seen = 0;
+  int             singles_armed = 0;
+  int             doubles_armed = 0;
+  longint         valid_cycles = 0;
+  longint         queue_full_cycles = 0;
+  bit             measure_issue = 0;
+  longint         issue_cycles = 0;
+  longint         issue_ops = 0;
+  longint         issue_hazard = 0;
+  longint         issue_bank = 0;
+  longint         issue_credit = 0;
+  longint         issue_held = 0;
+  longint         stall_cycles = 0;
+  bit             measure = 0;
+  int             rec_ready_pct = 70;
+  int             free_ready_pct = 80;
+  int             done_ready_pct = 100;
+  int             seq_next = 0;
+
+  function automatic longint sq_sum(longint n);
+    return n * (n + 1) * (2 * n + 1) / 6;
+  endfunction
+
+  // Add one run or tally to the reference
+  function automatic void ref_add(int label, usk_run_feat_t a);
+    ref_rec_t r;
+    longint   n;
+    longint   xs;
+    longint   xe;
+    longint   y;
+    n = a.area;
+    if (a.fresh) begin
+      r          = '{default: 0};
+      r.x_min    = 1 << 30;
+      r.y_min    = 1 << 30;
+      r.gray_min = 1 << 30;
+      r.xpy_min  = 1 << 30;
+      r.xmy_min  = 1 << 30;
+      r.y_max    = -1;
+    end else begin
+      r = model[label];
+    end
+    r.poison |= a.poison;
+    if (n == 0) begin
+      r.q1 += a.q1;
+      r.q2 += a.q2;
+      model[label] = r;
+      return;
+    end
+    xs = a.x_start;
+    xe = a.x_end;
+    y  = a.row;
+    if (y > r.y_max) r.last_end = xe;
+    else if (y == r.y_max && xe > r.last_end) r.last_end = xe;
+    r.area += n;
+    if (xs < r.x_min) r.x_min = xs;
+    if (xe > r.x_max) r.x_max = xe;
+    if (y < r.y_min) r.y_min = y;
+    if (y > r.y_max) r.y_max = y;
+    r.gray_sum += a.gray_sum;
+    if (a.gray_min < r.gray_min) r.gray_min = a.gray_min;
+    if (a.gray_max > r.gray_max) r.gray_max = a.gray_max;
+    r.sum_x += a.sum_x;
+    r.sum_x2 += a.sum_x2;
+    r.sum_y += y * n;
+    r.sum_y2 += y * y * n;
+    r.sum_xy += y * longint'(a.sum_x);
+    if (xs + y < r.xpy_min) r.xpy_min = xs + y;
+    if (xe + y > r.xpy_max) r.xpy_max = xe + y;
+    if (xs - y + MAX_HEIGHT < r.xmy_min) r.xmy_min = xs - y + MAX_HEIGHT;
+    if (xe - y + MAX_HEIGHT > r.xmy_max) r.xmy_max = xe - y + MAX_HEIGHT;
+    r.q1 += a.q1;
+    r.q2 += a.q2;
+    r.q3 += a.q3;
+    r.qd += a.qd;
+    model[label] = r;
+  endfunction
+
+  function automatic void ref_merge(int winner, int loser, bit poison);
+    ref_rec_t w;
+    ref_rec_t l;
+    w = model[winner];
+    l = model[loser];
+    if (l.y_max > w.y_max) w.last_end = l.last_end;
+    else if (l.y_max == w.y_max && l.last_end > w.last_end) w.last_end = l.last_end;
+    w.area += l.area;
+    w.x_min = (l.x_min < w.x_min) ? l.x_min : w.x_min;
+    w.x_max = (l.x_max > w.x_max) ? l.x_max : w.x_max;
+    w.y_min = (l.y_min < w.y_min) ? l.y_min : w.y_min;
+    w.y_max = (l.y_max > w.y_max) ? l.y_max : w.y_max;
+    w.gray_sum += l.gray_sum;
+    w.gray_min = (l.gray_min < w.gray_min) ? l.gray_min : w.gray_min;
+    w.gray_max = (l.gray_max > w.gray_max) ? l.gray_max : w.gray_max;
+    w.sum_x += l.sum_x;
+    w.sum_y += l.sum_y;
+    w.sum_x2 += l.sum_x2;
+    w.sum_y2 += l.sum_y2;
+    w.sum_xy += l.sum_xy;
+    w.xpy_min = (l.xpy_min < w.xpy_min) ? l.xpy_min : w.xpy_min;
+    w.xpy_max = (l.xpy_max > w.xpy_max) ? l.xpy_max : w.xpy_max;
+    w.xmy_min = (l.xmy_min < w.xmy_min) ? l.xmy_min : w.xmy_min;
+    w.xmy_max = (l.xmy_max > w.xmy_max) ? l.xmy_max : w.xmy_max;
+    w.q1 += l.q1;
+    w.q2 += l.q2;
+    w.q3 += l.q3;
+    w.qd += l.qd;
+    w.poison |= l.poison | poison;
+    w.garbage |= l.garbage;
+    model[winner] = w;
+    model.delete(loser);
+  endfunction
+
+  // Reference record as the filter would see it from the store
+  function automatic usk_feat_t ref_to_feat(ref_rec_t r);
+    usk_feat_t f;
+    f.area     = F_AREA_W'(r.area);
+    f.x_min    = COL_W'(r.x_min);
+    f.x_max    = COL_W'(r.x_max);
+    f.y_min    = ROW_W'(r.y_min);
+    f.y_max    = ROW_W'(r.y_max);
+    f.gray_sum = F_GSUM_W'(r.gray_sum);
+    f.gray_min = PIX_W'(r.gray_min);
+    f.gray_max = PIX_W'(r.gray_max);
+    f.sum_x    = F_SUM_W'(r.sum_x);
+    f.sum_y    = F_SUM_W'(r.sum_y);
+    f.sum_x2   = F_SUM_W'(r.sum_x2);
+    f.sum_y2   = F_SUM_W'(r.sum_y2);
+    f.sum_xy   = F_SUM_W'(r.sum_xy);
+    f.xpy_min  = F_DIAG_W'(r.xpy_min);
+    f.xpy_max  = F_DIAG_W'(r.xpy_max);
+    f.xmy_min  = F_DIAG_W'(r.xmy_min);
+    f.xmy_max  = F_DIAG_W'(r.xmy_max);
+    f.q1       = F_QUAD_W'(r.q1);
+    f.q2       = F_QUAD_W'(r.q2);
+    f.q3       = F_QUAD_W'(r.q3);
+    f.qd       = F_QUAD_W'(r.qd);
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Reference filter and record layout
+  // ===========================================================================
+  function automatic bit ref_format(usk_feat_t f, longint last_end, bit poison, usk_slot_t s,
+                                    output usk_comp_rec_t rec);
+    longint area;
+    longint reach;
+    longint euler_sum;
+    longint euler;
+    bit     border;
+    bit     incomplete;
+    bit     drop;
+    area = f.area;
+    reach = NUM_3X3;
+    border = f.x_min == 0 || f.y_min == 0 || longint'(f.x_max) == longint'(s.ctx.width) - 1 ||
+        longint'(f.y_max) == longint'(s.ctx.height) - 1;
+    incomplete = s.cut && (longint'(f.y_max) >= longint'(s.cut_row) - reach ||
+        (longint'(f.y_max) == longint'(s.cut_row) - reach - 1 &&
+         last_end >= longint'(s.cut_col) - reach - 1));
+    drop = area < s.ctx.area_min || (s.ctx.area_max != 0 && area > s.ctx.area_max) ||
+        (s.ctx.border_remove && border);
+    euler_sum = longint'(f.q1) - longint'(f.q3) - 2 * longint'(f.qd);
+    if (euler_sum >= 0) euler = euler_sum / 4;
+    else euler = -((-euler_sum + 3) / 4);
+    rec                  = '0;
+    rec.flags.kind       = KIND_COMPONENT;
+    rec.flags.border     = border;
+    rec.flags.incomplete = incomplete;
+    rec.flags.poisoned   = poison;
+    rec.flags.overflowed = s.status.overflowed;
+    rec.area             = 27'(f.area);
+    rec.x_min            = 13'(f.x_min);
+    rec.x_max            = 13'(f.x_max);
+    rec.y_min            = 13'(f.y_min);
+    rec.y_max            = 13'(f.y_max);
+    rec.gray_sum         = 38'(f.gray_sum);
+    rec.gray_min         = f.gray_min;
+    rec.gray_max         = f.gray_max;
+    rec.sum_x            = 38'(f.sum_x);
+    rec.sum_y            = 38'(f.sum_y);
+    rec.sum_x2           = 51'(f.sum_x2);
+    rec.sum_y2           = 51'(f.sum_y2);
+    rec.sum_xy           = 50'(f.sum_xy);
+    rec.span_xpy         = 14'(longint'(f.xpy_max) - longint'(f.xpy_min));
+    rec.span_xmy         = 14'(longint'(f.xmy_max) - longint'(f.xmy_min));
+    rec.quad_corner      = 27'(longint'(f.q1) + longint'(f.q3));
+    rec.quad_edge        = 27'(f.q2);
+    rec.quad_diag        = 27'(f.qd);
+    rec.euler            = 26'(euler);
+    return drop;
+  endfunction
+
+  // ===========================================================================
+  // Done monitor
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && done_if.valid && done_if.ready) begin
+      usk_done_t     got;
+      exp_done_t     want;
+      usk_comp_rec_t rec;
+      usk_end_rec_t  end_rec;
+      usk_slot_t     s;
+      bit            drop;
+      got = done_if.data;
+      dones_seen++;
+      if (exp_done.size() == 0) begin
+        $error("done with nothing expected: label %0d", got.label);
+        errors++;
+      end else begin
+        want = exp_done.pop_front();
+        s    = slot_if.info[want.slot];
+        if (got.frame_end != want.frame_end || got.slot != want.slot) begin
+          $error("done kind or slot: got end %0b slot %0d, want end %0b slot %0d", got.frame_end,
+                 got.slot, want.frame_end, want.slot);
+          errors++;
+        end else if (want.frame_end) begin
+          if (got.end_info != want.end_info) begin
+            $error("frame end info mismatch on slot %0d", want.slot);
+            errors++;
+          end
+          end_rec                  = '0;
+          end_rec.flags.kind       = KIND_FRAME_END;
+          end_rec.flags.overflowed = s.status.overflowed | want.end_info.overflowed;
+          end_rec.records          = 24'(frame_count[want.slot] - frame_filtered[want.slot]);
+          end_rec.camera           = 8'(s.tag.cam);
+          end_rec.set              = 8'(s.tag.set);
+          end_rec.seq              = s.tag.seq;
+          end_rec.status           = s.status;
+          end_rec.status[0]        = s.status.truncated | want.end_info.truncated;
+          end_rec.status[1]        = s.status.overflowed | want.end_info.overflowed;
+          end_rec.width            = 14'(s.ctx.width);
+          end_rec.height           = 14'(s.ctx.height);
+          end_rec.last_row         = 13'(want.end_info.last_row);
+          end_rec.components       = 27'(frame_count[want.slot]);
+          end_rec.filtered         = 27'(frame_filtered[want.slot]);
+          end_rec.fg_pixels        = 27'(frame_area[want.slot] + want.end_info.unlabeled);
+          end_rec.unlabeled        = want.end_info.unlabeled;
+          end_rec.ecc_uncorrected  = 16'(frame_poisoned[want.slot]);
+          exp_rec.push_back('{ENTRY_FRAME_END, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, end_rec});
+          frame_count[want.slot]    = 0;
+          frame_filtered[want.slot] = 0;
+          frame_area[want.slot]     = 0;
+          frame_poisoned[want.slot] = 0;
+        end else begin
+          usk_feat_t f;
+          longint    last_end;
+          if (got.label != want.label || got.poison != want.rec.poison) begin
+            $error("done label %0d poison %0b, want label %0d poison %0b", got.label, got.poison,
+                   want.label, want.rec.poison);
+            errors++;
+          end
+          if (want.rec.garbage) begin
+            f        = got.feat;
+            last_end = got.end_info.unlabeled[COL_W-1:0];
+          end else begin
+            f        = ref_to_feat(want.rec);
+            last_end = want.rec.last_end;
+            if (got.feat != f) begin
+              $error("done features of label %0d differ:\n got  %p\n want %p", got.label, got.feat,
+                     f);
+              errors++;
+            end
+            if (longint'(got.end_info.unlabeled[COL_W-1:0]) != last_end) begin
+              $error("done bottom end of label %0d: got %0d want %0d", got.label,
+                     got.end_info.unlabeled[COL_W-1:0], last_end);
+              errors++;
+            end
+          end
+          drop = ref_format(f, last_end, want.rec.poison, s, rec);
+          frame_count[want.slot]++;
+          frame_filtered[want.slot] += drop;
+          frame_area[want.slot] += f.area;
+          frame_poisoned[want.slot] += want.rec.poison;
+          if (!drop) begin
+            exp_rec.push_back('{ENTRY_COMPONENT, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, rec});
+          end
+          pending_free[want.label] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record and free monitors
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && rec_if.valid && rec_if.ready) begin
+      usk_rec_entry_t want;
+      recs_seen++;
+      if (exp_rec.size() == 0) begin
+        $error("record with nothing expected");
+        errors++;
+      end else begin
+        want = exp_rec.pop_front();
+        if (rec_if.data != want) begin
+          $error("record %0d differs:\n got  %h\n want %h", recs_seen, rec_if.data, want);
+          errors++;
+        end
+        if (want.kind == ENTRY_FRAME_END) slot_free[want.slot] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && free_if.valid && free_if.ready) begin
+      frees_seen++;
+      if (!pending_free.exists(free_if.label)) begin
+        $error("free of label %0d that has no finished record", free_if.label);
+        errors++;
+      end else begin
+        pending_free.delete(free_if.label);
+        pool.push_back(free_if.label);
+      end
+    end
+    if (rst_n && u_comp.push_valid && !u_comp.push_ready) queue_full_cycles++;
+    if (measure_issue && rst_n) begin
+      issue_cycles++;
+      if (u_store.p0_valid && u_store.p0_issue) issue_ops++;
+      if (u_store.p0_issue && u_store.uses_old && u_store.in_flight) issue_hazard++;
+      if (u_store.p0_valid && u_store.bank_conflict) issue_bank++;
+      if (u_store.p0_valid && u_store.credit_block) issue_credit++;
+      if (featop_if.valid && !featop_if.ready) issue_held++;
+    end
+    if (rst_n && ecc_corr) corr_seen++;
+    if (rst_n && ecc_uncorr) uncorr_seen++;
+    if (measure && featop_if.valid) begin
+      valid_cycles++;
+      if (!featop_if.ready) stall_cycles++;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_if.ready  <= ($urandom % 100) < rec_ready_pct;
+    free_if.ready <= ($urandom % 100) < free_ready_pct;
+  end
+
+  // ===========================================================================
+  // Knobs of the current phase
+  // ===========================================================================
+  int p_fresh = 30;
+  int p_run = 70;
+  int p_tally = 40;
+  int p_merge = 25;
+  int p_chain = 50;
+  int p_close = 20;
+  int p_gap = 20;
+  int p_poison = 2;
+  int sink_label = 0;
+  int max_run = 40;
+  int live           [$];
+  bit dense = 0;
+  int dense_next = 0;
+
+  function automatic int pick_live();
+    return live[$urandom%live.size()];
+  endfunction
+
+  function automatic void drop_live(int label);
+    foreach (live[i]) begin
+      if (live[i] == label) begin
+        live.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic usk_run_feat_t make_run(input usk_run_feat_t base, input int width,
+                                             input int row);
+    usk_run_feat_t a;
+    longint        n;
+    longint        spread;
+    a         = base;
+    a.row     = ROW_W'(row);
+    a.x_start = COL_W'($urandom % width);
+    n         = 1 + $urandom % max_run;
+    if (a.x_start + n > width) n = width - a.x_start;
+    if ($urandom % 8 == 0) a.x_start = '0;
+    if (a.x_start + n > width) n = width - a.x_start;
+    a.x_end    = COL_W'(a.x_start + n - 1);
+    a.area     = RUN_AREA_W'(n);
+    a.sum_x    = RUN_SUMX_W'((longint'(a.x_start) + a.x_end) * n / 2);
+    a.sum_x2   = RUN_SUMX2_W'(sq_sum(a.x_end) - (a.x_start == 0 ? 0 : sq_sum(a.x_start - 1)));
+    a.gray_min = PIX_W'($urandom % 4096);
+    a.gray_max = a.gray_min + PIX_W'($urandom % (4096 - a.gray_min));
+    spread     = n * (a.gray_max - a.gray_min);
+    a.gray_sum = RUN_GSUM_W'(n * a.gray_min + (spread == 0 ? 0 : $urandom % (spread + 1)));
+    a.q1       = RUN_QUAD_W'($urandom % (n + 2));
+    a.q2       = RUN_QUAD_W'($urandom % (n + 2));
+    a.q3       = RUN_QUAD_W'($urandom % (n + 1));
+    a.qd       = RUN_QUAD_W'($urandom % 3);
+    return a;
+  endfunction
+
+  // Build one transfer, apply it to the reference and queue its dones
+  function automatic usk_featop_t make_transfer(input int slot, input int width, input int row,
+                                                input bit end_frame, input int height);
+    usk_featop_t t;
+    int          losers [$];
+    int          closes;
+    t = '0;
+
+    // Runs and tallies in lane order, so a fresh label is added first
+    for (int lane = 0; lane < FEAT_ADD_LANES; lane++) begin
+      usk_run_feat_t         a;
+      bit                    is_run;
+      logic          [287:0] noise;
+      a      = '0;
+      is_run = (lane < 2 || $urandom % 3 == 0) && ($urandom % 100) < p_run;
+      if (dense) begin
+        is_run = lane < 2;
+      end
+      if (is_run) begin
+        if (dense) begin
+          a.label    = LABEL_W'(live[dense_next]);
+          dense_next = (dense_next + 1) % live.size();
+        end else if ((live.size() == 0 || ($urandom % 100) < p_fresh) && pool.size() > 0) begin
+          a.label = LABEL_W'(pool.pop_front());
+          a.fresh = 1'b1;
+          live.push_back(a.label);
+        end else if (live.size() > 0) begin
+          a.label = LABEL_W'(pick_live());
+        end else begin
+          continue;
+        end
+        a = make_run(a, width, row);
+      end else if ((dense || ($urandom % 100) < p_tally) && live.size() > 0) begin
+        noise = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+        a = usk_run_feat_t'(noise[$bits(usk_run_feat_t)-1:0]);
+        a.label = LABEL_W'(pick_live());
+        a.fresh = 1'b0;
+        a.area = '0;
+        a.q1 = dense || $urandom % 2 ? '0 : RUN_QUAD_W'($urandom % 4);
+        a.q2 = dense || $urandom % 2 ? '0 : RUN_QUAD_W'($urandom % 4);
+      end else begin
+        continue;
+      end
+      a.slot            = SLOT_W'(slot);
+      a.poison          = ($urandom % 1000) < p_poison;
+      t.add_valid[lane] = 1'b1;
+      t.add[lane]       = a;
+      ref_add(a.label, a);
+    end
+
+    // Merges, with chains and shared winners when p_chain says so
+    for (int lane = 0; lane < FEAT_MERGE_LANES; lane++) begin
+      int winner;
+      int loser;
+      if (live.size() < 2 || ($urandom % 100) >= p_merge) continue;
+      winner = pick_live();
+      if (sink_label != 0 && model.exists(sink_label)) winner = sink_label;
+      if (lane == 1 && t.merge_valid[0] && ($urandom % 100) < p_chain) begin
+        if ($urandom % 2) begin
+          loser = t.merge[0].winner;
+          do winner = pick_live(); while (winner == loser);
+        end else begin
+          winner = t.merge[0].winner;
+          do loser = pick_live(); while (loser == winner);
+        end
+      end else begin
+        do loser = pick_live(); while (loser == winner);
+      end
+      t.merge_valid[lane]  = 1'b1;
+      t.merge[lane].winner = LABEL_W'(winner);
+      t.merge[lane].loser  = LABEL_W'(loser);
+      t.merge[lane].poison = ($urandom % 1000) < p_poison;
+      ref_merge(winner, loser, t.merge[lane].poison);
+      drop_live(loser);
+      losers.push_back(loser);
+    end
+
+    // Closes, everything left at the end of the frame
+    closes = 0;
+    for (int lane = 0; lane < FEAT_CLOSE_LANES; lane++) begin
+      int label;
+      if (live.size() == 0) break;
+      if (!end_frame && ($urandom % 100) >= p_close) continue;
+      if (dense && !end_frame) continue;
+      label = pick_live();
+      drop_live(label);
+      t.close_valid[lane] = 1'b1;
+      t.close[lane].label = LABEL_W'(label);
+      t.close[lane].slot  = SLOT_W'(slot);
+      exp_done.push_back('{0, label, slot, model[label], '0});
+      model.delete(label);
+    end
+
+    if (end_frame && live.size() == 0) begin
+      t.frame_end_valid      = 1'b1;
+      t.frame_end.slot       = SLOT_W'(slot);
+      t.frame_end.truncated  = $urandom % 4 == 0;
+      t.frame_end.overflowed = $urandom % 8 == 0;
+      t.frame_end.last_row   = ROW_W'(height - 1);
+      t.frame_end.unlabeled  = AREA_W'($urandom % 50);
+      exp_done.push_back('{1, 0, slot, '{default: 0}, t.frame_end});
+    end
+
+    foreach (losers[i]) pool.push_back(losers[i]);
+    return t;
+  endfunction
+
+  // One clocked driver presents the queued transfers, so valid and data
+  // change exactly once per edge and only after a handshake or an idle cycle
+  usk_featop_t send_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      featop_if.valid <= 1'b0;
+    end else if (!featop_if.valid || featop_if.ready) begin
+      if (send_queue.size() > 0 && ($urandom % 100) >= p_gap) begin
+        featop_if.valid <= 1'b1;
+        featop_if.data  <= send_queue.pop_front();
+      end else begin
+        featop_if.valid <= 1'b0;
+      end
+    end
+  end
+
+  // The generator runs at most one transfer ahead of the driver
+  task automatic send(input usk_featop_t t);
+    while (send_queue.size() > 1) @(posedge clk);
+    send_queue.push_back(t);
+  endtask
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+  task automatic open_slot(input int slot, input int width, input int height, input bit cut);
+    usk_slot_t s;
+    while (!slot_free[slot]) @(posedge clk);
+    slot_free[slot]     = 1'b0;
+    s                   = '0;
+    s.busy              = 1'b1;
+    s.tag.cam           = CAM_W'($urandom);
+    s.tag.set           = SET_W'($urandom);
+    s.tag.slot          = SLOT_W'(slot);
+    s.tag.seq           = SEQ_W'(seq_next++);
+    s.ctx.width         = DIM_W'(width);
+    s.ctx.height        = HEIGHT_W'(height);
+    s.ctx.area_min      = AREA_W'($urandom % 3 == 0 ? $urandom % 20 : 0);
+    s.ctx.area_max      = AREA_W'($urandom % 3 == 0 ? 20 + $urandom % 200 : 0);
+    s.ctx.border_remove = $urandom % 4 == 0;
+    s.cut               = cut;
+    s.cut_row           = ROW_W'($urandom % (height + 1));
+    s.cut_col           = COL_W'($urandom % 3 == 0 ? 0 : $urandom % width);
+    s.status.overflowed = $urandom % 8 == 0;
+    s.status.short_line = cut;
+    slot_if.info[slot]  = s;
+  endtask
+
+  task automatic run_frame(input int slot, input int width, input int height, input int per_row);
+    open_slot(slot, width, height, $urandom % 3 == 0);
+    live.delete();
+    for (int row = 0; row < height; row++) begin
+      int transfers;
+      transfers = 1 + $urandom % per_row;
+      for (int k = 0; k < transfers; k++) begin
+        send(make_transfer(slot, width, row, 1'b0, height));
+      end
+    end
+    do send(make_transfer(slot, width, height - 1, 1'b1, height)); while (live.size() > 0);
+  endtask
+
+  task automatic wait_drained(input int limit);
+    int cycles;
+    cycles = 0;
+    while ((exp_done.size() > 0 || exp_rec.size() > 0 || pending_free.size() > 0) &&
+           cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    // Adds leave no trace outside, so also wait for the operation list to empty
+    while (send_queue.size() > 0 || featop_if.valid || u_store.skid_valid || u_store.head_valid || u_store.p0_valid || u_store.u_delta.stage_valid != 0)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (exp_done.size() > 0 || exp_rec.size() > 0 || pending_free.size() > 0) begin
+      $error("not drained after %0d cycles: %0d dones, %0d records, %0d frees outstanding", limit,
+             exp_done.size(), exp_rec.size(), pending_free.size());
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  task automatic arm_inject(input bit double_bit);
+    int word;
+    int bit_a;
+    int bit_b;
+    word  = $urandom % 11;
+    bit_a = word * 72 + $urandom % 72;
+    do bit_b = word * 72 + $urandom % 72; while (bit_b == bit_a);
+    @(posedge clk);
+    inject.arm        <= 1'b1;
+    inject.mem        <= MEM_FEAT;
+    inject.double_bit <= double_bit;
+    inject.bit_a      <= 10'(bit_a);
+    inject.bit_b      <= 10'(bit_b);
+    @(posedge clk);
+    inject.arm <= 1'b0;
+    if (double_bit) doubles_armed++;
+    else singles_armed++;
+  endtask
+
+  // With the pipeline idle, the next read belongs to the first operation sent
+  task automatic directed_inject(input int slot, input int width);
+    usk_featop_t   t;
+    usk_run_feat_t run;
+    int            label;
+    for (int kind = 0; kind < 6; kind++) begin
+      open_slot(slot, width, 8, 1'b0);
+      slot_if.info[slot].ctx.area_min      = '0;
+      slot_if.info[slot].ctx.area_max      = '0;
+      slot_if.info[slot].ctx.border_remove = 1'b0;
+      live.delete();
+      p_merge = 0;
+      p_close = 0;
+      for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
+      while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
+      wait_drained(2000);
+      arm_inject(kind >= 3);
+      label = pick_live();
+      t     = '0;
+      case (kind % 3)
+        0: begin
+          t.close_valid[0] = 1'b1;
+          t.close[0].label = LABEL_W'(label);
+          t.close[0].slot  = SLOT_W'(slot);
+          if (kind >= 3) begin
+            model[label].poison  = 1'b1;
+            model[label].garbage = 1'b1;
+          end
+          drop_live(label);
+          exp_done.push_back('{0, label, slot, model[label], '0});
+          model.delete(label);
+        end
+        1: begin
+          t.add_valid[0] = 1'b1;
+          run            = '0;
+          run.label      = LABEL_W'(label);
+          run.slot       = SLOT_W'(slot);
+          run            = make_run(run, width, 2);
+          t.add[0]       = run;
+          ref_add(label, run);
+          if (kind >= 3) begin
+            model[label].poison  = 1'b1;
+            model[label].garbage = 1'b1;
+          end
+        end
+        default: begin
+          int winner;
+          winner = label;
+          do label = pick_live(); while (label == winner);
+          t.merge_valid[0]  = 1'b1;
+          t.merge[0].winner = LABEL_W'(winner);
+          t.merge[0].loser  = LABEL_W'(label);
+          if (kind >= 3) begin
+            model[label].poison  = 1'b1;
+            model[label].garbage = 1'b1;
+          end
+          ref_merge(winner, label, 1'b0);
+          drop_live(label);
+          pool.push_back(label);
+        end
+      endcase
+      send(t);
+      p_close = 20;
+      do send(make_transfer(slot, width, 7, 1'b1, 8)); while (live.size() > 0);
+      wait_drained(4000);
+      slot = (slot + 1) % SLOTS;
+    end
+    p_merge = 25;
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  int seed_frames = 24;
+  bit traffic_done;
+  bit inject_waiting;
+  int corr_before;
+  int slot_next = 0;
+
+  task automatic report_issue(input string name);
+    $display(
+        "%s: %0d cycles, %0d operations issued, %0d forwarded, stalls %0d bank, %0d credit, input held %0d",
+        name, issue_cycles, issue_ops, issue_hazard, issue_bank, issue_credit, issue_held);
+    issue_cycles = 0;
+    issue_ops    = 0;
+    issue_hazard = 0;
+    issue_bank   = 0;
+    issue_credit = 0;
+    issue_held   = 0;
+  endtask
+
+  task automatic reset_model();
+    model.delete();
+    exp_done.delete();
+    exp_rec.delete();
+    pending_free.delete();
+    pool.delete();
+    live.delete();
+    for (int i = 1; i < 97; i++) pool.push_back(i * 37 % (LABELS - 1) + 1);
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_free[s]      = 1'b1;
+      frame_count[s]    = 0;
+      frame_filtered[s] = 0;
+      frame_area[s]     = 0;
+      frame_poisoned[s] = 0;
+    end
+  endtask
+
+  task automatic random_frames(input int frames, input int small_pool);
+    for (int f = 0; f < frames; f++) begin
+      int width;
+      width = ($urandom % 4 == 0) ? 1 + $urandom % 8192 : 1 + $urandom % 64;
+      run_frame(slot_next, width, 1 + $urandom % 24, 4);
+      slot_next = (slot_next + 1) % SLOTS;
+    end
+  endtask
+
+  initial begin
+    usk_featop_t t;
+    inject       = '0;
+    slot_if.info = '0;
+    reset_model();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Random frames with record and free backpressure
+    $display("phase: random frames");
+    measure_issue = 1'b1;
+    random_frames(seed_frames, 0);
+    measure_issue = 1'b0;
+    report_issue("random frames");
+    wait_drained(20000);
+
+    // Merge chains and back-to-back merges into one winner
+    $display("phase: merge chains");
+    p_merge = 90;
+    p_chain = 70;
+    p_fresh = 60;
+    random_frames(8, 0);
+    p_gap = 0;
+    for (int f = 0; f < 4; f++) begin
+      open_slot(slot_next, 64, 16, 1'b0);
+      live.delete();
+      t = make_transfer(slot_next, 64, 0, 1'b0, 16);
+      send(t);
+      sink_label = live.size() > 0 ? live[0] : 0;
+      for (int k = 0; k < 40; k++) send(make_transfer(slot_next, 64, 1 + k / 4, 1'b0, 16));
+      sink_label = 0;
+      do send(make_transfer(slot_next, 64, 15, 1'b1, 16)); while (live.size() > 0);
+      slot_next = (slot_next + 1) % SLOTS;
+    end
+    wait_drained(20000);
+    p_merge = 25;
+    p_chain = 50;
+    p_fresh = 30;
+    p_gap   = 20;
+
+    // Close right after the last add, no gaps
+    $display("phase: close after add");
+    p_gap   = 0;
+    p_close = 60;
+    random_frames(6, 0);
+    wait_drained(20000);
+    p_close = 20;
+
+    // Tight records side
+    $display("phase: slow record side");
+    rec_ready_pct  = 2;
+    free_ready_pct = 30;
+    p_gap          = 0;
+    p_close        = 80;
+    p_fresh        = 70;
+    for (int f = 0; f < 6; f++) begin
+      run_frame(slot_next, 64, 48, 4);
+      slot_next = (slot_next + 1) % SLOTS;
+    end
+    p_gap   = 20;
+    p_close = 20;
+    p_fresh = 30;
+    wait_drained(400000);
+    rec_ready_pct  = 70;
+    free_ready_pct = 80;
+
+    // Dense comb: two runs of distinct labels and two empty tallies each transfer
+    $display("phase: dense comb");
+    open_slot(slot_next, 8192, 8, 1'b0);
+    live.delete();
+    p_fresh        = 100;
+    p_merge        = 0;
+    p_close        = 0;
+    p_gap          = 0;
+    rec_ready_pct  = 100;
+    free_ready_pct = 100;
+    while (live.size() < 64 && pool.size() > 0) send(make_transfer(slot_next, 8192, 0, 1'b0, 8));
+    dense         = 1'b1;
+    dense_next    = 0;
+    max_run       = 1;
+    measure       = 1'b1;
+    measure_issue = 1'b1;
+    for (int k = 0; k < 2048; k++) send(make_transfer(slot_next, 8192, 1 + k / 512, 1'b0, 8));
+    measure       = 1'b0;
+    measure_issue = 1'b0;
+    report_issue("dense comb");
+    dense   = 1'b0;
+    max_run = 40;
+    do send(make_transfer(slot_next, 8192, 7, 1'b1, 8)); while (live.size() > 0);
+    slot_next = (slot_next + 1) % SLOTS;
+    $display("dense comb: featop valid %0d cycles, ready low %0d cycles (%0.1f%%)", valid_cycles,
+             stall_cycles, 100.0 * stall_cycles / valid_cycles);
+    p_fresh        = 30;
+    p_merge        = 25;
+    p_close        = 20;
+    p_gap          = 20;
+    rec_ready_pct  = 70;
+    free_ready_pct = 80;
+    wait_drained(20000);
+
+    // Injected errors: directed single and double, then singles under traffic
+    $display("phase: error injection");
+    directed_inject(slot_next, 48);
+    slot_next = 0;
+    wait_drained(20000);
+    // The injector stops only between injections, and traffic runs on until
+    // the last one has been read
+    traffic_done = 1'b0;
+    fork
+      begin
+        random_frames(8, 0);
+        while (inject_waiting) random_frames(1, 0);
+        traffic_done = 1'b1;
+      end
+      begin
+        while (!traffic_done) begin
+          repeat ($urandom % 200) @(posedge clk);
+          if (traffic_done) break;
+          inject_waiting = 1'b1;
+          corr_before    = corr_seen;
+          arm_inject(1'b0);
+          while (corr_seen == corr_before) @(posedge clk);
+          inject_waiting = 1'b0;
+        end
+      end
+    join
+    wait_drained(20000);
+
+    // Reset in the middle of traffic, then traffic from the first cycle after it
+    $display("phase: reset under traffic");
+    fork : traffic
+      random_frames(8, 0);
+      begin
+        repeat (300 + $urandom % 300) @(posedge clk);
+      end
+    join_any
+    disable traffic;
+    rst_n <= 1'b0;
+    send_queue.delete();
+    repeat (3) @(posedge clk);
+    reset_model();
+    slot_next = 0;
+    p_gap     = 0;
+    rst_n <= 1'b1;
+    random_frames(1, 0);
+    p_gap = 20;
+    random_frames(5, 0);
+    wait_drained(20000);
+
+    // Summary
+    if (corr_seen != singles_armed || uncorr_seen != doubles_armed) begin
+      $error("ECC pulses: %0d corrected for %0d single, %0d uncorrected for %0d double", corr_seen,
+             singles_armed, uncorr_seen, doubles_armed);
+      errors++;
+    end
+    $display("dones %0d, records %0d, frees %0d, ecc corrected %0d, uncorrected %0d", dones_seen,
+             recs_seen, frees_seen, corr_seen, uncorr_seen);
+    $display("cycles with the record queue full: %0d", queue_full_cycles);
+    if (queue_full_cycles == 0) begin
+      $error("the record queue never filled");
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_feat");
+    else $error("FAIL tb_feat: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $error("FAIL tb_feat: watchdog expired");
+    $finish;
+  end
+
+endmodule

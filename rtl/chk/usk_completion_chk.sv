@@ -1,0 +1,155 @@
+// =============================================================================
+// usk_completion_chk.sv : record queue, label free and area checks
+// =============================================================================
+
+module usk_completion_chk
+  import usk_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 256
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         done_valid,
+    input logic                         done_ready,
+    input usk_done_t                    done_data,
+    input logic                         push_valid,
+    input logic                         push_ready,
+    input usk_rec_entry_t               push_entry,
+    input logic                         rec_valid,
+    input logic                         rec_ready,
+    input usk_rec_entry_t               rec_data,
+    input logic                         free_valid,
+    input logic                         free_ready,
+    input logic           [LABEL_W-1:0] free_label,
+    input logic                         c2_drop,
+    input logic                         c2_pushed
+);
+
+  localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1) + 1;
+  localparam int unsigned SUM_W = 32;
+
+  logic done_take;
+  logic push_take;
+  logic pop_take;
+  logic free_take;
+
+  assign done_take = done_valid && done_ready;
+  assign push_take = push_valid && push_ready;
+  assign pop_take  = rec_valid && rec_ready;
+  assign free_take = free_valid && free_ready;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && !done_ready |=> done_valid && $stable(
+      done_data
+  ))
+  else $error("done changed while held");
+
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_data
+  ))
+  else $error("record changed while held");
+
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_label
+  ))
+  else $error("free changed while held");
+
+  a_push_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && !push_ready |=> push_valid && $stable(
+      push_entry
+  ))
+  else $error("queue entry changed while held");
+
+  // ===========================================================================
+  // Record queue
+  // ===========================================================================
+  logic [FILL_W-1:0] fill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill <= '0;
+    end else begin
+      fill <= fill + FILL_W'(push_take) - FILL_W'(pop_take);
+    end
+  end
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(QUEUE_DEPTH))
+  else $error("record queue holds %0d entries", fill);
+
+  // ===========================================================================
+  // One free per completed label, after its record is queued
+  // ===========================================================================
+  logic [LABELS-1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      if (free_take) owed[free_label] <= 1'b0;
+      if (done_take && !done_data.frame_end) owed[done_data.label] <= 1'b1;
+    end
+  end
+
+  a_free_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> owed[free_label])
+  else $error("label %0d freed without a finished record", free_label);
+
+  a_done_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_take && !done_data.frame_end |-> !owed[done_data.label] ||
+      (free_take && free_label == done_data.label))
+  else $error("label %0d finished twice without a free", done_data.label);
+
+  a_free_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> c2_drop || c2_pushed || push_take)
+  else $error("label freed before its record entered the queue");
+
+  // ===========================================================================
+  // Area sum at every frame end
+  // ===========================================================================
+  // Record areas, filtered areas and unlabeled pixels must add up to fg_pixels
+  logic         [SLOTS-1:0][SUM_W-1:0] area_sum;
+  logic         [SLOTS-1:0][SUM_W-1:0] fg_expected;
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_end_rec_t                        end_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign end_rec = push_entry.data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      area_sum    <= '0;
+      fg_expected <= '0;
+    end else if (done_take) begin
+      if (done_data.frame_end) begin
+        area_sum[done_data.slot] <= '0;
+        fg_expected[done_data.slot] <= area_sum[done_data.slot] +
+            SUM_W'(done_data.end_info.unlabeled);
+      end else begin
+        area_sum[done_data.slot] <= area_sum[done_data.slot] + SUM_W'(done_data.feat.area);
+      end
+    end
+  end
+
+  a_area_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_take && push_entry.kind == ENTRY_FRAME_END |->
+      SUM_W'(end_rec.fg_pixels) == (fg_expected[push_entry.slot] & SUM_W'((1 << 27) - 1)))
+  else
+    $error(
+        "frame end fg_pixels %0d, records and unlabeled add to %0d",
+        end_rec.fg_pixels,
+        fg_expected[push_entry.slot]
+    );
+
+endmodule

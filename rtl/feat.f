@@ -1,0 +1,7 @@
+rtl/feat/usk_feat_pkg.sv
+rtl/feat/usk_feat_delta.sv
+rtl/feat/usk_feat_banks.sv
+rtl/feat/usk_feat_apply.sv
+rtl/feat/usk_feature_store.sv
+rtl/feat/usk_comp_format.sv
+rtl/feat/usk_completion.sv

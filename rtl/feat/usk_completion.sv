@@ -1,0 +1,226 @@
+// =============================================================================
+// usk_completion.sv : filter, record formatting, frame end and record queue
+// =============================================================================
+
+module usk_completion
+  import usk_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          usk_done_if.dst  done,
+          usk_slot_if.user slots,
+          usk_rec_if.src   rec,
+          usk_free_if.src  free
+);
+
+  localparam int unsigned QUEUE_DEPTH = 256;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned TALLY_W = 27;
+  localparam int unsigned ECC_TALLY_W = 16;
+  localparam int unsigned END_RECORDS_W = 24;
+  localparam int unsigned END_BYTE_W = 8;
+  localparam int unsigned END_DIM_W = 14;
+  localparam int unsigned END_ROW_W = 13;
+
+  // ===========================================================================
+  // Stage 1: format and filter
+  // ===========================================================================
+  logic          c1_valid;
+  logic          c1_move;
+  usk_done_t     c1_done;
+  usk_slot_t     c1_slot;
+  usk_comp_rec_t c1_rec;
+  logic          c1_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c1_valid <= 1'b0;
+    end else if (done.ready) begin
+      c1_valid <= done.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done.valid && done.ready) c1_done <= done.data;
+  end
+
+  assign c1_slot = slots.info[c1_done.slot];
+
+  usk_comp_format u_format (
+      .done     (c1_done),
+      .slot_info(c1_slot),
+      .rec      (c1_rec),
+      .drop     (c1_drop)
+  );
+
+  // ===========================================================================
+  // Stage 2: queue push, label free and frame counts
+  // ===========================================================================
+  logic                         c2_valid;
+  logic                         c2_complete;
+  logic                         c2_frame_end;
+  logic                         c2_drop;
+  logic                         c2_poison;
+  logic           [LABEL_W-1:0] c2_label;
+  logic           [ SLOT_W-1:0] c2_slot;
+  logic           [TALLY_W-1:0] c2_area;
+  usk_comp_rec_t                c2_rec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_frame_end_t               c2_end_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         c2_pushed;
+  logic                         c2_freed;
+  logic                         push_valid;
+  logic                         push_ready;
+  usk_rec_entry_t               push_entry;
+  logic                         push_done;
+  logic                         free_done;
+
+  assign done.ready = !c1_valid || c1_move;
+  assign c1_move    = c1_valid && (!c2_valid || c2_complete);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c2_valid <= 1'b0;
+    end else if (!c2_valid || c2_complete) begin
+      c2_valid <= c1_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c1_move) begin
+      c2_frame_end <= c1_done.frame_end;
+      c2_drop      <= c1_drop && !c1_done.frame_end;
+      c2_poison    <= c1_done.poison;
+      c2_label     <= c1_done.label;
+      c2_slot      <= c1_done.slot;
+      c2_area      <= TALLY_W'(c1_done.feat.area);
+      c2_rec       <= c1_rec;
+      c2_end_info  <= c1_done.end_info;
+    end
+  end
+
+  // The free waits for the push, so a label never returns before its record
+  // is in the queue. It can go in the same cycle as the push.
+  assign push_valid = c2_valid && !c2_drop && !c2_pushed;
+  assign free.valid  = c2_valid && !c2_frame_end && !c2_freed && (c2_drop || c2_pushed || push_ready);
+  assign free.label = c2_label;
+  assign push_done = c2_drop || c2_pushed || push_ready;
+  assign free_done = c2_frame_end || c2_freed || free.ready;
+  assign c2_complete = c2_valid && push_done && free_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c2_pushed <= 1'b0;
+      c2_freed  <= 1'b0;
+    end else if (c2_complete) begin
+      c2_pushed <= 1'b0;
+      c2_freed  <= 1'b0;
+    end else begin
+      if (push_valid && push_ready) c2_pushed <= 1'b1;
+      if (free.valid && free.ready) c2_freed <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Frame counts
+  // ===========================================================================
+  logic [SLOTS-1:0][    TALLY_W-1:0] components;
+  logic [SLOTS-1:0][    TALLY_W-1:0] filtered;
+  logic [SLOTS-1:0][    TALLY_W-1:0] area_sum;
+  logic [SLOTS-1:0][ECC_TALLY_W-1:0] poisoned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      components <= '0;
+      filtered   <= '0;
+      area_sum   <= '0;
+      poisoned   <= '0;
+    end else if (c2_complete) begin
+      if (c2_frame_end) begin
+        components[c2_slot] <= '0;
+        filtered[c2_slot]   <= '0;
+        area_sum[c2_slot]   <= '0;
+        poisoned[c2_slot]   <= '0;
+      end else begin
+        components[c2_slot] <= components[c2_slot] + TALLY_W'(1);
+        filtered[c2_slot]   <= filtered[c2_slot] + TALLY_W'(c2_drop);
+        area_sum[c2_slot]   <= area_sum[c2_slot] + c2_area;
+        poisoned[c2_slot]   <= poisoned[c2_slot] + ECC_TALLY_W'(c2_poison);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queue entry
+  // ===========================================================================
+  // Only the tag, frame size and status of the slot are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_slot_t         c2_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  usk_end_rec_t      end_rec;
+  usk_frame_status_t end_status;
+
+  assign c2_info = slots.info[c2_slot];
+
+  // ECC events are not seen here, so the uncorrected count is the number of
+  // poisoned records and the corrected count stays zero.
+  always_comb begin
+    end_status               = c2_info.status;
+    end_status.truncated     = c2_info.status.truncated || c2_end_info.truncated;
+    end_status.overflowed    = c2_info.status.overflowed || c2_end_info.overflowed;
+
+    end_rec                  = '0;
+    end_rec.flags.kind       = KIND_FRAME_END;
+    end_rec.flags.overflowed = end_status.overflowed;
+    end_rec.records          = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
+    end_rec.camera           = END_BYTE_W'(c2_info.tag.cam);
+    end_rec.set              = END_BYTE_W'(c2_info.tag.set);
+    end_rec.seq              = c2_info.tag.seq;
+    end_rec.status           = end_status;
+    end_rec.width            = END_DIM_W'(c2_info.ctx.width);
+    end_rec.height           = END_DIM_W'(c2_info.ctx.height);
+    end_rec.last_row         = END_ROW_W'(c2_end_info.last_row);
+    end_rec.components       = components[c2_slot];
+    end_rec.filtered         = filtered[c2_slot];
+    end_rec.fg_pixels        = area_sum[c2_slot] + c2_end_info.unlabeled;
+    end_rec.unlabeled        = c2_end_info.unlabeled;
+    end_rec.ecc_uncorrected  = poisoned[c2_slot];
+
+    push_entry               = '0;
+    push_entry.slot          = c2_slot;
+    push_entry.cam           = c2_info.tag.cam;
+    push_entry.seq           = c2_info.tag.seq;
+    if (c2_frame_end) begin
+      push_entry.kind = ENTRY_FRAME_END;
+      push_entry.data = end_rec;
+    end else begin
+      push_entry.kind = ENTRY_COMPONENT;
+      push_entry.data = c2_rec;
+    end
+  end
+
+  // ===========================================================================
+  // Record queue
+  // ===========================================================================
+  // The DMA side sees valid only, so the fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  usk_fifo #(
+      .WIDTH($bits(usk_rec_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid),
+      .in_ready (push_ready),
+      .in_data  (push_entry),
+      .out_valid(rec.valid),
+      .out_ready(rec.ready),
+      .out_data (rec.data),
+      .count    (queue_count)
+  );
+
+endmodule

@@ -1,0 +1,201 @@
+// =============================================================================
+// usk_feat_pkg.sv : feature store record, operations and arithmetic
+// =============================================================================
+
+package usk_feat_pkg;
+  import usk_pkg::*;
+
+  // ===========================================================================
+  // Bank array geometry
+  // ===========================================================================
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned BANK_DEPTH = LABELS / BANKS;
+  localparam int unsigned BANK_ADDR_W = LABEL_W - BANK_W;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORDS = 11;
+  localparam int unsigned CODE_W = secded_code_w(WORD_W);
+  localparam int unsigned ROW_W_BITS = WORDS * WORD_W;
+  localparam int unsigned ROW_CODE_W = WORDS * CODE_W;
+
+  // ===========================================================================
+  // Stored record
+  // ===========================================================================
+  // last_end is the end column of the rightmost run on the bottom row y_max
+  typedef struct packed {
+    logic             poison;
+    logic [COL_W-1:0] last_end;
+    usk_feat_t        feat;
+  } usk_frec_t;
+
+  localparam int unsigned FREC_W = $bits(usk_frec_t);
+  localparam int unsigned PAD_W = ROW_W_BITS - FREC_W;
+
+  // Sums split into a low half added in the first stage and a high half in the second
+  localparam int unsigned SPLITS = 6;
+  localparam int unsigned LOW_W = 32;
+  localparam int unsigned HIGH_W = F_SUM_W - LOW_W;
+  localparam int unsigned GSUM_HIGH_W = F_GSUM_W - LOW_W;
+
+  typedef logic [SPLITS-1:0][HIGH_W-1:0] usk_high_t;
+
+  // ===========================================================================
+  // Forwarding sources seen by the first update stage
+  // ===========================================================================
+  // The stage just ahead, the stage after it, then the last four writes
+  localparam int unsigned HISTORY = 4;
+  localparam int unsigned SOURCES_FWD = HISTORY + 2;
+  localparam int unsigned SRC_MID = 0;
+  localparam int unsigned SRC_OUT = 1;
+  localparam int unsigned SRC_HISTORY = 2;
+
+  typedef struct packed {
+    logic               writes;
+    logic [LABEL_W-1:0] label;
+  } usk_wtag_t;
+
+  // ===========================================================================
+  // Pipeline operations
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    OP_ADD   = 3'd0,
+    OP_WIN   = 3'd1,
+    OP_LOSER = 3'd2,
+    OP_CLOSE = 3'd3,
+    OP_END   = 3'd4
+  } usk_fop_e;
+
+  // chain: the delta is the result of the loser read just ahead
+  typedef struct packed {
+    usk_fop_e           kind;
+    logic [LABEL_W-1:0] label;
+    logic               fresh;
+    logic               chain;
+    logic               poison;
+    logic [SLOT_W-1:0]  slot;
+    usk_frame_end_t     end_info;
+  } usk_fop_ctl_t;
+
+  typedef struct packed {
+    usk_fop_ctl_t ctl;
+    usk_frec_t    delta;
+  } usk_fop_t;
+
+  // Slots of one transfer, in the order they are applied
+  localparam int unsigned OP_SLOTS = 11;
+  localparam int unsigned SLOT_ADD0 = 0;
+  localparam int unsigned SLOT_LOSER0 = 4;
+  localparam int unsigned SLOT_WIN0 = 5;
+  localparam int unsigned SLOT_LOSER1 = 6;
+  localparam int unsigned SLOT_WIN1 = 7;
+  localparam int unsigned SLOT_CLOSE0 = 8;
+  localparam int unsigned SLOT_END = 10;
+
+  function automatic logic op_writes(input usk_fop_e kind);
+    return kind == OP_ADD || kind == OP_WIN;
+  endfunction
+
+  function automatic logic op_emits(input usk_fop_e kind);
+    return kind == OP_CLOSE || kind == OP_END;
+  endfunction
+
+  // ===========================================================================
+  // Record arithmetic
+  // ===========================================================================
+  function automatic usk_frec_t frec_identity();
+    usk_frec_t r;
+    r               = '0;
+    r.feat.x_min    = '1;
+    r.feat.y_min    = '1;
+    r.feat.gray_min = '1;
+    r.feat.xpy_min  = '1;
+    r.feat.xmy_min  = '1;
+    return r;
+  endfunction
+
+  // Only the high halves of the record are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic usk_high_t frec_high(input usk_frec_t r);
+    usk_high_t h;
+    h[0] = HIGH_W'(r.feat.gray_sum[F_GSUM_W-1:LOW_W]);
+    h[1] = r.feat.sum_x[F_SUM_W-1:LOW_W];
+    h[2] = r.feat.sum_y[F_SUM_W-1:LOW_W];
+    h[3] = r.feat.sum_x2[F_SUM_W-1:LOW_W];
+    h[4] = r.feat.sum_y2[F_SUM_W-1:LOW_W];
+    h[5] = r.feat.sum_xy[F_SUM_W-1:LOW_W];
+    return h;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic usk_frec_t frec_set_high(input usk_frec_t r, input usk_high_t h);
+    usk_frec_t o;
+    o                                 = r;
+    o.feat.gray_sum[F_GSUM_W-1:LOW_W] = h[0][GSUM_HIGH_W-1:0];
+    o.feat.sum_x[F_SUM_W-1:LOW_W]     = h[1];
+    o.feat.sum_y[F_SUM_W-1:LOW_W]     = h[2];
+    o.feat.sum_x2[F_SUM_W-1:LOW_W]    = h[3];
+    o.feat.sum_y2[F_SUM_W-1:LOW_W]    = h[4];
+    o.feat.sum_xy[F_SUM_W-1:LOW_W]    = h[5];
+    return o;
+  endfunction
+
+  function automatic logic [LOW_W:0] add_low(input logic [LOW_W-1:0] a, input logic [LOW_W-1:0] b);
+    return {1'b0, a} + {1'b0, b};
+  endfunction
+
+  // First stage: everything but the high halves, which are left as in old
+  function automatic usk_frec_t frec_combine_low(input usk_frec_t old, input usk_frec_t delta,
+                                                 output logic [SPLITS-1:0] carry);
+    usk_frec_t           r;
+    logic      [LOW_W:0] sum;
+    usk_feat_t           o;
+    usk_feat_t           d;
+    o = old.feat;
+    d = delta.feat;
+    r.feat = old.feat;
+
+    // Counts and extremes
+    r.feat.area = o.area + d.area;
+    r.feat.x_min = (d.x_min < o.x_min) ? d.x_min : o.x_min;
+    r.feat.x_max = (d.x_max > o.x_max) ? d.x_max : o.x_max;
+    r.feat.y_min = (d.y_min < o.y_min) ? d.y_min : o.y_min;
+    r.feat.y_max = (d.y_max > o.y_max) ? d.y_max : o.y_max;
+    r.feat.gray_min = (d.gray_min < o.gray_min) ? d.gray_min : o.gray_min;
+    r.feat.gray_max = (d.gray_max > o.gray_max) ? d.gray_max : o.gray_max;
+    r.feat.xpy_min = (d.xpy_min < o.xpy_min) ? d.xpy_min : o.xpy_min;
+    r.feat.xpy_max = (d.xpy_max > o.xpy_max) ? d.xpy_max : o.xpy_max;
+    r.feat.xmy_min = (d.xmy_min < o.xmy_min) ? d.xmy_min : o.xmy_min;
+    r.feat.xmy_max = (d.xmy_max > o.xmy_max) ? d.xmy_max : o.xmy_max;
+    r.feat.q1 = o.q1 + d.q1;
+    r.feat.q2 = o.q2 + d.q2;
+    r.feat.q3 = o.q3 + d.q3;
+    r.feat.qd = o.qd + d.qd;
+
+    // Rightmost end on the bottom row
+    r.last_end = (d.y_max > o.y_max || (d.y_max == o.y_max && delta.last_end > old.last_end)) ?
+        delta.last_end : old.last_end;
+    r.poison = old.poison | delta.poison;
+
+    // Low halves of the sums
+    sum = add_low(o.gray_sum[LOW_W-1:0], d.gray_sum[LOW_W-1:0]);
+    r.feat.gray_sum[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[0] = sum[LOW_W];
+    sum = add_low(o.sum_x[LOW_W-1:0], d.sum_x[LOW_W-1:0]);
+    r.feat.sum_x[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[1] = sum[LOW_W];
+    sum = add_low(o.sum_y[LOW_W-1:0], d.sum_y[LOW_W-1:0]);
+    r.feat.sum_y[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[2] = sum[LOW_W];
+    sum = add_low(o.sum_x2[LOW_W-1:0], d.sum_x2[LOW_W-1:0]);
+    r.feat.sum_x2[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[3] = sum[LOW_W];
+    sum = add_low(o.sum_y2[LOW_W-1:0], d.sum_y2[LOW_W-1:0]);
+    r.feat.sum_y2[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[4] = sum[LOW_W];
+    sum = add_low(o.sum_xy[LOW_W-1:0], d.sum_xy[LOW_W-1:0]);
+    r.feat.sum_xy[LOW_W-1:0] = sum[LOW_W-1:0];
+    carry[5] = sum[LOW_W];
+    return r;
+  endfunction
+
+endpackage
