@@ -1,0 +1,440 @@
+// =============================================================================
+// usk_top.sv : Ustka-CCL top level with flat ports
+// =============================================================================
+
+module usk_top
+  import usk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [       CAMERAS-1:0] s_axis_tvalid,
+    output logic [       CAMERAS-1:0] s_axis_tready,
+    input  logic [CAMERAS*AXIS_W-1:0] s_axis_tdata,
+    input  logic [       CAMERAS-1:0] s_axis_tuser,
+    input  logic [       CAMERAS-1:0] s_axis_tlast,
+
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+
+    output logic [CAMERAS-1:0] irq_cam,
+    output logic               irq_err
+);
+
+  // ===========================================================================
+  // Build options
+  // ===========================================================================
+  // Only the minimal build is present. Any other option set stops elaboration
+  // here, so that no build can leave out a stage it claims to have.
+  if (GRAY_STAGE) begin : g_no_gray_stage
+    $error("USK_GRAY_STAGE=1 selects the gray stage, which is not built");
+  end
+  if (MORPH) begin : g_no_morph
+    $error("USK_MORPH=1 selects the morphology stages, which are not built");
+  end
+  if (GRAY_STATS) begin : g_no_gray_stats
+    $error("USK_GRAY_STATS=1 selects the gray histogram, which is not built");
+  end
+  if (LABEL_IMAGE) begin : g_no_label_image
+    $error("USK_LABEL_IMAGE=1 selects the label image output, which is not built");
+  end
+
+  // ===========================================================================
+  // Connections between units
+  // ===========================================================================
+  usk_commit_if commit (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_slot_if slots (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_csr_if ctx_csr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_csr_if lut_csr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_beat_if ingress_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_gray_if gray_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_beat_if class_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_run_if encoder_runs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_run_if labeler_runs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_featop_if featop (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_eqt_if eqt (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_free_if free (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_done_if done (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_rec_if rec (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_axi_wr_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if ingress_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if labeler_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if completion_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if dma_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if ecc_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  usk_cam_cfg_t  [CAMERAS-1:0] cam_cfg;
+  usk_cam_stat_t [CAMERAS-1:0] cam_stat;
+  logic          [CAMERAS-1:0] cam_trunc_pub;
+  logic          [CAMERAS-1:0] frame_start;
+  logic          [CAMERAS-1:0] frame_trunc;
+  usk_inject_t                 inject;
+  logic                        inject_done;
+  logic                        table_ecc_corr;
+  logic                        table_ecc_uncorr;
+  logic                        store_ecc_corr;
+  logic                        store_ecc_uncorr;
+
+  // ===========================================================================
+  // Ingress and contexts
+  // ===========================================================================
+  usk_ingress u_ingress (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cam_tvalid (s_axis_tvalid),
+      .cam_tready (s_axis_tready),
+      .cam_tdata  (s_axis_tdata),
+      .cam_tuser  (s_axis_tuser),
+      .cam_tlast  (s_axis_tlast),
+      .cam_cfg    (cam_cfg),
+      .commit     (commit),
+      .slots      (slots),
+      .out        (ingress_beat),
+      .err        (ingress_err),
+      .frame_start(frame_start),
+      .frame_trunc(frame_trunc)
+  );
+
+  usk_context u_context (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (ctx_csr),
+      .cam_cfg(cam_cfg),
+      .commit (commit),
+      .slots  (slots)
+  );
+
+  // ===========================================================================
+  // Pixel path
+  // ===========================================================================
+  // Without the gray stage every derived source is the raw gray value.
+  assign gray_beat.valid        = ingress_beat.valid;
+  assign gray_beat.data.base    = ingress_beat.data;
+  assign gray_beat.data.derived = {(SOURCES - 1) {ingress_beat.data.gray}};
+  assign ingress_beat.ready     = gray_beat.ready;
+
+  usk_classifier u_classifier (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in     (gray_beat),
+      .out    (class_beat),
+      .slots  (slots),
+      .lut_csr(lut_csr)
+  );
+
+  // Without the morphology the classifier feeds the run encoder directly
+  usk_run_encoder u_run_encoder (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (class_beat),
+      .out  (encoder_runs)
+  );
+
+  // The occupancy is only watched by the checkers
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(RUN_FIFO_DEPTH+1)-1:0] run_fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  usk_fifo #(
+      .WIDTH($bits(usk_runbeat_t)),
+      .DEPTH(RUN_FIFO_DEPTH)
+  ) u_run_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (encoder_runs.valid),
+      .in_ready (encoder_runs.ready),
+      .in_data  (encoder_runs.data),
+      .out_valid(labeler_runs.valid),
+      .out_ready(labeler_runs.ready),
+      .out_data (labeler_runs.data),
+      .count    (run_fifo_count)
+  );
+
+  // ===========================================================================
+  // Labeling core
+  // ===========================================================================
+  usk_labeler u_labeler (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .runs  (labeler_runs),
+      .featop(featop),
+      .eqt   (eqt),
+      .err   (labeler_err),
+      .slots (slots)
+  );
+
+  usk_equiv_table u_equiv_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eqt       (eqt),
+      .free      (free),
+      .inject    (inject),
+      .ecc_corr  (table_ecc_corr),
+      .ecc_uncorr(table_ecc_uncorr)
+  );
+
+  usk_feature_store u_feature_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .featop    (featop),
+      .done      (done),
+      .inject    (inject),
+      .ecc_corr  (store_ecc_corr),
+      .ecc_uncorr(store_ecc_uncorr)
+  );
+
+  // ===========================================================================
+  // Completion and record DMA
+  // ===========================================================================
+  usk_completion u_completion (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done),
+      .slots(slots),
+      .rec  (rec),
+      .free (free)
+  );
+
+  usk_record_dma u_record_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rec          (rec),
+      .axi          (axi),
+      .cam_cfg      (cam_cfg),
+      .cam_stat     (cam_stat),
+      .cam_trunc_pub(cam_trunc_pub),
+      .slots        (slots),
+      .err          (dma_err)
+  );
+
+  assign m_axi_awid    = axi.awid;
+  assign m_axi_awaddr  = axi.awaddr;
+  assign m_axi_awlen   = axi.awlen;
+  assign m_axi_awsize  = axi.awsize;
+  assign m_axi_awburst = axi.awburst;
+  assign m_axi_awcache = axi.awcache;
+  assign m_axi_awprot  = axi.awprot;
+  assign m_axi_awvalid = axi.awvalid;
+  assign axi.awready   = m_axi_awready;
+  assign m_axi_wdata   = axi.wdata;
+  assign m_axi_wstrb   = axi.wstrb;
+  assign m_axi_wlast   = axi.wlast;
+  assign m_axi_wvalid  = axi.wvalid;
+  assign axi.wready    = m_axi_wready;
+  assign axi.bid       = m_axi_bid;
+  assign axi.bresp     = m_axi_bresp;
+  assign axi.bvalid    = m_axi_bvalid;
+  assign m_axi_bready  = axi.bready;
+
+  // ===========================================================================
+  // ECC events
+  // ===========================================================================
+  // The table and the store report only pulses. An injection counts as
+  // applied at the first ECC event of the memory it names. The labeler logs
+  // the table's double-bit errors, and the store's are logged here against the
+  // frame whose runs the labeler took last.
+  logic                  table_memory;
+  logic     [SLOT_W-1:0] labeler_slot;
+  usk_err_t              ecc_entry;
+  logic                  ecc_valid;
+
+  assign table_memory = (inject.mem != MEM_FEAT);
+  assign inject_done  = inject.arm && (table_memory ? (table_ecc_corr || table_ecc_uncorr)
+                                                    : (store_ecc_corr || store_ecc_uncorr));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      labeler_slot <= '0;
+    end else if (labeler_runs.valid && labeler_runs.ready) begin
+      labeler_slot <= labeler_runs.data.slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_valid <= 1'b0;
+      ecc_entry <= '0;
+    end else begin
+      ecc_valid        <= store_ecc_uncorr;
+      ecc_entry.code   <= ERR_ECC_DOUBLE;
+      ecc_entry.cam    <= slots.info[labeler_slot].tag.cam;
+      ecc_entry.seq    <= slots.info[labeler_slot].tag.seq;
+      ecc_entry.detail <= 16'(MEM_FEAT);
+    end
+  end
+
+  assign ecc_err.valid        = ecc_valid;
+  assign ecc_err.err          = ecc_entry;
+
+  // The completion unit has no error events of its own
+  assign completion_err.valid = 1'b0;
+  assign completion_err.err   = '0;
+
+  // ===========================================================================
+  // Registers and error log
+  // ===========================================================================
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
+
+  logic                       log_pop;
+  logic     [            1:0] log_irq_clear;
+  logic     [            1:0] log_irq_enable;
+  logic     [LOG_LEVEL_W-1:0] log_count;
+  logic     [           15:0] log_lost;
+  usk_err_t                   log_head;
+  logic                       log_head_valid;
+  logic     [            1:0] log_irq_status;
+  logic     [      SLOTS-1:0] slot_busy;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_busy
+    assign slot_busy[s] = slots.info[s].busy;
+  end
+
+  usk_regs #(
+      .ECC_SOURCES(2),
+      .LOG_LEVEL_W(LOG_LEVEL_W)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .paddr         (paddr),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .ctx_csr       (ctx_csr),
+      .lut_csr       (lut_csr),
+      .log_pop       (log_pop),
+      .log_irq_clear (log_irq_clear),
+      .log_irq_enable(log_irq_enable),
+      .log_count     (log_count),
+      .log_lost      (log_lost),
+      .log_head      (log_head),
+      .log_head_valid(log_head_valid),
+      .log_irq_status(log_irq_status),
+      .slot_busy     (slot_busy),
+      .cam_cfg       (cam_cfg),
+      .cam_stat      (cam_stat),
+      .frame_start   (frame_start),
+      .frame_trunc   (frame_trunc),
+      .publish_trunc (cam_trunc_pub),
+      .ecc_corr      ({store_ecc_corr, table_ecc_corr}),
+      .ecc_uncorr    ({store_ecc_uncorr, table_ecc_uncorr}),
+      .inject        (inject),
+      .inject_done   (inject_done),
+      .irq_cam       (irq_cam)
+  );
+
+  usk_error_log #(
+      .DEPTH(LOG_DEPTH)
+  ) u_error_log (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ingress_err   (ingress_err),
+      .labeler_err   (labeler_err),
+      .completion_err(completion_err),
+      .dma_err       (dma_err),
+      .ecc_err       (ecc_err),
+      .pop           (log_pop),
+      .irq_clear     (log_irq_clear),
+      .irq_enable    (log_irq_enable),
+      .count         (log_count),
+      .lost          (log_lost),
+      .head          (log_head),
+      .head_valid    (log_head_valid),
+      .irq_status    (log_irq_status),
+      .irq_err       (irq_err)
+  );
+
+endmodule

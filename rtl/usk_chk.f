@@ -1,0 +1,21 @@
+rtl/chk/usk_classifier_chk.sv
+rtl/chk/usk_completion_chk.sv
+rtl/chk/usk_context_chk.sv
+rtl/chk/usk_equiv_table_chk.sv
+rtl/chk/usk_error_log_chk.sv
+rtl/chk/usk_feature_store_chk.sv
+rtl/chk/usk_fifo_chk.sv
+rtl/chk/usk_ingress_chk.sv
+rtl/chk/usk_labeler_chk.sv
+rtl/chk/usk_record_dma_chk.sv
+rtl/chk/usk_regs_chk.sv
+rtl/chk/usk_run_encoder_chk.sv
+rtl/chk/usk_skid_chk.sv
+rtl/chk/usk_context_bind.sv
+rtl/chk/usk_feat_bind.sv
+rtl/chk/usk_ingress_bind.sv
+rtl/chk/usk_label_bind.sv
+rtl/chk/usk_pixel_bind.sv
+rtl/chk/usk_prim_bind.sv
+rtl/chk/usk_record_dma_bind.sv
+rtl/chk/usk_regs_bind.sv
