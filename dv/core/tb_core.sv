@@ -1,0 +1,1341 @@
+// =============================================================================
+// tb_core.sv : labeling core testbench, run stream in, records out
+// =============================================================================
+
+module tb_core;
+  import usk_pkg::*;
+  import core_model_pkg::*;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+  localparam int BLANKING = 32;
+  localparam int RUN_COUNT_W = $clog2(RUN_FIFO_DEPTH + 1);
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Harness
+  // ===========================================================================
+  usk_run_if run_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_run_if runs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_featop_if featop (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_eqt_if eqt (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if label_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_done_if done (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_rec_if rec (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_free_if free (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_slot_if slots (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  usk_slot_t   [      SLOTS-1:0] slot_info;
+  usk_inject_t                   inject;
+  logic                          table_ecc_corr;
+  logic                          table_ecc_uncorr;
+  logic                          store_ecc_corr;
+  logic                          store_ecc_uncorr;
+  logic        [RUN_COUNT_W-1:0] run_count;
+
+  assign slots.info          = slot_info;
+  assign slots.release_valid = 1'b0;
+  assign slots.release_slot  = '0;
+  assign inject              = '0;
+
+  usk_fifo #(
+      .WIDTH($bits(usk_runbeat_t)),
+      .DEPTH(RUN_FIFO_DEPTH)
+  ) u_run_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (run_in.valid),
+      .in_ready (run_in.ready),
+      .in_data  (run_in.data),
+      .out_valid(runs.valid),
+      .out_ready(runs.ready),
+      .out_data (runs.data),
+      .count    (run_count)
+  );
+
+  usk_labeler u_labeler (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .runs  (runs),
+      .featop(featop),
+      .eqt   (eqt),
+      .err   (label_err),
+      .slots (slots)
+  );
+
+  usk_equiv_table u_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eqt       (eqt),
+      .free      (free),
+      .inject    (inject),
+      .ecc_corr  (table_ecc_corr),
+      .ecc_uncorr(table_ecc_uncorr)
+  );
+
+  usk_feature_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .featop    (featop),
+      .done      (done),
+      .inject    (inject),
+      .ecc_corr  (store_ecc_corr),
+      .ecc_uncorr(store_ecc_uncorr)
+  );
+
+  usk_completion u_completion (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done),
+      .slots(slots),
+      .rec  (rec),
+      .free (free)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  string  test_name;
+  int     errors;
+  string  first_error;
+  bit     rate_mode;
+  int     rate_from;
+  int     gap_pct;
+  int     rec_ready_pct;
+  bit     exhaust_mode;
+  longint watchdog_cycles;
+
+  function automatic void fail(string msg);
+    if (errors == 0) first_error = msg;
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  // ===========================================================================
+  // Run stream driver
+  // ===========================================================================
+  typedef struct {
+    usk_runbeat_t data;
+    longint       due;
+  } timed_xfer_t;
+
+  timed_xfer_t feed         [$];
+  longint      row_due;
+  longint      max_lag;
+  longint      input_stalls;
+  longint      xfers_sent;
+  longint      pace_offset;
+  bit          last_paced;
+
+  bit          trace;
+
+  function automatic void show_xfer(usk_runbeat_t t);
+    string text;
+    text = $sformatf(
+        "[%0d] row %0d slot %0d scan %0d%s%s%s%s",
+        cycle,
+        t.row,
+        t.slot,
+        t.scan_col,
+        t.first_row ? " first" : "",
+        t.last_row ? " last" : "",
+        t.flush ? " flush" : "",
+        t.row_end ? " end" : ""
+    );
+    for (int i = 0; i < RUN_LANES; i++)
+    if (t.run[i].valid)
+      text = {
+        text,
+        $sformatf(
+            " run %0d..%0d%s%s q %0d/%0d/%0d/%0d",
+            t.run[i].x_start,
+            t.run[i].x_end,
+            t.run[i].head ? " head" : "",
+            t.run[i].open ? " open" : "",
+            t.run[i].q1,
+            t.run[i].q2,
+            t.run[i].q3,
+            t.run[i].qd
+        )
+      };
+    for (int i = 0; i < RUN_LANES; i++)
+    if (t.tally[i].valid) text = {text, $sformatf(" tally %0d/%0d", t.tally[i].q1, t.tally[i].q2)};
+    $display("%s", text);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_in.valid <= 1'b0;
+      run_in.data  <= '0;
+    end else begin
+      bit hold;
+      hold = run_in.valid && !run_in.ready;
+      if (run_in.valid && run_in.ready) begin
+        if (trace) show_xfer(run_in.data);
+        if (feed[0].due > 0 && cycle - feed[0].due - pace_offset > max_lag)
+          max_lag = cycle - feed[0].due - pace_offset;
+        last_paced = feed[0].due > 0;
+        void'(feed.pop_front());
+        xfers_sent++;
+      end
+      // Paced rows behind unpaced ones start their schedule on arrival
+      if (feed.size() > 0 && feed[0].due > 0 && !last_paced && cycle > feed[0].due + pace_offset)
+        pace_offset = cycle - feed[0].due;
+      if (hold) begin
+        if (!rate_mode || feed[0].due > 0) input_stalls++;
+      end else if (feed.size() > 0 && feed[0].due + pace_offset <= cycle + 1 && $urandom_range(
+              99
+          ) >= gap_pct) begin
+        run_in.valid <= 1'b1;
+        run_in.data  <= feed[0].data;
+      end else begin
+        run_in.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Frames in flight, one per slot
+  // ===========================================================================
+  logic         [REC_BITS-1:0] expected_recs  [SLOTS] [$];
+  usk_end_rec_t                expected_end   [SLOTS];
+  core_frame                   slot_frame     [SLOTS];
+  bit                          slot_busy      [SLOTS];
+  longint                      done_area      [SLOTS];
+  longint                      done_count     [SLOTS];
+  longint                      rec_area       [SLOTS];
+  longint                      rec_count      [SLOTS];
+  longint                      rec_overflowed [SLOTS];
+  bit                          done_checked   [SLOTS];
+  int                          exhaust_row    [SLOTS];
+  int                          frames_sent;
+  int                          frames_done;
+  int                          next_slot;
+  int                          next_seq;
+  bit                          tail_flushed;
+  core_frame                   newest;
+  enc_opts_t                   enc_opts;
+  longint                      records_seen;
+
+  // Stall statistics per row at the labeler input
+  int                          label_row;
+  longint                      row_stall      [int];
+  longint                      row_store_wait [int];
+  longint                      row_flatten    [int];
+  bit                          row_paced      [int];
+  string                       row_text       [int];
+  int                          rows_queued;
+  longint                      max_fifo;
+  longint                      newest_windows;
+
+  task automatic push_row(core_frame f, int y, bit flush, int flush_index);
+    xfer_t  row_xfers[$];
+    longint windows;
+    int     beats;
+    bit     paced;
+    beats   = (f.width + 3) / 4;
+    windows = encode_row(f, y, flush, flush_index, enc_opts, row_xfers);
+    paced   = rate_mode && (flush || y >= rate_from);
+    if (paced && row_due < cycle + 2) row_due = cycle + 2;
+    foreach (row_xfers[i]) begin
+      timed_xfer_t t;
+      t.data = row_xfers[i].data;
+      t.due  = paced ? row_due + row_xfers[i].beat : 0;
+      feed.push_back(t);
+    end
+    if (paced) row_due += beats + BLANKING;
+    row_paced[rows_queued] = paced || !rate_mode;
+    row_text[rows_queued] = flush ? $sformatf("%s flush %0d", f.name, flush_index) :
+        $sformatf("%s row %0d", f.name, y);
+    rows_queued++;
+    if (!flush) newest_windows += windows;
+  endtask
+
+  task automatic push_flush(core_frame f, int count);
+    for (int i = 0; i < count; i++) push_row(f, 0, 1'b1, i);
+  endtask
+
+  // A free slot, injecting a row behind the newest frame while none is free
+  task automatic take_slot(output int slot);
+    forever begin
+      for (int i = 0; i < SLOTS; i++) begin
+        int s = (next_slot + i) % SLOTS;
+        if (!slot_busy[s]) begin
+          slot      = s;
+          next_slot = (s + 1) % SLOTS;
+          return;
+        end
+      end
+      if (newest != null && !tail_flushed) begin
+        push_flush(newest, FLUSH_ROWS);
+        tail_flushed = 1'b1;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic send_frame(core_frame f);
+    int           slot;
+    comp_t        comps   [$];
+    usk_slot_t    info;
+    usk_end_rec_t end_rec;
+    int           kept;
+    int           dropped;
+    take_slot(slot);
+    f.slot = slot;
+    f.seq  = next_seq++;
+    f.cam  = f.seq % CAMERAS;
+    f.set  = f.seq % SETS;
+
+    label_frame(f, comps);
+    expected_recs[slot].delete();
+    kept    = 0;
+    dropped = 0;
+    foreach (comps[i]) begin
+      if (filtered_out(comps[i], f)) begin
+        dropped++;
+      end else begin
+        expected_recs[slot].push_back(make_record(comps[i], f));
+        kept++;
+      end
+    end
+    end_rec                = '0;
+    end_rec.flags.kind     = KIND_FRAME_END;
+    end_rec.records        = 24'(kept);
+    end_rec.camera         = 8'(f.cam);
+    end_rec.set            = 8'(f.set);
+    end_rec.seq            = 16'(f.seq);
+    end_rec.width          = 14'(f.width);
+    end_rec.height         = 14'(f.height);
+    end_rec.last_row       = 13'(f.height - 1);
+    end_rec.components     = 27'(comps.size());
+    end_rec.filtered       = 27'(dropped);
+    end_rec.fg_pixels      = 27'(f.count_fg());
+    expected_end[slot]     = end_rec;
+
+    info                   = '0;
+    info.busy              = 1'b1;
+    info.tag.cam           = CAM_W'(f.cam);
+    info.tag.set           = SET_W'(f.set);
+    info.tag.slot          = SLOT_W'(slot);
+    info.tag.seq           = SEQ_W'(f.seq);
+    info.ctx.width         = DIM_W'(f.width);
+    info.ctx.height        = HEIGHT_W'(f.height);
+    info.ctx.area_min      = AREA_W'(f.area_min);
+    info.ctx.area_max      = AREA_W'(f.area_max);
+    info.ctx.border_remove = f.border_remove;
+    slot_info[slot]        = info;
+    slot_frame[slot]       = f;
+    slot_busy[slot]        = 1'b1;
+    done_area[slot]        = 0;
+    done_count[slot]       = 0;
+    rec_area[slot]         = 0;
+    rec_count[slot]        = 0;
+    rec_overflowed[slot]   = 0;
+    done_checked[slot]     = 1'b0;
+    exhaust_row[slot]      = -1;
+    frames_sent++;
+
+    newest_windows = 0;
+    for (int y = 0; y < f.height; y++) push_row(f, y, 1'b0, 0);
+    if (newest_windows != frame_windows(f))
+      $fatal(
+          1,
+          "run model counted %0d windows in %s, want %0d",
+          newest_windows,
+          f.name,
+          frame_windows(
+              f
+          )
+      );
+    newest       = f;
+    tail_flushed = 1'b0;
+    if (f.gap_rows > 0) begin
+      push_flush(f, f.gap_rows);
+      tail_flushed = 1'b1;
+    end
+  endtask
+
+  task automatic send_frames(core_frame list[$]);
+    foreach (list[i]) send_frame(list[i]);
+    if (!tail_flushed) begin
+      push_flush(newest, FLUSH_ROWS);
+      tail_flushed = 1'b1;
+    end
+  endtask
+
+  task automatic wait_done();
+    while (frames_done < frames_sent || feed.size() > 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Record sink and checks
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) rec.ready <= 1'b0;
+    else rec.ready <= ($urandom_range(99) < rec_ready_pct);
+  end
+
+  function automatic void check_component(int slot, usk_comp_rec_t got);
+    int    best;
+    int    best_score;
+    string diff;
+    for (int i = 0; i < expected_recs[slot].size(); i++) begin
+      if (expected_recs[slot][i] == got) begin
+        expected_recs[slot].delete(i);
+        return;
+      end
+    end
+    best       = -1;
+    best_score = -1;
+    for (int i = 0; i < expected_recs[slot].size(); i++) begin
+      usk_comp_rec_t want = expected_recs[slot][i];
+      int score = (want.x_min == got.x_min) + (want.y_min == got.y_min) +
+          (want.x_max == got.x_max) + (want.y_max == got.y_max) + (want.area == got.area);
+      if (score > best_score) begin
+        best_score = score;
+        best       = i;
+      end
+    end
+    if (best < 0) begin
+      fail($sformatf("%s: unexpected record %s", slot_frame[slot].name, record_text(got)));
+    end else begin
+      diff = record_diff(got, expected_recs[slot][best]);
+      fail($sformatf(
+           "%s: record %s matches none, nearest differs in (seen/want)%s",
+           slot_frame[slot].name,
+           record_text(
+               got
+           ),
+           diff
+           ));
+    end
+  endfunction
+
+  function automatic void check_frame_end(int slot, usk_end_rec_t got);
+    usk_end_rec_t want;
+    string        diff;
+    core_frame    f = slot_frame[slot];
+    want = expected_end[slot];
+    if (exhaust_mode) begin
+      // Which runs lose their label is the design's choice, so only the
+      // totals are exact here
+      want.records    = 24'(rec_count[slot]);
+      want.components = 27'(rec_count[slot]) + got.filtered;
+      want.filtered   = got.filtered;
+      want.unlabeled  = got.unlabeled;
+      want.status[1]  = got.status[1];
+      if (got.unlabeled == 0)
+        fail($sformatf("%s: the frame did not run out of labels (build with USK_LABELS=64)", f.name
+             ));
+      if (longint'(got.unlabeled) > 0 && !got.status[1])
+        fail($sformatf("%s: unlabeled pixels but overflowed status clear", f.name));
+      if (rec_area[slot] + got.unlabeled != want.fg_pixels && got.filtered == 0)
+        fail($sformatf(
+             "%s: record areas %0d + unlabeled %0d != foreground %0d",
+             f.name,
+             rec_area[slot],
+             got.unlabeled,
+             want.fg_pixels
+             ));
+      $display("%s: %0d records (%0d flagged overflowed), unlabeled %0d, status %04h", f.name,
+               rec_count[slot], rec_overflowed[slot], got.unlabeled, got.status);
+    end else if (expected_recs[slot].size() > 0) begin
+      fail($sformatf(
+           "%s: frame end with %0d records missing, first %s",
+           f.name,
+           expected_recs[slot].size(),
+           record_text(
+               expected_recs[slot][0]
+           )
+           ));
+    end
+    if (!done_checked[slot]) fail($sformatf("%s: frame-end record before its frame end", f.name));
+    diff = "";
+    if (got.flags != want.flags)
+      diff = {diff, $sformatf(" flags %02h/%02h", got.flags, want.flags)};
+    if (got.reserved_flags != 0) diff = {diff, " reserved"};
+    if (got.records != want.records)
+      diff = {diff, $sformatf(" records %0d/%0d", got.records, want.records)};
+    if (got.camera != want.camera)
+      diff = {diff, $sformatf(" camera %0d/%0d", got.camera, want.camera)};
+    if (got.set != want.set) diff = {diff, $sformatf(" set %0d/%0d", got.set, want.set)};
+    if (got.seq != want.seq) diff = {diff, $sformatf(" seq %0d/%0d", got.seq, want.seq)};
+    if (got.status != want.status)
+      diff = {diff, $sformatf(" status %04h/%04h", got.status, want.status)};
+    if (got.width != want.width) diff = {diff, $sformatf(" width %0d/%0d", got.width, want.width)};
+    if (got.height != want.height)
+      diff = {diff, $sformatf(" height %0d/%0d", got.height, want.height)};
+    if (got.last_row != want.last_row)
+      diff = {diff, $sformatf(" last_row %0d/%0d", got.last_row, want.last_row)};
+    if (got.components != want.components)
+      diff = {diff, $sformatf(" components %0d/%0d", got.components, want.components)};
+    if (got.filtered != want.filtered)
+      diff = {diff, $sformatf(" filtered %0d/%0d", got.filtered, want.filtered)};
+    if (got.fg_pixels != want.fg_pixels)
+      diff = {diff, $sformatf(" fg_pixels %0d/%0d", got.fg_pixels, want.fg_pixels)};
+    if (got.unlabeled != want.unlabeled)
+      diff = {diff, $sformatf(" unlabeled %0d/%0d", got.unlabeled, want.unlabeled)};
+    if (got.ecc_corrected != 0 || got.ecc_uncorrected != 0) diff = {diff, " ecc counts"};
+    if (got.reserved != 0) diff = {diff, " reserved bits"};
+    if (diff != "") fail($sformatf("%s: frame-end record differs in (seen/want)%s", f.name, diff));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rec.valid && rec.ready) begin
+      usk_rec_entry_t e;
+      int             s;
+      e = rec.data;
+      s = int'(e.slot);
+      records_seen++;
+      if (!slot_busy[s]) begin
+        fail($sformatf("record for idle slot %0d", s));
+      end else begin
+        if (e.cam != slot_info[s].tag.cam || e.seq != slot_info[s].tag.seq)
+          fail($sformatf(
+               "%s: entry camera %0d seq %0d, want %0d %0d",
+               slot_frame[s].name,
+               e.cam,
+               e.seq,
+               slot_info[s].tag.cam,
+               slot_info[s].tag.seq
+               ));
+        if (e.kind == ENTRY_COMPONENT) begin
+          usk_comp_rec_t r;
+          r = e.data;
+          rec_count[s]++;
+          rec_area[s] += r.area;
+          if (exhaust_mode) begin
+            rec_overflowed[s] += r.flags.overflowed;
+            // A component still open when the first run went unlabeled
+            if (exhaust_row[s] >= 0 && int'(r.y_max) > exhaust_row[s] && !r.flags.overflowed)
+              fail($sformatf(
+                   "%s: record ending on row %0d after exhaustion on row %0d lacks the overflowed flag",
+                   slot_frame[s].name,
+                   r.y_max,
+                   exhaust_row[s]
+                   ));
+            if (r.flags.kind != KIND_COMPONENT || r.area == 0)
+              fail($sformatf("%s: bad record %s", slot_frame[s].name, record_text(r)));
+          end else begin
+            check_component(s, r);
+          end
+        end else if (e.kind == ENTRY_FRAME_END) begin
+          check_frame_end(s, usk_end_rec_t'(e.data));
+          slot_busy[s] = 1'b0;
+          slot_info[s].busy <= 1'b0;
+          frames_done++;
+        end else begin
+          fail($sformatf("entry kind %0d", e.kind));
+        end
+      end
+    end
+  end
+
+  // A root comes back once per allocation. Labels merged away return
+  // inside the table, so only a second release is caught here.
+  bit     label_out  [LABELS];
+  longint frees_seen;
+  longint dones_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (eqt.alloc_valid && eqt.alloc_take) label_out[eqt.alloc_label] = 1'b1;
+      if (free.valid && free.ready) begin
+        if (!label_out[free.label]) fail($sformatf("label %0d released twice", free.label));
+        label_out[free.label] = 1'b0;
+        frees_seen++;
+      end
+      if (done.valid && done.ready && !done.data.frame_end) dones_seen++;
+    end
+  end
+
+  // Sum of areas of every component, kept or filtered, at the frame end
+  always @(posedge clk) begin
+    if (rst_n && done.valid && done.ready) begin
+      int s;
+      s = int'(done.data.slot);
+      if (!slot_busy[s]) begin
+        fail($sformatf("done for idle slot %0d", s));
+      end else if (!done.data.frame_end) begin
+        done_area[s] += done.data.feat.area;
+        done_count[s]++;
+      end else begin
+        longint fg;
+        fg = expected_end[s].fg_pixels;
+        if (done_area[s] + done.data.end_info.unlabeled != fg)
+          fail($sformatf(
+               "%s: component areas %0d + unlabeled %0d != foreground %0d",
+               slot_frame[s].name,
+               done_area[s],
+               done.data.end_info.unlabeled,
+               fg
+               ));
+        if (!exhaust_mode && done_count[s] != expected_end[s].components)
+          fail($sformatf(
+               "%s: %0d components done, want %0d",
+               slot_frame[s].name,
+               done_count[s],
+               expected_end[s].components
+               ));
+        done_checked[s] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (label_err.valid && label_err.err.code == ERR_EXHAUSTED) begin
+        for (int i = 0; i < SLOTS; i++)
+        if (slot_busy[i] && slot_info[i].tag.seq == label_err.err.seq && exhaust_row[i] < 0)
+          exhaust_row[i] = int'(label_err.err.detail);
+      end
+      if (label_err.valid) begin
+        if (!exhaust_mode || label_err.err.code != ERR_EXHAUSTED)
+          fail($sformatf(
+               "labeler error code %0d detail %0d", label_err.err.code, label_err.err.detail));
+      end
+      if (table_ecc_corr || table_ecc_uncorr || store_ecc_corr || store_ecc_uncorr)
+        fail($sformatf(
+             "ECC event without injection: table %b%b store %b%b, labeler on %s",
+             table_ecc_corr,
+             table_ecc_uncorr,
+             store_ecc_corr,
+             store_ecc_uncorr,
+             row_text.exists(
+                 label_row
+             ) ? row_text[label_row] : "?"
+             ));
+      if (runs.valid && !runs.ready) row_stall[label_row]++;
+      if (featop.valid && !featop.ready) row_store_wait[label_row]++;
+      if (!eqt.row_ready) row_flatten[label_row]++;
+      if (runs.valid && runs.ready && runs.data.row_end) label_row++;
+      if (run_count > max_fifo) max_fifo = run_count;
+    end
+  end
+
+  // ===========================================================================
+  // Images
+  // ===========================================================================
+  function automatic core_frame u_frame(string name, int w, int h, int left, int right, int arm_w,
+                                        int top_left, int top_right, int bottom, int bar_h);
+    core_frame f = new(name, w, h);
+    f.rect(left, top_left, left + arm_w - 1, bottom);
+    f.rect(right - arm_w + 1, top_right, right, bottom);
+    f.rect(left, bottom, right, bottom + bar_h - 1);
+    return f;
+  endfunction
+
+  task automatic build_u_shape(ref core_frame list[$]);
+    core_frame f;
+    list.push_back(u_frame("u_basic", 40, 20, 4, 33, 4, 0, 0, 15, 3));
+    list.push_back(u_frame("u_deep", 24, 60, 2, 20, 1, 0, 0, 56, 1));
+    list.push_back(u_frame("u_right_older", 30, 24, 3, 26, 2, 6, 1, 20, 1));
+    list.push_back(u_frame("u_left_older", 30, 24, 3, 26, 2, 1, 6, 20, 1));
+    list.push_back(u_frame("u_wide", 300, 10, 3, 290, 2, 0, 0, 8, 1));
+    list.push_back(u_frame("u_last_row", 33, 9, 0, 32, 1, 0, 0, 8, 1));
+    // U inside a U, with a dot inside the inner one
+    f = u_frame("u_nested", 40, 30, 1, 36, 1, 0, 0, 26, 1);
+    f.rect(8, 3, 8, 19);
+    f.rect(28, 3, 28, 19);
+    f.rect(8, 19, 28, 19);
+    f.put(18, 6);
+    list.push_back(f);
+    // W: three arms merging at different rows
+    f = new("w_shape", 50, 30);
+    f.rect(2, 0, 3, 20);
+    f.rect(24, 0, 25, 12);
+    f.rect(46, 0, 47, 25);
+    f.rect(2, 20, 25, 21);
+    f.rect(24, 12, 47, 12);
+    list.push_back(f);
+    // Arms joining on a diagonal only
+    f = new("u_diag", 20, 16);
+    for (int y = 0; y < 10; y++) begin
+      f.put(1 + y / 2, y);
+      f.put(18 - y / 2, y);
+    end
+    f.rect(6, 10, 8, 10);
+    f.rect(11, 10, 13, 10);
+    f.put(9, 11);
+    f.put(10, 11);
+    list.push_back(f);
+  endtask
+
+  task automatic build_both_sides(ref core_frame list[$]);
+    core_frame f;
+    // Left and right older than the middle
+    f = new("both_outer_older", 24, 10);
+    f.rect(2, 0, 2, 6);
+    f.rect(20, 0, 20, 6);
+    f.rect(11, 3, 11, 6);
+    f.rect(1, 7, 21, 7);
+    list.push_back(f);
+    // Middle older than both sides
+    f = new("both_middle_older", 24, 10);
+    f.rect(11, 0, 11, 6);
+    f.rect(2, 2, 2, 6);
+    f.rect(20, 2, 20, 6);
+    f.rect(1, 7, 21, 7);
+    list.push_back(f);
+    // Right side oldest, left next, middle youngest, touching on diagonals
+    f = new("both_diagonal", 24, 10);
+    f.rect(20, 0, 20, 6);
+    f.rect(2, 1, 2, 6);
+    f.rect(11, 4, 12, 6);
+    f.rect(3, 7, 19, 7);
+    list.push_back(f);
+    // Repeated across a wide row, with the run covering several labels on
+    // each side of its own label
+    f = new("both_wide", 200, 12);
+    for (int g = 0; g < 8; g++) begin
+      int b = g * 24;
+      f.rect(b + 1, g % 3, b + 1, 8);
+      f.rect(b + 5, 4, b + 5, 8);
+      f.rect(b + 9, 2 - g % 3, b + 9, 8);
+      f.rect(b + 13, 6, b + 13, 8);
+      f.rect(b + 17, (g + 1) % 3, b + 17, 8);
+      f.rect(b + 1, 9, b + 17, 9);
+    end
+    list.push_back(f);
+    // One label merged on the left, then the run meets a lower label on the
+    // right on the next row too
+    f = new("both_two_rows", 30, 12);
+    f.rect(3, 0, 3, 5);
+    f.rect(26, 1, 26, 8);
+    f.rect(14, 3, 14, 5);
+    f.rect(3, 6, 14, 6);
+    f.rect(8, 6, 8, 8);
+    f.rect(7, 9, 27, 9);
+    list.push_back(f);
+  endtask
+
+  task automatic build_diag(ref core_frame list[$]);
+    core_frame f;
+    f = new("diag_cross", 32, 32);
+    for (int i = 0; i < 32; i++) begin
+      f.put(i, i);
+      f.put(31 - i, i);
+    end
+    list.push_back(f);
+    f = new("diag_parallel", 40, 24);
+    for (int k = 0; k < 40; k += 3) for (int i = 0; i < 24; i++) f.put(k + i - 20, i);
+    list.push_back(f);
+    f = new("diag_anti", 40, 24);
+    for (int k = 0; k < 60; k += 3) for (int i = 0; i < 24; i++) f.put(k - i, i);
+    list.push_back(f);
+    f = new("diag_zigzag", 17, 40);
+    for (int i = 0; i < 40; i++) f.put((i / 8) % 2 ? 8 - i % 8 : i % 8, i);
+    for (int i = 0; i < 40; i++) f.put(16 - ((i / 5) % 2 ? 4 - i % 5 : i % 5), i);
+    list.push_back(f);
+    // Chains crossing many beats, and two chains meeting at a tip
+    f = new("diag_long", 130, 64);
+    for (int i = 0; i < 64; i++) begin
+      f.put(i * 2, i);
+      f.put(i * 2 + 1, i);
+      f.put(129 - i, i);
+    end
+    list.push_back(f);
+    f = new("diag_checker", 21, 9);
+    for (int y = 0; y < 9; y++) for (int x = 0; x < 21; x++) f.put(x, y, (x + y) % 2 == 0);
+    list.push_back(f);
+    f = new("diag_narrow", 2, 12);
+    for (int i = 0; i < 12; i++) f.put(i % 2, i);
+    list.push_back(f);
+    f = new("diag_width1", 1, 7);
+    f.put(0, 1);
+    f.put(0, 2);
+    f.put(0, 5);
+    list.push_back(f);
+  endtask
+
+  task automatic build_rings(ref core_frame list[$]);
+    core_frame f;
+    f = new("ring_single", 16, 12);
+    f.rect(2, 2, 11, 9);
+    f.rect(3, 3, 10, 8, 1'b0);
+    list.push_back(f);
+    f = new("ring_three_holes", 24, 9);
+    f.rect(1, 1, 21, 7);
+    f.rect(3, 3, 5, 5, 1'b0);
+    f.rect(9, 3, 11, 5, 1'b0);
+    f.rect(15, 3, 17, 5, 1'b0);
+    list.push_back(f);
+    f = new("ring_nested", 30, 30);
+    f.rect(0, 0, 29, 29);
+    f.rect(1, 1, 28, 28, 1'b0);
+    f.rect(4, 4, 25, 25);
+    f.rect(6, 6, 23, 23, 1'b0);
+    f.rect(9, 9, 20, 20);
+    f.rect(10, 10, 19, 19, 1'b0);
+    f.put(14, 14);
+    list.push_back(f);
+    f = new("ring_diamond", 24, 24);
+    for (int dy = -6; dy <= 6; dy++) begin
+      int dx = 6 - (dy < 0 ? -dy : dy);
+      f.put(11 + dx, 11 + dy);
+      f.put(11 - dx, 11 + dy);
+    end
+    list.push_back(f);
+    // A ring corner cut to a diagonal step still closes the hole
+    f = new("ring_diagonal_gap", 12, 10);
+    f.rect(2, 2, 8, 7);
+    f.rect(3, 3, 7, 6, 1'b0);
+    f.put(8, 7, 1'b0);
+    f.put(9, 8);
+    list.push_back(f);
+    f = new("ring_bottom", 70, 6);
+    f.rect(0, 1, 69, 5);
+    f.rect(2, 3, 30, 4, 1'b0);
+    f.rect(40, 2, 41, 4, 1'b0);
+    f.rect(50, 4, 60, 4, 1'b0);
+    list.push_back(f);
+  endtask
+
+  task automatic build_inv_t(ref core_frame list[$]);
+    core_frame f;
+    f = new("inv_t_basic", 40, 12);
+    f.rect(18, 0, 19, 8);
+    f.rect(0, 9, 39, 10);
+    list.push_back(f);
+    f = new("inv_t_long_bar", 300, 8);
+    f.rect(150, 0, 150, 5);
+    f.rect(2, 6, 297, 6);
+    list.push_back(f);
+    f = new("inv_t_left_stem", 260, 7);
+    f.rect(0, 0, 1, 4);
+    f.rect(0, 5, 250, 5);
+    list.push_back(f);
+    f = new("inv_t_many_stems", 270, 6);
+    for (int k = 0; k < 4; k++) f.rect(10 + 70 * k, 0, 10 + 70 * k, 3);
+    f.rect(5, 4, 260, 4);
+    list.push_back(f);
+    f = new("inv_t_last_row", 200, 5);
+    f.rect(100, 0, 101, 3);
+    f.rect(0, 4, 199, 4);
+    list.push_back(f);
+    f = new("inv_t_stem_right", 220, 8);
+    f.rect(210, 0, 210, 5);
+    f.rect(1, 6, 211, 6);
+    f.rect(3, 2, 3, 4);
+    list.push_back(f);
+  endtask
+
+  task automatic build_three_bars(ref core_frame list[$]);
+    core_frame f;
+    f = new("bars_three", 24, 9);
+    f.rect(2, 0, 4, 5);
+    f.rect(10, 0, 12, 5);
+    f.rect(18, 0, 20, 5);
+    f.rect(2, 6, 20, 6);
+    list.push_back(f);
+    f = new("bars_thin", 8, 7);
+    f.rect(1, 0, 1, 3);
+    f.rect(3, 0, 3, 3);
+    f.rect(5, 0, 5, 3);
+    f.rect(1, 4, 5, 4);
+    list.push_back(f);
+    f = new("bars_eight", 18, 8);
+    for (int k = 0; k < 8; k++) f.rect(1 + 2 * k, 0, 1 + 2 * k, 4);
+    f.rect(1, 5, 15, 5);
+    list.push_back(f);
+    f = new("bars_staggered", 24, 9);
+    f.rect(2, 2, 4, 5);
+    f.rect(10, 0, 12, 5);
+    f.rect(18, 1, 20, 5);
+    f.rect(2, 6, 20, 6);
+    list.push_back(f);
+    f = new("bars_twice", 30, 12);
+    f.rect(1, 0, 1, 4);
+    f.rect(5, 0, 5, 4);
+    f.rect(9, 0, 9, 4);
+    f.rect(1, 5, 9, 5);
+    f.rect(14, 0, 14, 8);
+    f.rect(19, 3, 19, 8);
+    f.rect(24, 1, 24, 8);
+    f.rect(5, 6, 5, 8);
+    f.rect(5, 9, 24, 9);
+    list.push_back(f);
+  endtask
+
+  task automatic build_square_empty(ref core_frame list[$]);
+    core_frame f;
+    f = new("square_basic", 4, 3);
+    f.rect(1, 0, 2, 1);
+    list.push_back(f);
+    f = new("square_left", 8, 4);
+    f.rect(0, 1, 1, 2);
+    list.push_back(f);
+    f = new("square_right", 5, 3);
+    f.rect(3, 0, 4, 1);
+    list.push_back(f);
+    f = new("square_row", 30, 3);
+    for (int x = 0; x < 28; x += 4) f.rect(x, 0, x + 1, 1);
+    list.push_back(f);
+    f = new("square_twice", 6, 6);
+    f.rect(2, 0, 3, 1);
+    f.rect(1, 3, 2, 4);
+    list.push_back(f);
+    f = new("square_last_rows", 6, 2);
+    f.rect(2, 0, 3, 1);
+    list.push_back(f);
+    f = new("square_then_gap", 9, 3);
+    f.rect(6, 0, 7, 1);
+    f.gap_rows = 1;
+    list.push_back(f);
+  endtask
+
+  // Closed arches over later components, with dust first so labels recycle
+  function automatic core_frame recycled_frame(string name, int variant);
+    core_frame f = new(name, 256, 64);
+    for (int y = 0; y < 12; y += 3) for (int x = (y / 3) % 2; x < 256; x += 4) f.put(x, y);
+    for (int band = 0; band < 2; band++) begin
+      int top = 14 + band * 24;
+      for (int j = 0; j < 8; j++) begin
+        int b = 32 * j;
+        int start = top + ((variant + j) % 3);
+        // Arch over three inner components
+        f.rect(b + 1, top, b + 20, top);
+        f.rect(b + 1, top, b + 1, top + 12);
+        f.rect(b + 20, top, b + 20, top + 12);
+        f.rect(b + 5, start + 3, b + 5, top + 12);
+        f.rect(b + 9, top + 5 - (j % 3), b + 9, top + 12);
+        f.rect(b + 13, top + 3 + (j % 2), b + 13, top + 12);
+        // Neighbor to the right, joined under the right arm
+        f.rect(b + 24, top + 1 + (j % 2), b + 24, top + 12);
+        f.rect(b + 1, top + 13, b + 13, top + 13);
+        f.rect(b + 19, top + 13, b + 24, top + 13);
+        // Dots between the bands
+        f.put(b + 28, top + 16);
+        f.put(b + 16, top + 17);
+      end
+    end
+    return f;
+  endfunction
+
+  task automatic build_recycled(ref core_frame list[$]);
+    core_frame f;
+    f = new("recycled_dust", 256, 20);
+    for (int y = 0; y < 20; y += 2) for (int x = y % 4; x < 256; x += 3) f.put(x, y);
+    list.push_back(f);
+    list.push_back(recycled_frame("recycled_arches_a", 0));
+    list.push_back(recycled_frame("recycled_arches_b", 1));
+    list.push_back(recycled_frame("recycled_arches_c", 2));
+  endtask
+
+  function automatic core_frame v_frame(string name, int w, int pitch);
+    core_frame f = new(name, w, 10);
+    for (int b = 0; b + 8 <= w; b += pitch) begin
+      for (int t = 0; t <= 4; t++) f.put(b + 7 - t, t);
+      for (int t = 0; t <= 3; t++) f.put(b + t, 1 + t);
+      f.put(b + 3, 5);
+      f.put(b + 3, 6);
+    end
+    f.rect(0, 8, w - 1, 8);
+    return f;
+  endfunction
+
+  task automatic build_v_pairs(ref core_frame list[$]);
+    list.push_back(v_frame("v_pairs_64", 64, 8));
+    list.push_back(v_frame("v_pairs_512", 512, 9));
+  endtask
+
+  // Ranks r < k < m < q < p. Row 8 merges p into q and q into r, and its runs
+  // hold m, p, q, r, k, r. Row 9 covers m to k, then a run under the last r.
+  function automatic core_frame s3_frame(string name, int w, int offset);
+    core_frame f = new(name, w, 12);
+    int        o = offset;
+    f.rect(o + 18, 0, o + 30, 0);
+    f.rect(o + 18, 0, o + 18, 7);
+    f.rect(o + 30, 0, o + 30, 7);
+    f.rect(o + 24, 2, o + 24, 7);
+    f.rect(o + 1, 3, o + 1, 7);
+    f.rect(o + 12, 4, o + 12, 7);
+    f.rect(o + 6, 5, o + 6, 7);
+    f.rect(o + 0, 8, o + 2, 8);
+    f.rect(o + 5, 8, o + 5, 8);
+    f.rect(o + 7, 8, o + 11, 8);
+    f.rect(o + 13, 8, o + 17, 8);
+    f.rect(o + 24, 8, o + 24, 8);
+    f.rect(o + 30, 8, o + 30, 8);
+    f.rect(o + 0, 9, o + 24, 9);
+    f.rect(o + 29, 9, o + 31, 9);
+    return f;
+  endfunction
+
+  task automatic build_s3(ref core_frame list[$]);
+    core_frame f;
+    list.push_back(s3_frame("s3_basic", 34, 0));
+    list.push_back(s3_frame("s3_offset", 100, 61));
+    // Second copy further down, after the first has completed
+    f = s3_frame("s3_twice", 80, 3);
+    for (int y = 0; y < 10; y++)
+      for (int x = 0; x < 34; x++) if (f.pixel(x + 3, y)) f.put(x + 40, y);
+    list.push_back(f);
+  endtask
+
+  task automatic build_f3(ref core_frame list[$]);
+    core_frame f;
+    f = new("f3_wide", MAX_WIDTH, 3);
+    f.put(1000, 2);
+    f.rect(10, 0, 12, 1);
+    list.push_back(f);
+    f = new("f3_narrow", 64, 4);
+    f.rect(3, 0, 5, 2);
+    f.put(60, 3);
+    list.push_back(f);
+    f = new("f3_wide_edge", MAX_WIDTH, 2);
+    f.put(MAX_WIDTH - 1, 1);
+    f.put(63, 1);
+    list.push_back(f);
+    f = new("f3_one", 1, 1);
+    f.put(0, 0);
+    list.push_back(f);
+  endtask
+
+  task automatic build_random(ref core_frame list[$]);
+    int densities[6] = '{5, 20, 40, 55, 70, 90};
+    for (int i = 0; i < 40; i++) begin
+      core_frame f;
+      int        w = (i < 8) ? i + 1 : $urandom_range(1, 64);
+      int        h = $urandom_range(1, 20);
+      f = new($sformatf("random_%0d", i), w, h);
+      f.random_fill(densities[i%6]);
+      if (i % 3 == 1) begin
+        f.area_min      = $urandom_range(0, 4);
+        f.area_max      = $urandom_range(0, 1) ? 0 : $urandom_range(4, 60);
+        f.border_remove = $urandom_range(0, 1);
+      end
+      if (i % 7 == 3) f.gap_rows = 1;
+      list.push_back(f);
+    end
+    for (int i = 0; i < 4; i++) begin
+      core_frame f;
+      int        widths[4] = '{257, 700, 1024, 513};
+      f = new($sformatf("random_wide_%0d", i), widths[i], $urandom_range(6, 10));
+      f.random_fill(densities[(i*2+1)%6]);
+      list.push_back(f);
+    end
+  endtask
+
+  // ===========================================================================
+  // Throughput patterns
+  // ===========================================================================
+  function automatic core_frame comb_frame(string name, int w, int teeth_rows, int dense_rows);
+    core_frame f = new(name, w, teeth_rows + 1 + dense_rows);
+    for (int y = 0; y < teeth_rows; y++) for (int x = 0; x < w; x += 2) f.put(x, y);
+    f.rect(0, teeth_rows, w - 1, teeth_rows + dense_rows);
+    return f;
+  endfunction
+
+  function automatic core_frame comb2_frame(string name, int w);
+    core_frame f = new(name, w, 7);
+    for (int y = 0; y < 7; y++) begin
+      if (y % 2 == 1) f.rect(0, y, w - 1, y);
+      else for (int x = 0; x < w; x += 2) f.put(x, y);
+    end
+    return f;
+  endfunction
+
+  function automatic core_frame checker_frame(string name, int w, int h);
+    core_frame f = new(name, w, h);
+    for (int y = 0; y < h; y++) for (int x = (y % 2); x < w; x += 2) f.put(x, y);
+    return f;
+  endfunction
+
+  // Tooth i starts one row above tooth i - 1, so the bar links each root
+  // into the next and builds one chain of teeth - 1 merges
+  function automatic core_frame stair_frame(string name, int w, int teeth, int dense_rows);
+    core_frame f = new(name, w, teeth + 1 + dense_rows);
+    for (int i = 0; i < teeth; i++) f.rect(2 * i, teeth - 1 - i, 2 * i, teeth - 1);
+    f.rect(0, teeth, w - 1, teeth + dense_rows);
+    return f;
+  endfunction
+
+  // Eight groups of nested arches, one new arch per group on each top row
+  function automatic core_frame arches_frame(string name, int w, int depth);
+    core_frame f = new(name, w, 2 * depth + 6);
+    int        group_w = w / 8;
+    for (int g = 0; g < 8; g++) begin
+      int c = g * group_w + group_w / 2;
+      for (int j = 0; j < depth; j++) begin
+        int half = 2 * (depth - j);
+        f.rect(c - half, 2 * j, c + half, 2 * j);
+        f.rect(c - half, 2 * j, c - half, 2 * depth + 3);
+        f.rect(c + half, 2 * j, c + half, 2 * depth + 3);
+      end
+    end
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+  function automatic void report_stalls(bit per_row);
+    longint worst = 0;
+    int     worst_row = -1;
+    longint total = 0;
+    int     stalled = 0;
+    foreach (row_stall[r]) begin
+      if (row_paced.exists(r) && !row_paced[r]) continue;
+      total += row_stall[r];
+      if (row_stall[r] > 0) stalled++;
+      if (row_stall[r] > worst) begin
+        worst     = row_stall[r];
+        worst_row = r;
+      end
+      if (per_row && row_stall[r] > 0)
+        $display(
+            "  %s: sweep stall %0d, store backpressure %0d, flatten busy %0d cycles",
+            row_text.exists(
+                r
+            ) ? row_text[r] : "?",
+            row_stall[r],
+            row_store_wait.exists(
+                r
+            ) ? row_store_wait[r] : 0,
+            row_flatten.exists(
+                r
+            ) ? row_flatten[r] : 0
+        );
+    end
+    $display("STATS %s: rows %0d, sweep stall cycles %0d in %0d rows, worst %0d (%s)", test_name,
+             label_row, total, stalled, worst, worst_row >= 0 && row_text.exists(worst_row
+             ) ? row_text[worst_row] : "none");
+    $display(
+        "STATS %s: run FIFO peak %0d of %0d, input stall cycles %0d, lag behind the beat rate %0d cycles",
+        test_name, max_fifo, RUN_FIFO_DEPTH, input_stalls, max_lag);
+  endfunction
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  task automatic run_test();
+    core_frame list  [$];
+    int        chain;
+    int        wide;
+    int        teeth;
+    int        dense;
+    int        tall;
+    if (!$value$plusargs("width=%d", wide)) wide = MAX_WIDTH;
+    if (!$value$plusargs("teeth=%d", teeth)) teeth = 4;
+    if (!$value$plusargs("dense=%d", dense)) dense = 3;
+    case (test_name)
+      "u_shape":      build_u_shape(list);
+      "both_sides":   build_both_sides(list);
+      "diag":         build_diag(list);
+      "rings":        build_rings(list);
+      "inv_t":        build_inv_t(list);
+      "three_bars":   build_three_bars(list);
+      "square_empty": build_square_empty(list);
+      "recycled":     build_recycled(list);
+      "v_pairs":      build_v_pairs(list);
+      "s3":           build_s3(list);
+      "f3":           build_f3(list);
+      "random": begin
+        enc_opts.piece_pct  = 15;
+        enc_opts.marker_pct = 5;
+        gap_pct             = 20;
+        rec_ready_pct       = 50;
+        build_random(list);
+      end
+      "dust": begin
+        core_frame f;
+        // Far more records than the record queue holds, drained slowly
+        rec_ready_pct = 5;
+        for (int k = 0; k < 2; k++) begin
+          f = new($sformatf("dust_%0d", k), 512, 24);
+          for (int y = k; y < 24; y += 2) for (int x = y % 4; x < 512; x += 3) f.put(x, y);
+          list.push_back(f);
+        end
+      end
+      "tally_ahead": begin
+        enc_opts.lazy   = 1'b1;
+        watchdog_cycles = 50000;
+        list.push_back(comb_frame("comb_lazy", 40, 1, 0));
+      end
+      "tp_comb": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        list.push_back(comb_frame("comb", wide, teeth, dense));
+      end
+      "tp_checker": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        list.push_back(checker_frame("checker", wide, 8));
+      end
+      "tp_stair": begin
+        if (!$value$plusargs("chain=%d", chain)) chain = 1023;
+        rec_ready_pct = 25;
+        rate_mode     = 1'b1;
+        // Rows above the last tooth only build the staircase, so they are
+        // sent as fast as the sweep takes them
+        rate_from     = chain - 2;
+        list.push_back(stair_frame($sformatf("stair_%0d", chain), wide, chain + 1, 3));
+      end
+      "tp_arches": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        list.push_back(arches_frame("arches", wide, 24));
+      end
+      "tp_comb2": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        list.push_back(comb2_frame("comb2", wide));
+      end
+      "tp_v_pairs": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        list.push_back(v_frame("v_pairs_wide", wide, 8));
+      end
+      "exhaust": begin
+        core_frame f;
+        exhaust_mode = 1'b1;
+        if (!$value$plusargs("width=%d", wide)) wide = 256;
+        if (!$value$plusargs("height=%d", tall)) tall = 6;
+        f = new("exhaust_dots", wide, tall);
+        for (int y = 0; y < tall; y += 2) for (int x = 0; x < wide; x += 2) f.put(x, y);
+        f.rect(0, tall - 1, wide - 1, tall - 1);
+        list.push_back(f);
+        f = new("exhaust_rows", 300, 5);
+        for (int y = 0; y < 5; y++) for (int x = y % 2; x < 300; x += 3) f.put(x, y);
+        list.push_back(f);
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+        return;
+      end
+    endcase
+
+    void'($value$plusargs("rate=%d", rate_mode));
+    void'($value$plusargs("piece_pct=%d", enc_opts.piece_pct));
+    if ($test$plusargs("lazy_pieces")) enc_opts.lazy = 1'b1;
+    void'($value$plusargs("marker_pct=%d", enc_opts.marker_pct));
+    if ($test$plusargs("show"))
+      foreach (list[i]) begin
+        $display("%s:", list[i].name);
+        list[i].show();
+      end
+    send_frames(list);
+    wait_done();
+
+    // A normal frame after exhaustion must come out exact
+    if (exhaust_mode) begin
+      core_frame f;
+      exhaust_mode = 1'b0;
+      list.delete();
+      f = new("after_exhaust", 40, 10);
+      f.random_fill(30);
+      list.push_back(f);
+      send_frames(list);
+      wait_done();
+    end
+  endtask
+
+  initial begin
+    rst_n           = 1'b0;
+    cycle           = 0;
+    errors          = 0;
+    first_error     = "";
+    rate_mode       = 1'b0;
+    rate_from       = 0;
+    gap_pct         = 0;
+    rec_ready_pct   = 70;
+    exhaust_mode    = 1'b0;
+    enc_opts        = '{lazy: 1'b0, piece_pct: 0, marker_pct: 0};
+    watchdog_cycles = 2000000;
+    row_due         = 0;
+    max_lag         = 0;
+    input_stalls    = 0;
+    xfers_sent      = 0;
+    pace_offset     = 0;
+    last_paced      = 1'b0;
+    frames_sent     = 0;
+    frames_done     = 0;
+    next_slot       = 0;
+    next_seq        = 0;
+    tail_flushed    = 1'b1;
+    newest          = null;
+    records_seen    = 0;
+    frees_seen      = 0;
+    dones_seen      = 0;
+    label_row       = 0;
+    rows_queued     = 0;
+    max_fifo        = 0;
+    slot_info       = '0;
+    foreach (slot_busy[i]) slot_busy[i] = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "u_shape";
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    trace = $test$plusargs("trace");
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    fork
+      run_test();
+      begin
+        while (cycle < watchdog_cycles) @(posedge clk);
+        fail($sformatf(
+             "watchdog after %0d cycles: %0d of %0d frames done, %0d transfers unsent",
+             cycle,
+             frames_done,
+             frames_sent,
+             feed.size()
+             ));
+      end
+    join_any
+    disable fork;
+
+    if (frees_seen != dones_seen)
+      fail($sformatf("%0d labels released for %0d components", frees_seen, dones_seen));
+    $display("%s: %0d frames, %0d records, %0d labels released, %0d transfers, %0d cycles",
+             test_name, frames_sent, records_seen, frees_seen, xfers_sent, cycle);
+    report_stalls(rate_mode);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", test_name, first_error);
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule
