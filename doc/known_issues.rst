@@ -25,3 +25,9 @@ own.
        were never written and counts ECC errors on a clean stream. The
        records stay exact, but ECC_CORR, ECC_UNCORR and the error log are
        wrong after a reset that does not clear the table RAM.
+   * - Tallies ahead of the scan column
+     - The labeler relies on the run-stream rule that a tally never goes out
+       ahead of the scan column that passes its upper run. The run encoder
+       keeps it. The labeling-core testbench's ``tally_ahead`` case breaks
+       the rule on purpose, stalls the sweep for good, and is not in the
+       suite.
