@@ -5,6 +5,7 @@
 # Usage: sim.sh FILE_LIST TOP SEED RANDOM_MODULES [ARGS...]
 # RANDOM_MODULES is a comma-separated list of modules that start from a random
 # state seeded by SEED, or "-" for none. ARGS are +define+ and +plusarg words.
+# With SIM_MODE=elab the design is only compiled and elaborated.
 set -u
 flist=$1
 top=$2
@@ -19,6 +20,10 @@ if [ "$random" != "-" ]; then
   for module in "${modules[@]}"; do
     random_opts+=(--two-state-module "$module")
   done
+fi
+
+if [ "${SIM_MODE:-sim}" = elab ]; then
+  exec "${SIM_BIN:-poppy}" elab -f "$flist" --top "$top" "$@"
 fi
 
 exec "${SIM_BIN:-poppy}" sim -f "$flist" --top "$top" --seed "$seed" "${random_opts[@]}" "$@"
