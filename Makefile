@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
