@@ -3,7 +3,6 @@
 # =============================================================================
 
 include tools/tools.mk
-include dv/mutants/mutants.mk
 
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
@@ -52,3 +51,5 @@ versions:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include dv/mutants/mutants.mk
