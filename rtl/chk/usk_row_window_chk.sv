@@ -1,0 +1,71 @@
+// =============================================================================
+// usk_row_window_chk.sv : line buffer bank and read-ahead assertions
+// =============================================================================
+
+module usk_row_window_chk
+  import usk_pkg::*;
+#(
+    parameter int unsigned STEP_W = BEAT_W + 1
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input logic              in_ready,
+    input logic [BEAT_W-1:0] in_beat_index,
+    input logic              taking,
+    input logic [STEP_W-1:0] column,
+    input logic [       1:0] bank_en,
+    input logic [       1:0] bank_we,
+    input logic              write_valid,
+    input logic              read_now,
+    input logic              read_valid,
+    input logic              row_start,
+    input logic              pop,
+    input logic              push,
+    input logic [       1:0] fetch_count
+);
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+  write_done :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (bank_we != '0));
+
+  read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && read_now |-> (bank_en == 2'b11) && (bank_we != 2'b11));
+
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> (bank_en & ~bank_we) != '0);
+
+  // ===========================================================================
+  // Read-ahead queue
+  // ===========================================================================
+  fetch_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fetch_count != '0);
+
+  fetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> fetch_count < 2'd2);
+
+  // Every word read for a row is used within that row
+  fetch_empty_at_row_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_start |-> (fetch_count == 2'd0) && !read_valid && !read_now);
+
+  fetch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_count <= 2'd2);
+
+  // ===========================================================================
+  // Input
+  // ===========================================================================
+  drain_holds_input :
+  assert property (@(posedge clk) disable iff (!rst_n) !taking |-> !in_ready);
+
+  beat_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready |-> (STEP_W'(in_beat_index) == column));
+
+  column_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) column <= STEP_W'(LINE_BEATS));
+
+endmodule
