@@ -9,8 +9,12 @@ JOBS        ?= $(shell nproc)
 TOP         := usk_top
 
 # Shipped builds and their options
-BUILDS      := minimal
+# The default build has every option on. Until the histogram and the label
+# image are built, the build "stages" stands in for it with the gray stage and
+# the morphology on.
+BUILDS       := minimal stages
 DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
+DEFS_stages  := USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
 DEFS_default :=
 
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))

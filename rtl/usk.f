@@ -14,6 +14,8 @@ rtl/if/usk_run_if.sv
 rtl/if/usk_slot_if.sv
 -f rtl/prim.f
 -f rtl/ingress.f
+-f rtl/morph.f
+-f rtl/gray.f
 -f rtl/pixel.f
 -f rtl/label.f
 -f rtl/feat.f

@@ -11,6 +11,9 @@ rtl/chk/usk_record_dma_chk.sv
 rtl/chk/usk_regs_chk.sv
 rtl/chk/usk_run_encoder_chk.sv
 rtl/chk/usk_skid_chk.sv
+rtl/chk/usk_row_window_chk.sv
+rtl/chk/usk_gray_stage_chk.sv
+rtl/chk/usk_morph_chk.sv
 rtl/chk/usk_context_bind.sv
 rtl/chk/usk_feat_bind.sv
 rtl/chk/usk_ingress_bind.sv
@@ -19,3 +22,4 @@ rtl/chk/usk_pixel_bind.sv
 rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_record_dma_bind.sv
 rtl/chk/usk_regs_bind.sv
+rtl/chk/usk_gray_morph_bind.sv

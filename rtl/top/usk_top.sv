@@ -51,14 +51,9 @@ module usk_top
   // ===========================================================================
   // Build options
   // ===========================================================================
-  // Only the minimal build is present. Any other option set stops elaboration
-  // here, so that no build can leave out a stage it claims to have.
-  if (GRAY_STAGE) begin : g_no_gray_stage
-    $error("USK_GRAY_STAGE=1 selects the gray stage, which is not built");
-  end
-  if (MORPH) begin : g_no_morph
-    $error("USK_MORPH=1 selects the morphology stages, which are not built");
-  end
+  // The gray histogram and the label image are not built yet. Either option
+  // set stops elaboration here, so that no build can leave out a stage it
+  // claims to have.
   if (GRAY_STATS) begin : g_no_gray_stats
     $error("USK_GRAY_STATS=1 selects the gray histogram, which is not built");
   end
@@ -94,6 +89,10 @@ module usk_top
       .rst_n(rst_n)
   );
   usk_beat_if class_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_beat_if morph_beat (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -194,11 +193,21 @@ module usk_top
   // ===========================================================================
   // Pixel path
   // ===========================================================================
-  // Without the gray stage every derived source is the raw gray value.
-  assign gray_beat.valid        = ingress_beat.valid;
-  assign gray_beat.data.base    = ingress_beat.data;
-  assign gray_beat.data.derived = {(SOURCES - 1) {ingress_beat.data.gray}};
-  assign ingress_beat.ready     = gray_beat.ready;
+  if (GRAY_STAGE) begin : g_gray_stage
+    usk_gray_stage u_gray_stage (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (ingress_beat),
+        .out  (gray_beat),
+        .slots(slots)
+    );
+  end else begin : g_gray_bypass
+    // Without the gray stage every derived source is the raw gray value.
+    assign gray_beat.valid        = ingress_beat.valid;
+    assign gray_beat.data.base    = ingress_beat.data;
+    assign gray_beat.data.derived = {(SOURCES - 1) {ingress_beat.data.gray}};
+    assign ingress_beat.ready     = gray_beat.ready;
+  end
 
   usk_classifier u_classifier (
       .clk    (clk),
@@ -209,11 +218,24 @@ module usk_top
       .lut_csr(lut_csr)
   );
 
-  // Without the morphology the classifier feeds the run encoder directly
+  if (MORPH) begin : g_morph
+    usk_morph u_morph (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (class_beat),
+        .out  (morph_beat),
+        .slots(slots)
+    );
+  end else begin : g_morph_bypass
+    assign morph_beat.valid = class_beat.valid;
+    assign morph_beat.data  = class_beat.data;
+    assign class_beat.ready = morph_beat.ready;
+  end
+
   usk_run_encoder u_run_encoder (
       .clk  (clk),
       .rst_n(rst_n),
-      .in   (class_beat),
+      .in   (morph_beat),
       .out  (encoder_runs)
   );
 
