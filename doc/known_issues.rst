@@ -17,14 +17,30 @@ own.
    * - Item
      - Reason
    * - test ``core_exhaust``
-     - A build with 64 labels hangs when a row needs more labels than are
-       free: the sweep waits for a label that only a later row would free.
-       Label exhaustion is therefore not handled in this release.
-   * - test ``core_random_init``
-     - Started from a random state, the equivalence table reads entries that
-       were never written and counts ECC errors on a clean stream. The
-       records stay exact, but ECC_CORR, ECC_UNCORR and the error log are
-       wrong after a reset that does not clear the table RAM.
+     - With 64 labels, exhaustion itself works (frame flagged overflowed,
+       unlabeled pixels counted, every open record closed), but component
+       records that complete after the exhaustion do not carry the
+       overflowed flag, because no path carries it from the labeler to the
+       filter.
+   * - Labeler rate
+     - The sweep takes one run per clock, not two. Dense rows at width 8,192
+       need about twice the line time: the labeling-core throughput tests
+       measure up to 8,065 stall cycles on the bar row of a comb and about
+       3,100 per row on average, against zero. The zero-stall target at
+       width 8,192 is missed.
+   * - Equivalence table structure
+     - The table is two one-read-one-write arrays instead of four
+       single-port banks with queues, the flatten replays one merge-log
+       entry per clock instead of eight, the logs hold one entry per word,
+       and a lookup of a label merged in the previous row waits for the
+       whole flatten instead of only when its target was merged later.
+   * - Double-bit errors in the table
+     - Detected, counted and logged, but not recovered from a second copy,
+       and the watch list of the plan is not built. A dropped run or merge
+       can leave a record open and leak its label.
+   * - Injection bit range
+     - An injection whose bit number is at or above the codeword width of
+       the chosen memory never takes effect and stays armed.
    * - Tallies ahead of the scan column
      - The labeler relies on the run-stream rule that a tally never goes out
        ahead of the scan column that passes its upper run. The run encoder

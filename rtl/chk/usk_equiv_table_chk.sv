@@ -15,6 +15,8 @@ module usk_equiv_table_chk
     input logic [ RANK_W-1:0] flat_entry_rank,
     input logic               flat_root_merged,
     input logic               flat_start,
+    input logic               flat_read,
+    input logic               root_req,
     input logic               flat_stored,
     // Free list traffic
     input logic               release_valid,
@@ -47,6 +49,10 @@ module usk_equiv_table_chk
   assert property (flat_we |-> !flat_root_merged && (flat_wrank <= flat_entry_rank) &&
                    (flat_wparent != flat_waddr) && (flat_wparent != NO_LABEL))
   else fail("usk_equiv_table: flattened entry is not a lower-ranked root");
+
+  a_root_port :
+  assert property (!(flat_read && root_req))
+  else fail("usk_equiv_table: root lookup in a cycle the flatten reads the root array");
 
   // ===========================================================================
   // Free lists

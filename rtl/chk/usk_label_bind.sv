@@ -34,6 +34,8 @@ bind usk_equiv_table usk_equiv_table_chk u_equiv_table_chk (
     .flat_entry_rank (u_flatten.stage2_entry.rank),
     .flat_root_merged(merged_prev[flat_wparent]),
     .flat_start      (swap),
+    .flat_read       (flat_re),
+    .root_req        (eqt.root_req),
     .flat_stored     (u_flatten.stage2_entry.stored),
     .release_valid   (release_valid),
     .release_label   (release_label),

@@ -28,9 +28,7 @@ module usk_label_input
   localparam int unsigned EVENT_DEPTH = 4;
   localparam int unsigned EVENT_PTR_W = 2;
   localparam int unsigned EVENT_CNT_W = 3;
-  localparam int unsigned TALLY_DEPTH = 16;
-  localparam int unsigned TALLY_PTR_W = 4;
-  localparam int unsigned TALLY_CNT_W = 5;
+  localparam int unsigned TALLY_CNT_W = RUN_IDX_W + 1;
 
   // ===========================================================================
   // Transfer register
@@ -79,13 +77,11 @@ module usk_label_input
     end
   end
 
-  assign emit = beat_valid && (event_count < EVENT_CNT_W'(EVENT_DEPTH));
+  assign emit       = beat_valid && (event_count < EVENT_CNT_W'(EVENT_DEPTH));
 
-  // A new transfer needs room for both of its tallies
-  assign accept = runs.valid && runs.ready;
-  assign runs.ready = !closed && (!beat_valid || (emit && emit_last)) &&
-      (tally_count <= TALLY_CNT_W'(TALLY_DEPTH - 2));
-  assign stalled = runs.valid && !runs.ready;
+  assign accept     = runs.valid && runs.ready;
+  assign runs.ready = !closed && (!beat_valid || (emit && emit_last));
+  assign stalled    = runs.valid && !runs.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,42 +138,94 @@ module usk_label_input
   // ===========================================================================
   // Tally queue
   // ===========================================================================
-  usk_lab_tally_t [TALLY_DEPTH-1:0] tally_mem;
-  logic           [TALLY_PTR_W-1:0] tally_head;
-  logic           [TALLY_PTR_W-1:0] tally_tail;
-  logic                             tally_pop;
-  logic           [            1:0] tally_push;
+  // The queue holds a whole row of tallies in two interleaved memories, one
+  // per lane, so a tally that arrives ahead of its upper run never holds back
+  // the run stream.
+  localparam int unsigned TALLY_W = $bits(usk_lab_tally_t);
+  localparam int unsigned TALLY_HALF = RUNS / 2;
+  localparam int unsigned TALLY_ADDR_W = RUN_IDX_W - 1;
 
-  assign tally_pop     = tally_valid && tally_ready;
+  logic           [          1:0]                   tally_push;
+  usk_lab_tally_t [          1:0]                   push_tally;
+  logic           [          1:0]                   tally_we;
+  logic           [          1:0][TALLY_ADDR_W-1:0] tally_waddr;
+  usk_lab_tally_t [          1:0]                   tally_wdata;
+  logic           [          1:0][     TALLY_W-1:0] tally_rdata;
+  logic           [RUN_IDX_W-1:0]                   tally_head;
+  logic           [RUN_IDX_W-1:0]                   tally_tail;
+  logic                                             tally_read;
+  logic                                             tally_read_q;
+  logic                                             tally_bank_q;
+  logic                                             tally_pop;
+  usk_lab_tally_t                                   tally_hold;
+  logic           [RUN_IDX_W-1:0]                   second_slot;
+
   assign tally_push[0] = accept && runs.data.tally[0].valid;
   assign tally_push[1] = accept && runs.data.tally[1].valid;
+  assign push_tally[0] = '{q1: runs.data.tally[0].q1, q2: runs.data.tally[0].q2};
+  assign push_tally[1] = '{q1: runs.data.tally[1].q1, q2: runs.data.tally[1].q2};
+  assign second_slot   = tally_tail + RUN_IDX_W'(tally_push[0]);
+
+  // The first tally of a transfer goes to the tail slot, the second to the
+  // slot after it, so the two never share a memory
+  always_comb begin
+    tally_we    = '0;
+    tally_waddr = '0;
+    tally_wdata = '0;
+    if (tally_push[0]) begin
+      tally_we[tally_tail[0]]    = 1'b1;
+      tally_waddr[tally_tail[0]] = tally_tail[RUN_IDX_W-1:1];
+      tally_wdata[tally_tail[0]] = push_tally[0];
+    end
+    if (tally_push[1]) begin
+      tally_we[second_slot[0]]    = 1'b1;
+      tally_waddr[second_slot[0]] = second_slot[RUN_IDX_W-1:1];
+      tally_wdata[second_slot[0]] = push_tally[1];
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_tally
+    usk_ram_1r1w #(
+        .WIDTH(TALLY_W),
+        .DEPTH(TALLY_HALF)
+    ) u_tally (
+        .clk  (clk),
+        .re   (tally_read && (tally_head[0] == 1'(bank))),
+        .raddr(tally_head[RUN_IDX_W-1:1]),
+        .rdata(tally_rdata[bank]),
+        .we   (tally_we[bank]),
+        .waddr(tally_waddr[bank]),
+        .wdata(tally_wdata[bank])
+    );
+  end
+
+  assign tally_pop  = tally_valid && tally_ready;
+  assign tally_read = (tally_count != '0) && (!tally_valid || tally_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tally_head  <= '0;
-      tally_tail  <= '0;
-      tally_count <= '0;
+      tally_head   <= '0;
+      tally_tail   <= '0;
+      tally_count  <= '0;
+      tally_read_q <= 1'b0;
+      tally_bank_q <= 1'b0;
+      tally_valid  <= 1'b0;
     end else begin
-      tally_tail <= tally_tail + TALLY_PTR_W'(tally_push[0]) + TALLY_PTR_W'(tally_push[1]);
-      if (tally_pop) tally_head <= tally_head + TALLY_PTR_W'(1);
-      tally_count <= tally_count + TALLY_CNT_W'(tally_push[0]) + TALLY_CNT_W'(tally_push[1]) -
-          TALLY_CNT_W'(tally_pop);
+      tally_tail <= tally_tail + RUN_IDX_W'(tally_push[0]) + RUN_IDX_W'(tally_push[1]);
+      if (tally_read) tally_head <= tally_head + RUN_IDX_W'(1);
+      tally_count  <= tally_count + TALLY_CNT_W'(tally_push[0]) + TALLY_CNT_W'(tally_push[1]) -
+          TALLY_CNT_W'(tally_read);
+      tally_read_q <= tally_read;
+      tally_bank_q <= tally_head[0];
+      if (tally_read) tally_valid <= 1'b1;
+      else if (tally_pop) tally_valid <= 1'b0;
     end
   end
+
+  assign tally_data = tally_read_q ? usk_lab_tally_t'(tally_rdata[tally_bank_q]) : tally_hold;
 
   always_ff @(posedge clk) begin
-    if (tally_push[0]) begin
-      tally_mem[tally_tail] <= '{q1: runs.data.tally[0].q1, q2: runs.data.tally[0].q2};
-    end
-    if (tally_push[1]) begin
-      tally_mem[tally_tail+TALLY_PTR_W'(tally_push[0])] <= '{
-          q1: runs.data.tally[1].q1,
-          q2: runs.data.tally[1].q2
-      };
-    end
+    tally_hold <= tally_data;
   end
-
-  assign tally_valid = tally_count != '0;
-  assign tally_data  = tally_mem[tally_head];
 
 endmodule

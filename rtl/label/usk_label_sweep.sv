@@ -140,7 +140,7 @@ module usk_label_sweep
   assign upper_done = passed == upper_count;
 
   // ===========================================================================
-  // Upper run window: next (stage 1) and head (stage 0)
+  // Upper run window: link lookup (2), next (1) and head (0)
   // ===========================================================================
   logic           u1_valid;
   usk_lab_upper_t u1_info;
@@ -181,30 +181,30 @@ module usk_label_sweep
   // ===========================================================================
   // Row fields of an event are read only when the row starts
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_lab_event_t           ev;
-  usk_run_t                 piece;
+  usk_lab_event_t             ev;
+  usk_run_t                   piece;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     piece_taken;
-  logic                     piece_active;
-  logic                     marker_active;
-  logic                     retire_room;
-  logic                     fo_room;
+  logic                       piece_taken;
+  logic                       piece_active;
+  logic                       marker_active;
+  logic                       fo_room;
 
-  logic                     do_touch;
-  logic                     do_pass;
-  logic                     do_piece;
-  logic                     do_pop;
-  logic                     piece_base;
-  logic                     pop_base;
-  logic                     touch2_cand;
-  logic                     do_touch2;
-  logic                     piece_done2;
-  logic                     do_row_end;
-  logic                     marker_needed;
+  logic                       do_touch;
+  logic                       do_pass;
+  logic                       do_piece;
+  logic                       do_pop;
+  logic                       piece_base;
+  logic                       pop_base;
+  logic                       touch2_cand;
+  logic                       do_touch2;
+  logic                       piece_done2;
+  logic                       do_row_end;
+  logic                       marker_needed;
 
-  logic           [COL_W:0] piece_start_m1;
-  logic           [COL_W:0] piece_end_p1;
-  logic           [COL_W:0] upper_end_p1;
+  logic           [  COL_W:0] piece_start_m1;
+  logic           [  COL_W:0] piece_end_p1;
+  logic           [  COL_W:0] upper_end_p1;
+  logic           [COL_W-1:0] scan_seen;
 
   assign ev             = event_data;
   assign piece          = event_data.piece;
@@ -246,16 +246,18 @@ module usk_label_sweep
         piece_base = 1'b1;
       end
     end else if (marker_active) begin
-      if (!ev.has_marker) begin
-        pop_base = 1'b1;
-      end else if (u0_valid && (cur_first || ev.row_end || (upper_end_p1 <= {1'b0, ev.scan_col})))
-      begin
+      // An event without a marker leaves with its piece, so this one has one
+      if (u0_valid && (cur_first || ev.row_end || (upper_end_p1 <= {1'b0, ev.scan_col}))) begin
         do_pass = 1'b1;
       end else if (u0_valid || upper_done || !ev.row_end) begin
         pop_base = 1'b1;
       end
+    end else if ((state == ST_SWEEP) && u0_valid && (upper_end_p1 <= {1'b0, scan_seen})) begin
+      // An upper run that arrives after the marker that passed it still
+      // retires, without waiting for more input
+      do_pass = 1'b1;
     end
-    if (!go || (do_pass && !retire_room)) begin
+    if (!go) begin
       do_touch   = 1'b0;
       do_pass    = 1'b0;
       piece_base = 1'b0;
@@ -416,6 +418,7 @@ module usk_label_sweep
       v_poison    <= 1'b0;
       run_start   <= '0;
       piece_taken <= 1'b0;
+      scan_seen   <= '0;
     end else begin
       if (do_piece) begin
         run_start <= start_col;
@@ -436,6 +439,8 @@ module usk_label_sweep
       end
       if (do_piece && !do_pop) piece_taken <= 1'b1;
       if (do_pop) piece_taken <= 1'b0;
+      if (row_begin) scan_seen <= '0;
+      else if (do_pop && ev.has_marker && (ev.scan_col > scan_seen)) scan_seen <= ev.scan_col;
     end
   end
 
@@ -519,7 +524,6 @@ module usk_label_sweep
   logic                    retire_add;
   logic                    retire_empty;
 
-  assign retire_room = 1'b1;
   assign retire_push = '{
           root: u0_info.root,
           marked: u0_info.marked,
@@ -545,12 +549,9 @@ module usk_label_sweep
   assign retire_read = (retire_stored != '0) && (!retire_valid || retire_go);
   assign retire_empty = (retire_stored == '0) && !retire_valid && !tally_valid;
 
-  // At the row end every remaining upper run retires, with a zero tally if
-  // the encoder sent none for it
-  // A first row and a flush row carry no tallies, so their upper runs retire
-  // at once
-  // Retirement also waits for the flatten of the row above, whose merges
-  // must reach the store before any of its roots is closed
+  // An upper run retires with its tally, or without one on a first or flush
+  // row and at the row end. Retirement waits for the flatten of the row
+  // above, because its merges must reach the store before any root closes.
   assign retire_go = go && retire_valid && !flat_active &&
       (tally_valid || (state == ST_RETIRE) || cur_first || cur_flush);
   assign tally_drain = go && (state == ST_RETIRE) && (retire_stored == '0) && !retire_valid &&

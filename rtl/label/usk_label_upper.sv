@@ -127,6 +127,7 @@ module usk_label_upper
   logic         [OUT_CNT_W-1:0]                out_count;
   logic         [OUT_CNT_W-1:0]                in_flight;
   logic                                        replay;
+  logic                                        asked;
 
   assign read_run = run_rdata[!parity];
 
@@ -137,7 +138,10 @@ module usk_label_upper
     end
   end
 
-  assign replay = stage_valid[3] && root_wait;
+  // The lookup answers hold their last values, so they count only for a run
+  // that asked
+  assign asked = stage_run[3].label != NO_LABEL;
+  assign replay = stage_valid[3] && asked && root_wait;
   assign issue = (issue_index < issue_limit) && ((out_count + in_flight) < OUT_CNT_W'(OUT_DEPTH)) &&
       !root_busy && !replay;
 
@@ -172,7 +176,7 @@ module usk_label_upper
     stage_index[4] <= stage_index[3];
     stage4_root    <= root;
     stage4_rank    <= rank;
-    stage4_poison  <= root_poison && root_merged;
+    stage4_poison  <= asked && root_poison && root_merged;
   end
 
   assign root_req   = stage_valid[1] && (read_run.label != NO_LABEL);
@@ -188,7 +192,7 @@ module usk_label_upper
     end
 
     // An uncorrectable root is dropped from the sweep rather than trusted
-    if (root_poison) root = NO_LABEL;
+    if (asked && root_poison) root = NO_LABEL;
   end
 
   always_comb begin

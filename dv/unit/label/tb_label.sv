@@ -22,6 +22,8 @@ module tb_label;
   int          inject_mems;
   int          mid_reset;
   int          verbose;
+  int          min_w;
+  int          max_w;
 
   // ===========================================================================
   // Clock, reset and the design
@@ -701,7 +703,7 @@ module tb_label;
       1: begin
         // Random images of varying size and density, back to back
         for (int f = 0; f < 40; f++) begin
-          w = $urandom_range(160, 4);
+          w = $urandom_range(max_w, min_w);
           h = $urandom_range(24, 1);
           random_image(w, h, $urandom_range(70, 20));
           gen_frame(w, h, slot, $urandom_range(1) || f == 39);
@@ -787,6 +789,8 @@ module tb_label;
     if (!$value$plusargs("piece=%d", piece_pct)) piece_pct = 30;
     if (!$value$plusargs("dense=%d", dense)) dense = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    if (!$value$plusargs("minw=%d", min_w)) min_w = 4;
+    if (!$value$plusargs("maxw=%d", max_w)) max_w = 160;
     if (!$value$plusargs("inject=%d", inject_mode)) inject_mode = 0;
     if (!$value$plusargs("mems=%d", inject_mems)) inject_mems = 2;
     expect_overflow = (test_sel == 2) || (inject_mode == 2);
@@ -845,15 +849,21 @@ module tb_label;
     end
     if (inject_mode == 0 && err_other != 0) fail("unexpected error events");
     if (inject_mode == 1 && (corrected != injections - (inject.arm ? 1 : 0) || uncorrected != 0)) begin
-      fail($sformatf("%0d single-bit injections, %0d corrected, %0d uncorrected", injections,
-                     corrected, uncorrected));
+      fail($sformatf(
+           "%0d single-bit injections, %0d corrected, %0d uncorrected",
+           injections,
+           corrected,
+           uncorrected
+           ));
     end
     if (inject_mode == 2 && (uncorrected != injections - (inject.arm ? 1 : 0) ||
                              err_other != uncorrected)) begin
-      fail($sformatf("%0d double-bit injections, %0d detected, %0d logged", injections,
-                     uncorrected, err_other));
+      fail($sformatf(
+           "%0d double-bit injections, %0d detected, %0d logged", injections, uncorrected, err_other
+           ));
     end
-    $display("root lookup replays %0d", replays);
+    $display("root lookup replays %0d, input stall cycles per row %0d", replays,
+             u_labeler.stall_cycles / ((u_labeler.rows_swept == 0) ? 1 : u_labeler.rows_swept));
     if (inject_mode != 0) begin
       $display("injections %0d corrected %0d uncorrected %0d", injections, corrected, uncorrected);
     end
