@@ -1,0 +1,50 @@
+# =============================================================================
+# usk_top.sdc : core clock and port constraints
+# =============================================================================
+# Times are in picoseconds and loads in fF, the units of the ASAP7 libraries.
+# The same file constrains the top and each unit synthesized alone, so ports
+# are found by direction and not by name.
+
+# =============================================================================
+# Core clock
+# =============================================================================
+set clk_period 1739.0
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Setup keeps 5% of the period for PLL jitter and for the skew that clock tree
+# synthesis leaves. Hold keeps room for that skew alone.
+set_clock_uncertainty -setup 87.0 [get_clocks clk]
+set_clock_uncertainty -hold  20.0 [get_clocks clk]
+
+# =============================================================================
+# Port budgets
+# =============================================================================
+# Every neighbor (camera receivers, APB host, AXI interconnect, or another
+# unit when one is synthesized alone) launches and captures on clk. It is
+# given up to 40% of the period for its own register, logic and wire on each
+# side, which leaves the block 60%. The earliest change at a port is 50 ps
+# after the edge, a fast clock-to-output delay with no logic behind it.
+set port_max  [expr {0.40 * $clk_period}]
+set reset_max [expr {0.20 * $clk_period}]
+set port_min  50.0
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+set_input_delay  -clock clk -max $port_max $data_inputs
+set_input_delay  -clock clk -min $port_min $data_inputs
+set_output_delay -clock clk -max $port_max [all_outputs]
+set_output_delay -clock clk -min $port_min [all_outputs]
+
+# The reset comes straight from the SoC's reset synchronizer register, with
+# no logic behind it, so it gets 20%. The block needs the rest for the reset's
+# own fan-out tree and for the ready and valid outputs that it holds low.
+set_input_delay  -clock clk -max $reset_max [get_ports rst_n]
+
+# =============================================================================
+# Port drive and load
+# =============================================================================
+# Inputs are driven by a small buffer, and each output sees a few gate pins
+# and a short wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
