@@ -57,3 +57,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include dv/mutants/mutants.mk
+include tools/synth.mk
