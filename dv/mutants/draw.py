@@ -29,15 +29,15 @@ UNITS = [
     ("context",       r"rtl/ctx/",                                 "ingress",        "ingress_default"),
     ("classifier",    r"rtl/pixel/usk_classifier\.sv",             "classifier",     "-"),
     ("run_encoder",   r"rtl/pixel/usk_run_",                       "run_encoder",    "-"),
-    ("labeler",       r"rtl/label/usk_label",                      "-",              "-"),
-    ("equiv_table",   r"rtl/label/usk_(eqt|equiv)",                "-",              "-"),
-    ("feature_store", r"rtl/feat/usk_feat",                        "-",              "-"),
-    ("completion",    r"rtl/feat/usk_comp",                        "-",              "-"),
+    ("labeler",       r"rtl/label/usk_label",                      "core_random",              "-"),
+    ("equiv_table",   r"rtl/label/usk_(eqt|equiv)",                "core_random",              "-"),
+    ("feature_store", r"rtl/feat/usk_feat",                        "core_random",              "-"),
+    ("completion",    r"rtl/feat/usk_comp",                        "core_random",              "-"),
     ("record_dma",    r"rtl/dma/",                                 "dma",            "-"),
     ("error_log",     r"rtl/regs/usk_error_log\.sv",               "regs",           "-"),
     ("regs",          r"rtl/regs/",                                "regs",           "-"),
-    ("gray_stage",    r"rtl/gray/",                                "-",              "-"),
-    ("morph",         r"rtl/morph/",                               "-",              "-"),
+    ("gray_stage",    r"rtl/gray/",                                "gray",           "gray"),
+    ("morph",         r"rtl/morph/",                               "morph",          "morph"),
 ]
 
 EXCLUDED_DIRS = ("rtl/pkg/", "rtl/if/", "rtl/chk/", "rtl/top/")
