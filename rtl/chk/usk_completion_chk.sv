@@ -27,6 +27,7 @@ module usk_completion_chk
 
   localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1) + 1;
   localparam int unsigned SUM_W = 32;
+  localparam int unsigned FG_W = 27;
 
   logic done_take;
   logic push_take;
@@ -134,9 +135,9 @@ module usk_completion_chk
       if (done_data.frame_end) begin
         area_sum[done_data.slot] <= '0;
         fg_expected[done_data.slot] <= area_sum[done_data.slot] +
-            SUM_W'(done_data.end_info.unlabeled);
+            {{(SUM_W - AREA_W) {1'b0}}, done_data.end_info.unlabeled};
       end else begin
-        area_sum[done_data.slot] <= area_sum[done_data.slot] + SUM_W'(done_data.feat.area);
+        area_sum[done_data.slot] <= area_sum[done_data.slot] + done_data.feat.area;
       end
     end
   end
@@ -144,7 +145,7 @@ module usk_completion_chk
   a_area_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_take && push_entry.kind == ENTRY_FRAME_END |->
-      SUM_W'(end_rec.fg_pixels) == (fg_expected[push_entry.slot] & SUM_W'((1 << 27) - 1)))
+      end_rec.fg_pixels == fg_expected[push_entry.slot][FG_W-1:0])
   else
     $error(
         "frame end fg_pixels %0d, records and unlabeled add to %0d",

@@ -20,7 +20,6 @@ module usk_comp_format
 
   // Record field widths
   localparam int unsigned REC_AREA_W = 27;
-  localparam int unsigned REC_COORD_W = 13;
   localparam int unsigned REC_GSUM_W = 38;
   localparam int unsigned REC_SUM_W = 38;
   localparam int unsigned REC_SQ_W = 51;
@@ -76,10 +75,10 @@ module usk_comp_format
     rec.flags.poisoned   = done.poison;
     rec.flags.overflowed = slot_info.status.overflowed;
     rec.area             = REC_AREA_W'(feat.area);
-    rec.x_min            = REC_COORD_W'(feat.x_min);
-    rec.x_max            = REC_COORD_W'(feat.x_max);
-    rec.y_min            = REC_COORD_W'(feat.y_min);
-    rec.y_max            = REC_COORD_W'(feat.y_max);
+    rec.x_min[COL_W-1:0] = feat.x_min;
+    rec.x_max[COL_W-1:0] = feat.x_max;
+    rec.y_min[ROW_W-1:0] = feat.y_min;
+    rec.y_max[ROW_W-1:0] = feat.y_max;
     rec.gray_sum         = REC_GSUM_W'(feat.gray_sum);
     rec.gray_min         = feat.gray_min;
     rec.gray_max         = feat.gray_max;

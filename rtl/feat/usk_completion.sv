@@ -15,15 +15,13 @@ module usk_completion
 
   localparam int unsigned QUEUE_DEPTH = 256;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned TALLY_W = 27;
+  localparam int unsigned FRAME_COUNT_W = 27;
   localparam int unsigned ECC_TALLY_W = 16;
   localparam int unsigned END_RECORDS_W = 24;
   localparam int unsigned END_BYTE_W = 8;
-  localparam int unsigned END_DIM_W = 14;
-  localparam int unsigned END_ROW_W = 13;
 
   // ===========================================================================
-  // Stage 1: format and filter
+  // Format and filter
   // ===========================================================================
   logic          c1_valid;
   logic          c1_move;
@@ -54,29 +52,40 @@ module usk_completion
   );
 
   // ===========================================================================
-  // Stage 2: queue push, label free and frame counts
+  // Queue push and label free
   // ===========================================================================
-  logic                         c2_valid;
-  logic                         c2_complete;
-  logic                         c2_frame_end;
-  logic                         c2_drop;
-  logic                         c2_poison;
-  logic           [LABEL_W-1:0] c2_label;
-  logic           [ SLOT_W-1:0] c2_slot;
-  logic           [TALLY_W-1:0] c2_area;
-  usk_comp_rec_t                c2_rec;
+  logic                               c2_valid;
+  logic                               c2_complete;
+  logic                               c2_frame_end;
+  logic                               c2_drop;
+  logic                               c2_poison;
+  logic           [      LABEL_W-1:0] c2_label;
+  logic           [       SLOT_W-1:0] c2_slot;
+  logic           [FRAME_COUNT_W-1:0] c2_area;
+  usk_comp_rec_t                      c2_rec;
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_frame_end_t               c2_end_info;
+  usk_frame_end_t                     c2_end_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         c2_pushed;
-  logic                         c2_freed;
-  logic                         push_valid;
-  logic                         push_ready;
-  usk_rec_entry_t               push_entry;
-  logic                         push_done;
-  logic                         free_done;
+  logic                               c2_pushed;
+  logic                               c2_freed;
+  logic                               push_valid;
+  logic                               push_ready;
+  usk_rec_entry_t                     push_entry;
+  logic                               push_done;
+  logic                               free_done;
 
-  assign done.ready = !c1_valid || c1_move;
+  // Nothing is taken while in reset
+  logic                               accepting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepting <= 1'b0;
+    end else begin
+      accepting <= 1'b1;
+    end
+  end
+
+  assign done.ready = accepting && (!c1_valid || c1_move);
   assign c1_move    = c1_valid && (!c2_valid || c2_complete);
 
   always_ff @(posedge clk) begin
@@ -94,7 +103,7 @@ module usk_completion
       c2_poison    <= c1_done.poison;
       c2_label     <= c1_done.label;
       c2_slot      <= c1_done.slot;
-      c2_area      <= TALLY_W'(c1_done.feat.area);
+      c2_area      <= FRAME_COUNT_W'(c1_done.feat.area);
       c2_rec       <= c1_rec;
       c2_end_info  <= c1_done.end_info;
     end
@@ -125,10 +134,10 @@ module usk_completion
   // ===========================================================================
   // Frame counts
   // ===========================================================================
-  logic [SLOTS-1:0][    TALLY_W-1:0] components;
-  logic [SLOTS-1:0][    TALLY_W-1:0] filtered;
-  logic [SLOTS-1:0][    TALLY_W-1:0] area_sum;
-  logic [SLOTS-1:0][ECC_TALLY_W-1:0] poisoned;
+  logic [SLOTS-1:0][FRAME_COUNT_W-1:0] components;
+  logic [SLOTS-1:0][FRAME_COUNT_W-1:0] filtered;
+  logic [SLOTS-1:0][FRAME_COUNT_W-1:0] area_sum;
+  logic [SLOTS-1:0][  ECC_TALLY_W-1:0] poisoned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,8 +152,8 @@ module usk_completion
         area_sum[c2_slot]   <= '0;
         poisoned[c2_slot]   <= '0;
       end else begin
-        components[c2_slot] <= components[c2_slot] + TALLY_W'(1);
-        filtered[c2_slot]   <= filtered[c2_slot] + TALLY_W'(c2_drop);
+        components[c2_slot] <= components[c2_slot] + FRAME_COUNT_W'(1);
+        filtered[c2_slot]   <= filtered[c2_slot] + FRAME_COUNT_W'(c2_drop);
         area_sum[c2_slot]   <= area_sum[c2_slot] + c2_area;
         poisoned[c2_slot]   <= poisoned[c2_slot] + ECC_TALLY_W'(c2_poison);
       end
@@ -166,31 +175,31 @@ module usk_completion
   // ECC events are not seen here, so the uncorrected count is the number of
   // poisoned records and the corrected count stays zero.
   always_comb begin
-    end_status               = c2_info.status;
-    end_status.truncated     = c2_info.status.truncated || c2_end_info.truncated;
-    end_status.overflowed    = c2_info.status.overflowed || c2_end_info.overflowed;
+    end_status                   = c2_info.status;
+    end_status.truncated         = c2_info.status.truncated || c2_end_info.truncated;
+    end_status.overflowed        = c2_info.status.overflowed || c2_end_info.overflowed;
 
-    end_rec                  = '0;
-    end_rec.flags.kind       = KIND_FRAME_END;
-    end_rec.flags.overflowed = end_status.overflowed;
-    end_rec.records          = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
-    end_rec.camera           = END_BYTE_W'(c2_info.tag.cam);
-    end_rec.set              = END_BYTE_W'(c2_info.tag.set);
-    end_rec.seq              = c2_info.tag.seq;
-    end_rec.status           = end_status;
-    end_rec.width            = END_DIM_W'(c2_info.ctx.width);
-    end_rec.height           = END_DIM_W'(c2_info.ctx.height);
-    end_rec.last_row         = END_ROW_W'(c2_end_info.last_row);
-    end_rec.components       = components[c2_slot];
-    end_rec.filtered         = filtered[c2_slot];
-    end_rec.fg_pixels        = area_sum[c2_slot] + c2_end_info.unlabeled;
-    end_rec.unlabeled        = c2_end_info.unlabeled;
-    end_rec.ecc_uncorrected  = poisoned[c2_slot];
+    end_rec                      = '0;
+    end_rec.flags.kind           = KIND_FRAME_END;
+    end_rec.flags.overflowed     = end_status.overflowed;
+    end_rec.records              = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
+    end_rec.camera               = END_BYTE_W'(c2_info.tag.cam);
+    end_rec.set                  = END_BYTE_W'(c2_info.tag.set);
+    end_rec.seq                  = c2_info.tag.seq;
+    end_rec.status               = end_status;
+    end_rec.width[DIM_W-1:0]     = c2_info.ctx.width;
+    end_rec.height[HEIGHT_W-1:0] = c2_info.ctx.height;
+    end_rec.last_row[ROW_W-1:0]  = c2_end_info.last_row;
+    end_rec.components           = components[c2_slot];
+    end_rec.filtered             = filtered[c2_slot];
+    end_rec.fg_pixels            = area_sum[c2_slot] + c2_end_info.unlabeled;
+    end_rec.unlabeled            = c2_end_info.unlabeled;
+    end_rec.ecc_uncorrected      = poisoned[c2_slot];
 
-    push_entry               = '0;
-    push_entry.slot          = c2_slot;
-    push_entry.cam           = c2_info.tag.cam;
-    push_entry.seq           = c2_info.tag.seq;
+    push_entry                   = '0;
+    push_entry.slot              = c2_slot;
+    push_entry.cam               = c2_info.tag.cam;
+    push_entry.seq               = c2_info.tag.seq;
     if (c2_frame_end) begin
       push_entry.kind = ENTRY_FRAME_END;
       push_entry.data = end_rec;

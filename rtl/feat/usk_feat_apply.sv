@@ -27,11 +27,9 @@ module usk_feat_apply
   // ===========================================================================
   // Stage registers
   // ===========================================================================
-  // The first stage finishes every field but the high halves of the sums. An
-  // update of the label just ahead takes that label's first-stage result here
-  // and its finished high halves one stage later, so back-to-back updates of
-  // one label never wait for the RAM. Older updates still in flight, and the
-  // last writes, whose RAM read may have been too early, are taken whole.
+  // An update of the label just ahead takes that label's first-stage result
+  // and, one stage later, its high halves, so back-to-back updates of one label
+  // never wait for the RAM. Older writes still in flight are taken whole.
   usk_frec_t               mid_rec;
   logic      [ SPLITS-1:0] mid_carry;
   usk_high_t               mid_old_high;

@@ -63,7 +63,7 @@ module usk_feat_delta
   end
 
   // ===========================================================================
-  // Stage 1: row products and split row times sum of x
+  // Row products, row times sum of x in halves
   // ===========================================================================
   usk_featop_t op1;
   usk_featop_t op2;
@@ -104,7 +104,7 @@ module usk_feat_delta
   end
 
   // ===========================================================================
-  // Stage 2: join the row times sum of x halves
+  // Row times sum of x joined
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[1]) begin
@@ -123,7 +123,7 @@ module usk_feat_delta
   end
 
   // ===========================================================================
-  // Stage 3: split row squared times area
+  // Row squared times area in halves
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[2]) begin
@@ -144,7 +144,7 @@ module usk_feat_delta
   end
 
   // ===========================================================================
-  // Stage 4: deltas and the operation list
+  // Deltas and the operation list
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[3]) begin
@@ -167,7 +167,7 @@ module usk_feat_delta
     out_ops  = '0;
     out_mask = '0;
 
-    // Run adds and tallies; a zero tally changes nothing and is dropped
+    // Adds, with empty tallies dropped
     for (int i = 0; i < LANES_ADD; i++) begin
       add   = op4.add[i];
       tally = add.area == '0;
@@ -210,8 +210,9 @@ module usk_feat_delta
           !(tally && add.q1 == '0 && add.q2 == '0 && !add.poison);
     end
 
-    // Merges. When lane 1 takes lane 0's winner as loser or shares its winner,
-    // both loser reads run first and the final winner is written once.
+    // Merge chains
+    // When lane 1 takes lane 0's winner as loser or shares its winner, both
+    // loser reads run first and the final winner is written once.
     chain_case = &op4.merge_valid &&
         (op4.merge[1].loser == op4.merge[0].winner || op4.merge[1].winner == op4.merge[0].winner);
 

@@ -65,7 +65,7 @@ package usk_feat_pkg;
     OP_END   = 3'd4
   } usk_fop_e;
 
-  // chain: the delta is the result of the loser read just ahead
+  // A chained operation takes its delta from the loser read just ahead
   typedef struct packed {
     usk_fop_e           kind;
     logic [LABEL_W-1:0] label;
@@ -143,7 +143,7 @@ package usk_feat_pkg;
     return {1'b0, a} + {1'b0, b};
   endfunction
 
-  // First stage: everything but the high halves, which are left as in old
+  // First update stage, all but the high halves of the sums
   function automatic usk_frec_t frec_combine_low(input usk_frec_t old, input usk_frec_t delta,
                                                  output logic [SPLITS-1:0] carry);
     usk_frec_t           r;

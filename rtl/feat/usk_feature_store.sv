@@ -98,7 +98,7 @@ module usk_feature_store
   end
 
   // ===========================================================================
-  // Issue: reads, bank conflicts and done credits
+  // Issue
   // ===========================================================================
   logic                           p1_valid;
   usk_fop_t                       p1_op;

@@ -14,3 +14,4 @@ rtl/chk/usk_feature_store_chk.sv
 rtl/chk/usk_completion_chk.sv
 rtl/chk/usk_feat_bind.sv
 dv/unit/feat/tb_feat.sv
+-f dv/models/models.f

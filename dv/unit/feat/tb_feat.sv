@@ -97,17 +97,22 @@ module tb_feat;
     usk_frame_end_t end_info;
   } exp_done_t;
 
-  ref_rec_t       model                 [int];
-  exp_done_t      exp_done              [    $];
-  usk_rec_entry_t exp_rec               [    $];
-  bit             pending_free          [int];
-  int             pool                  [    $];
-  bit             slot_free             [SLOTS];
-  int             frame_count           [SLOTS];
-  int             frame_filtered        [SLOTS];
-  longint         frame_area            [SLOTS];
-  int             frame_poisoned        [SLOTS];
+  ref_rec_t       model                    [int];
+  exp_done_t      exp_done                 [    $];
+  usk_rec_entry_t exp_rec                  [    $];
+  bit             pending_free             [int];
+  int             pool                     [    $];
+  bit             slot_free                [SLOTS];
+  int             frame_count              [SLOTS];
+  int             frame_filtered           [SLOTS];
+  longint         frame_area               [SLOTS];
+  int             frame_poisoned           [SLOTS];
 
+  longint         cycle = 0;
+  longint         close_time               [int];
+  longint         rec_push_time            [    $];
+  longint         close_latency = 1 << 30;
+  longint         record_latency = 1 << 30;
   int             errors = 0;
   int             dones_seen = 0;
   int             recs_seen = 0;
@@ -305,6 +310,43 @@ module tb_feat;
   endfunction
 
   // ===========================================================================
+  // Cover points of the filter and record flags
+  // ===========================================================================
+  typedef enum int {
+    COVER_INCOMPLETE_ROW,
+    COVER_INCOMPLETE_COLUMN,
+    COVER_COMPLETE_NEAR_CUT,
+    COVER_BORDER,
+    COVER_DROP_SMALL,
+    COVER_DROP_LARGE,
+    COVER_DROP_BORDER,
+    COVER_EULER_NEGATIVE,
+    COVER_POISONED,
+    COVER_OVERFLOWED,
+    COVERS
+  } cover_e;
+
+  int cover_hits[COVERS];
+
+  function automatic void count_cover(usk_feat_t f, longint last_end, usk_slot_t s,
+                                      usk_comp_rec_t rec, bit drop);
+    longint bottom;
+    bottom = longint'(f.y_max) + NUM_3X3;
+    if (s.cut && bottom >= s.cut_row) cover_hits[COVER_INCOMPLETE_ROW]++;
+    if (s.cut && bottom + 1 == s.cut_row) begin
+      if (last_end + NUM_3X3 + 1 >= s.cut_col) cover_hits[COVER_INCOMPLETE_COLUMN]++;
+      else cover_hits[COVER_COMPLETE_NEAR_CUT]++;
+    end
+    if (rec.flags.border) cover_hits[COVER_BORDER]++;
+    if (drop && f.area < s.ctx.area_min) cover_hits[COVER_DROP_SMALL]++;
+    if (drop && s.ctx.area_max != 0 && f.area > s.ctx.area_max) cover_hits[COVER_DROP_LARGE]++;
+    if (drop && s.ctx.border_remove && rec.flags.border) cover_hits[COVER_DROP_BORDER]++;
+    if (rec.euler < 0) cover_hits[COVER_EULER_NEGATIVE]++;
+    if (rec.flags.poisoned) cover_hits[COVER_POISONED]++;
+    if (rec.flags.overflowed) cover_hits[COVER_OVERFLOWED]++;
+  endfunction
+
+  // ===========================================================================
   // Done monitor
   // ===========================================================================
   always @(posedge clk) begin
@@ -350,6 +392,7 @@ module tb_feat;
           end_rec.fg_pixels        = 27'(frame_area[want.slot] + want.end_info.unlabeled);
           end_rec.unlabeled        = want.end_info.unlabeled;
           end_rec.ecc_uncorrected  = 16'(frame_poisoned[want.slot]);
+          rec_push_time.push_back(cycle);
           exp_rec.push_back('{ENTRY_FRAME_END, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, end_rec});
           frame_count[want.slot]    = 0;
           frame_filtered[want.slot] = 0;
@@ -381,14 +424,19 @@ module tb_feat;
             end
           end
           drop = ref_format(f, last_end, want.rec.poison, s, rec);
+          count_cover(f, last_end, s, rec, drop);
           frame_count[want.slot]++;
           frame_filtered[want.slot] += drop;
           frame_area[want.slot] += f.area;
           frame_poisoned[want.slot] += want.rec.poison;
           if (!drop) begin
+            rec_push_time.push_back(cycle);
             exp_rec.push_back('{ENTRY_COMPONENT, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, rec});
           end
           pending_free[want.label] = 1'b1;
+          if (close_time.exists(want.label) && cycle - close_time[want.label] < close_latency) begin
+            close_latency = cycle - close_time[want.label];
+          end
         end
       end
     end
@@ -406,6 +454,11 @@ module tb_feat;
         errors++;
       end else begin
         want = exp_rec.pop_front();
+        if (rec_push_time.size() > 0) begin
+          longint pushed;
+          pushed = rec_push_time.pop_front();
+          if (cycle - pushed < record_latency) record_latency = cycle - pushed;
+        end
         if (rec_if.data != want) begin
           $error("record %0d differs:\n got  %h\n want %h", recs_seen, rec_if.data, want);
           errors++;
@@ -442,6 +495,18 @@ module tb_feat;
       if (!featop_if.ready) stall_cycles++;
     end
   end
+
+  // Latency from an accepted close to its done, and from a done to its record
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && featop_if.valid && featop_if.ready) begin
+      for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+        if (featop_if.data.close_valid[i]) close_time[featop_if.data.close[i].label] = cycle;
+      end
+    end
+  end
+
 
   always @(posedge clk) begin
     rec_if.ready  <= ($urandom % 100) < rec_ready_pct;
@@ -717,6 +782,81 @@ module tb_feat;
     else singles_armed++;
   endtask
 
+  // A run at fixed columns with consistent sums
+  function automatic usk_run_feat_t fixed_run(input int label, input int slot, input int row,
+                                              input int x_start, input int x_end);
+    usk_run_feat_t a;
+    longint        n;
+    a          = '0;
+    n          = x_end - x_start + 1;
+    a.label    = LABEL_W'(label);
+    a.fresh    = 1'b1;
+    a.slot     = SLOT_W'(slot);
+    a.row      = ROW_W'(row);
+    a.x_start  = COL_W'(x_start);
+    a.x_end    = COL_W'(x_end);
+    a.area     = RUN_AREA_W'(n);
+    a.sum_x    = RUN_SUMX_W'((longint'(x_start) + x_end) * n / 2);
+    a.sum_x2   = RUN_SUMX2_W'(sq_sum(x_end) - (x_start == 0 ? 0 : sq_sum(x_start - 1)));
+    a.gray_min = PIX_W'(100);
+    a.gray_max = PIX_W'(100);
+    a.gray_sum = RUN_GSUM_W'(100 * n);
+    a.q1       = RUN_QUAD_W'(4);
+    a.q2       = RUN_QUAD_W'(2 * n);
+    return a;
+  endfunction
+
+  // Components just above the cut row: one ending left of the reach of the cut
+  // column, one ending inside it, one on the next row
+  task automatic directed_cut(input int slot);
+    usk_featop_t   t;
+    usk_run_feat_t run;
+    int            labels  [3];
+    int            cut_row;
+    int            cut_col;
+    int            row;
+    cut_row = 6;
+    cut_col = 40;
+    row     = cut_row - NUM_3X3 - 1;
+    open_slot(slot, 64, 8, 1'b1);
+    slot_if.info[slot].cut_row           = ROW_W'(cut_row);
+    slot_if.info[slot].cut_col           = COL_W'(cut_col);
+    slot_if.info[slot].ctx.area_min      = '0;
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+    foreach (labels[i]) labels[i] = pool.pop_front();
+    t = '0;
+    for (int i = 0; i < 3; i++) begin
+      case (i)
+        0:       run = fixed_run(labels[i], slot, row, 2, cut_col - NUM_3X3 - 3);
+        1:       run = fixed_run(labels[i], slot, row, cut_col - NUM_3X3 - 1, cut_col + 5);
+        default: run = fixed_run(labels[i], slot, row + 1, 50, 52);
+      endcase
+      t.add_valid[i] = 1'b1;
+      t.add[i]       = run;
+      ref_add(labels[i], run);
+    end
+    send(t);
+    t = '0;
+    for (int i = 0; i < 3; i++) begin
+      if (i == 2) begin
+        send(t);
+        t = '0;
+      end
+      t.close_valid[i%2] = 1'b1;
+      t.close[i%2].label = LABEL_W'(labels[i]);
+      t.close[i%2].slot  = SLOT_W'(slot);
+      exp_done.push_back('{0, labels[i], slot, model[labels[i]], '0});
+      model.delete(labels[i]);
+    end
+    t.frame_end_valid     = 1'b1;
+    t.frame_end.slot      = SLOT_W'(slot);
+    t.frame_end.truncated = 1'b1;
+    t.frame_end.last_row  = ROW_W'(7);
+    exp_done.push_back('{1, 0, slot, '{default: 0}, t.frame_end});
+    send(t);
+  endtask
+
   // With the pipeline idle, the next read belongs to the first operation sent
   task automatic directed_inject(input int slot, input int width);
     usk_featop_t   t;
@@ -812,6 +952,7 @@ module tb_feat;
     model.delete();
     exp_done.delete();
     exp_rec.delete();
+    rec_push_time.delete();
     pending_free.delete();
     pool.delete();
     live.delete();
@@ -935,6 +1076,11 @@ module tb_feat;
     wait_drained(20000);
 
     // Injected errors: directed single and double, then singles under traffic
+    $display("phase: cut point");
+    directed_cut(slot_next);
+    slot_next = (slot_next + 1) % SLOTS;
+    wait_drained(20000);
+
     $display("phase: error injection");
     directed_inject(slot_next, 48);
     slot_next = 0;
@@ -992,6 +1138,17 @@ module tb_feat;
     $display("dones %0d, records %0d, frees %0d, ecc corrected %0d, uncorrected %0d", dones_seen,
              recs_seen, frees_seen, corr_seen, uncorr_seen);
     $display("cycles with the record queue full: %0d", queue_full_cycles);
+    $display("shortest latency: close to done %0d cycles, done to record %0d cycles",
+             close_latency, record_latency);
+    for (int i = 0; i < COVERS; i++) begin
+      cover_e point;
+      point = cover_e'(i);
+      $display("cover %s: %0d", point.name(), cover_hits[i]);
+      if (cover_hits[i] == 0) begin
+        $error("cover point %s never hit", point.name());
+        errors++;
+      end
+    end
     if (queue_full_cycles == 0) begin
       $error("the record queue never filled");
       errors++;
