@@ -594,8 +594,10 @@ is the euler field.
 
 The border flag is set when the bounding box touches column 0, column W - 1,
 row 0 or row H - 1. The poisoned flag marks a record that an uncorrectable
-memory error may have changed. The overflowed flag marks every record of a
-frame that ran out of labels.
+memory error may have changed. The overflowed flag marks every component
+record of a frame that ran out of labels, from the point where the labeler
+found no free label on. Records completed before that point carry no flag,
+and the frame-end record reports the overflow in its status bit 1.
 
 6.2 Incomplete Components
 -------------------------

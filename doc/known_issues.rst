@@ -16,12 +16,6 @@ own.
 
    * - Item
      - Reason
-   * - test ``core_exhaust``
-     - With 64 labels, exhaustion itself works (frame flagged overflowed,
-       unlabeled pixels counted, every open record closed), but component
-       records that complete after the exhaustion do not carry the
-       overflowed flag, because no path carries it from the labeler to the
-       filter.
    * - Labeler rate
      - The sweep takes one run per clock, not two. Dense rows at width 8,192
        need about twice the line time: the labeling-core throughput tests

@@ -624,8 +624,11 @@ module tb_core;
     if (rst_n) begin
       if (label_err.valid && label_err.err.code == ERR_EXHAUSTED) begin
         for (int i = 0; i < SLOTS; i++)
-        if (slot_busy[i] && slot_info[i].tag.seq == label_err.err.seq && exhaust_row[i] < 0)
-          exhaust_row[i] = int'(label_err.err.detail);
+        if (slot_busy[i] && slot_info[i].tag.seq == label_err.err.seq) begin
+          if (exhaust_row[i] < 0) exhaust_row[i] = int'(label_err.err.detail);
+          // The context unit marks the slot, as usk_top wires it
+          slot_info[i].status.overflowed = 1'b1;
+        end
       end
       if (label_err.valid) begin
         if (!exhaust_mode || label_err.err.code != ERR_EXHAUSTED)

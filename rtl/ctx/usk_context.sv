@@ -10,7 +10,10 @@ module usk_context
           usk_csr_if.dev                  csr,
     input usk_cam_cfg_t     [CAMERAS-1:0] cam_cfg,
           usk_commit_if.ctx               commit,
-          usk_slot_if.ctx                 slots
+          usk_slot_if.ctx                 slots,
+    input logic                           overflow_valid,
+    input logic             [  CAM_W-1:0] overflow_cam,
+    input logic             [  SEQ_W-1:0] overflow_seq
 );
 
   // ===========================================================================
@@ -306,6 +309,12 @@ module usk_context
         if (commit.upd_valid && commit.upd_slot == SLOT_W'(s)) begin
           slots.info[s].status <= slots.info[s].status | commit.upd_status;
           if (commit.upd_cut) slots.info[s].cut <= 1'b1;
+        end
+
+        // Label exhaustion names its frame by camera and sequence number
+        if (overflow_valid && slots.info[s].busy && slots.info[s].tag.cam == overflow_cam &&
+            slots.info[s].tag.seq == overflow_seq) begin
+          slots.info[s].status.overflowed <= 1'b1;
         end
 
         if (commit_state == C_ACK && free_slot == SLOT_W'(s)) begin

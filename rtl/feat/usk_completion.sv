@@ -181,7 +181,6 @@ module usk_completion
 
     end_rec                      = '0;
     end_rec.flags.kind           = KIND_FRAME_END;
-    end_rec.flags.overflowed     = end_status.overflowed;
     end_rec.records              = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
     end_rec.camera               = END_BYTE_W'(c2_info.tag.cam);
     end_rec.set                  = END_BYTE_W'(c2_info.tag.set);

@@ -182,12 +182,15 @@ module usk_top
   );
 
   usk_context u_context (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .csr    (ctx_csr),
-      .cam_cfg(cam_cfg),
-      .commit (commit),
-      .slots  (slots)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr           (ctx_csr),
+      .cam_cfg       (cam_cfg),
+      .commit        (commit),
+      .slots         (slots),
+      .overflow_valid(labeler_err.valid && labeler_err.err.code == ERR_EXHAUSTED),
+      .overflow_cam  (labeler_err.err.cam),
+      .overflow_seq  (labeler_err.err.seq)
   );
 
   // ===========================================================================

@@ -124,12 +124,15 @@ module usk_ingress_tb;
   );
 
   usk_context u_context (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .csr    (csr.dev),
-      .cam_cfg(cam_cfg),
-      .commit (commit.ctx),
-      .slots  (slots.ctx)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr           (csr.dev),
+      .cam_cfg       (cam_cfg),
+      .commit        (commit.ctx),
+      .slots         (slots.ctx),
+      .overflow_valid(1'b0),
+      .overflow_cam  ('0),
+      .overflow_seq  ('0)
   );
 
   // ===========================================================================
