@@ -50,7 +50,7 @@ module usk_comp_format
   // Compared with the reach added on the left so that a cut near the top or
   // left edge, where the reach would go negative, flags everything near it.
   assign bottom = CMP_W'(feat.y_max) + CMP_W'(REACH);
-  assign bottom_end = CMP_W'(done.end_info.unlabeled[COL_W-1:0]) + CMP_W'(REACH + 1);
+  assign bottom_end = CMP_W'(done.last_end) + CMP_W'(REACH + 1);
   assign incomplete = slot_info.cut && (bottom >= CMP_W'(slot_info.cut_row) ||
       (bottom + CMP_W'(1) == CMP_W'(slot_info.cut_row) &&
        bottom_end >= CMP_W'(slot_info.cut_col)));

@@ -286,8 +286,6 @@ module usk_feature_store
   // ===========================================================================
   // Done queue
   // ===========================================================================
-  // A component done has no use for end_info, so its unlabeled field carries
-  // the end column of the rightmost run on the bottom row to the filter.
   usk_done_t                done_entry;
   logic                     done_push;
   // Issue holds a credit for every entry, so the queue is never full when
@@ -304,11 +302,11 @@ module usk_feature_store
       done_entry.slot      = out_ctl.end_info.slot;
       done_entry.end_info  = out_ctl.end_info;
     end else begin
-      done_entry.label              = out_ctl.label;
-      done_entry.slot               = out_ctl.slot;
-      done_entry.poison             = out_rec.poison;
-      done_entry.feat               = out_rec.feat;
-      done_entry.end_info.unlabeled = AREA_W'(out_rec.last_end);
+      done_entry.label    = out_ctl.label;
+      done_entry.slot     = out_ctl.slot;
+      done_entry.poison   = out_rec.poison;
+      done_entry.feat     = out_rec.feat;
+      done_entry.last_end = out_rec.last_end;
     end
   end
 

@@ -321,13 +321,15 @@ package usk_pkg;
     logic [F_QUAD_W-1:0] qd;
   } usk_feat_t;
 
-  // Finished component or frame end, from the store to the filter
+  // Finished component or frame end, from the store to the filter. last_end
+  // is the end column of the component's rightmost run on its bottom row.
   typedef struct packed {
     logic               frame_end;
     logic [LABEL_W-1:0] label;
     logic [SLOT_W-1:0]  slot;
     logic               poison;
     usk_feat_t          feat;
+    logic [COL_W-1:0]   last_end;
     usk_frame_end_t     end_info;
   } usk_done_t;
 

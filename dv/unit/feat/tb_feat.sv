@@ -407,7 +407,7 @@ module tb_feat;
           end
           if (want.rec.garbage) begin
             f        = got.feat;
-            last_end = got.end_info.unlabeled[COL_W-1:0];
+            last_end = got.last_end;
           end else begin
             f        = ref_to_feat(want.rec);
             last_end = want.rec.last_end;
@@ -416,9 +416,9 @@ module tb_feat;
                      f);
               errors++;
             end
-            if (longint'(got.end_info.unlabeled[COL_W-1:0]) != last_end) begin
-              $error("done bottom end of label %0d: got %0d want %0d", got.label,
-                     got.end_info.unlabeled[COL_W-1:0], last_end);
+            if (longint'(got.last_end) != last_end) begin
+              $error("done bottom end of label %0d: got %0d want %0d", got.label, got.last_end,
+                     last_end);
               errors++;
             end
           end
