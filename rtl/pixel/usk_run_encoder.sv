@@ -140,9 +140,12 @@ module usk_run_encoder
     else if (arrive_valid && arrive_beat.last_beat) above_last <= arrive_beat.last_row;
   end
 
+  // The stored row is already masked to its own width. Padded beats of a
+  // truncated frame have in_frame clear, yet the windows below the row above
+  // them still count, so the upper bits are not masked again here.
   assign upper_raw    = line_word[arrive_beat.beat[SLOT_BITS-1:0]*LANES+:LANES];
   assign linked       = !arrive_beat.first_row && !above_last;
-  assign arrive_upper = upper_raw & arrive_beat.in_frame & {LANES{linked}};
+  assign arrive_upper = upper_raw & {LANES{linked}};
 
   // ===========================================================================
   // Hold stage
