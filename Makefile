@@ -58,3 +58,9 @@ clean:
 
 include dv/mutants/mutants.mk
 include tools/synth.mk
+
+# Directed test images and their expected records
+.PHONY: cases
+cases:
+	python3 dv/tests/cases/gen_cases.py
+	python3 dv/scripts/expected.py

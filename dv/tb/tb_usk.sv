@@ -1,0 +1,993 @@
+// =============================================================================
+// tb_usk.sv : top-level testbench of the labeling engine
+// =============================================================================
+
+`ifndef USK_GRAY_STAGE
+`define USK_GRAY_STAGE 1
+`endif
+`ifndef USK_MORPH
+`define USK_MORPH 1
+`endif
+`ifndef USK_GRAY_STATS
+`define USK_GRAY_STATS 1
+`endif
+`ifndef USK_LABEL_IMAGE
+`define USK_LABEL_IMAGE 1
+`endif
+`ifndef USK_MAX_WIDTH
+`define USK_MAX_WIDTH 8192
+`endif
+`ifndef USK_MAX_HEIGHT
+`define USK_MAX_HEIGHT 8192
+`endif
+`ifndef USK_LABELS
+`define USK_LABELS 8192
+`endif
+
+module tb_usk;
+  import usk_ref_pkg::*;
+  import usk_tb_pkg::*;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_BUILD = 16'h004;
+  localparam logic [15:0] REG_CTRL = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h00C;
+  localparam logic [15:0] REG_ERR_IRQ = 16'h010;
+  localparam logic [15:0] REG_ERR_IRQ_EN = 16'h014;
+  localparam logic [15:0] REG_ERRLOG_COUNT = 16'h020;
+  localparam logic [15:0] REG_ERRLOG_HEAD0 = 16'h024;
+  localparam logic [15:0] REG_ERRLOG_HEAD1 = 16'h028;
+  localparam logic [15:0] REG_ERRLOG_POP = 16'h02C;
+
+  localparam logic [15:0] REG_ECC_CORR = 16'h030;
+  localparam logic [15:0] REG_ECC_UNCORR = 16'h034;
+  localparam logic [15:0] REG_INJECT = 16'h038;
+  localparam logic [15:0] REG_INJECT_BITS = 16'h03C;
+  localparam logic [15:0] REG_LUT_ADDR = 16'h040;
+  localparam logic [15:0] REG_LUT_DATA = 16'h044;
+
+  localparam logic [15:0] CAM_CTRL = 16'h00;
+  localparam logic [15:0] CAM_SELECT = 16'h04;
+  localparam logic [15:0] RING_BASE_LO = 16'h08;
+  localparam logic [15:0] RING_BASE_HI = 16'h0C;
+  localparam logic [15:0] RING_SIZE = 16'h10;
+  localparam logic [15:0] RING_HEAD = 16'h14;
+  localparam logic [15:0] RING_TAIL = 16'h18;
+  localparam logic [15:0] CAM_STATUS = 16'h1C;
+  localparam logic [15:0] CAM_IRQ = 16'h20;
+  localparam logic [15:0] CAM_IRQ_EN = 16'h24;
+  localparam logic [15:0] CAM_FRAMES = 16'h28;
+  localparam logic [15:0] CAM_DROPS = 16'h2C;
+  localparam logic [15:0] CAM_TRUNCS = 16'h30;
+  localparam logic [15:0] CAM_LIMG = 16'h34;
+  localparam logic [15:0] CAM_SEQ = 16'h48;
+
+  localparam logic [15:0] SET_FRAME_SIZE = 16'h00;
+  localparam logic [15:0] SET_TIMEOUT = 16'h04;
+  localparam logic [15:0] SET_THRESH = 16'h08;
+  localparam logic [15:0] SET_CLASSIFY = 16'h0C;
+  localparam logic [15:0] SET_ROI_ENABLE = 16'h10;
+  localparam logic [15:0] SET_MORPH = 16'h14;
+  localparam logic [15:0] SET_AREA_MIN = 16'h18;
+  localparam logic [15:0] SET_AREA_MAX = 16'h1C;
+  localparam logic [15:0] SET_OPTIONS = 16'h20;
+  localparam logic [15:0] SET_ROI_X = 16'h40;
+  localparam logic [15:0] SET_ROI_Y = 16'h44;
+
+  localparam int MAX_WIDTH = `USK_MAX_WIDTH;
+  localparam int MAX_HEIGHT = `USK_MAX_HEIGHT;
+
+  function automatic logic [15:0] cam_reg(int c, logic [15:0] offset);
+    return 16'h100 + 16'(16'h80 * c) + offset;
+  endfunction
+
+  function automatic logic [15:0] set_reg(int c, int s, logic [15:0] offset);
+    return 16'h1000 + 16'(16'h400 * c) + 16'(16'h80 * s) + offset;
+  endfunction
+
+  // ===========================================================================
+  // Clock, reset and the design
+  // ===========================================================================
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic [  3:0] s_axis_tvalid;
+  logic [  3:0] s_axis_tready;
+  logic [191:0] s_axis_tdata;
+  logic [  3:0] s_axis_tuser;
+  logic [  3:0] s_axis_tlast;
+  logic [ 15:0] paddr;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+  logic [  3:0] m_axi_awid;
+  logic [ 39:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  3:0] irq_cam;
+  logic         irq_err;
+
+  usk_top dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .irq_cam      (irq_cam),
+      .irq_err      (irq_err)
+  );
+
+  // ===========================================================================
+  // Models around the design
+  // ===========================================================================
+  usk_tb_camera #(
+      .CAMERA(0)
+  ) cam0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid[0]),
+      .tready(s_axis_tready[0]),
+      .tdata (s_axis_tdata[47:0]),
+      .tuser (s_axis_tuser[0]),
+      .tlast (s_axis_tlast[0])
+  );
+  usk_tb_camera #(
+      .CAMERA(1)
+  ) cam1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid[1]),
+      .tready(s_axis_tready[1]),
+      .tdata (s_axis_tdata[95:48]),
+      .tuser (s_axis_tuser[1]),
+      .tlast (s_axis_tlast[1])
+  );
+  usk_tb_camera #(
+      .CAMERA(2)
+  ) cam2 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid[2]),
+      .tready(s_axis_tready[2]),
+      .tdata (s_axis_tdata[143:96]),
+      .tuser (s_axis_tuser[2]),
+      .tlast (s_axis_tlast[2])
+  );
+  usk_tb_camera #(
+      .CAMERA(3)
+  ) cam3 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid[3]),
+      .tready(s_axis_tready[3]),
+      .tdata (s_axis_tdata[191:144]),
+      .tuser (s_axis_tuser[3]),
+      .tlast (s_axis_tlast[3])
+  );
+
+  usk_tb_apb apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  usk_tb_axi_mem mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready)
+  );
+
+  // ===========================================================================
+  // Testbench state
+  // ===========================================================================
+  string           test_name = "smoke";
+  string           case_dir = "dv/tests/cases";
+  bit              check_gray = 1;
+  int              errors = 0;
+  longint unsigned max_cycles = 3_000_000;
+
+  usk_ref_ctx      sets                        [CAMERAS] [SETS];
+  int              selected                    [CAMERAS];
+  int              next_seq                    [CAMERAS];
+  longint unsigned ring_base                   [CAMERAS];
+  int unsigned     ring_size                   [CAMERAS];
+
+  usk_tb_frame     expected                    [CAMERAS] [   $];
+  err_entry_t      expected_errors             [      $];
+  int              frames_checked              [CAMERAS];
+  int              records_checked = 0;
+  longint unsigned last_progress = 0;
+
+  bit              reader_pause                [CAMERAS];
+  bit              reader_busy                 [CAMERAS];
+  bit              readers_stop = 0;
+  int unsigned     reader_tail                 [CAMERAS];
+  usk_ref_comp_t   pending_recs                [CAMERAS] [   $];
+  longint unsigned pending_times               [CAMERAS] [   $];
+
+  // Injection figures
+  longint unsigned ecc_corrected_seen = 0;
+  longint unsigned ecc_uncorrected_seen = 0;
+  longint unsigned poisoned_seen = 0;
+
+  // Latency figures
+  bit              measure_latency = 0;
+  longint unsigned latency_max = 0;
+  longint unsigned latency_sum = 0;
+  longint unsigned latency_count = 0;
+
+  function void fail(string msg);
+    errors++;
+    $error("tb: %s", msg);
+  endfunction
+
+  function void progress();
+    last_progress = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Cameras by number
+  // ===========================================================================
+  task automatic cam_push(usk_tb_frame job);
+    case (job.camera)
+      0:       cam0.jobs.put(job);
+      1:       cam1.jobs.put(job);
+      2:       cam2.jobs.put(job);
+      default: cam3.jobs.put(job);
+    endcase
+  endtask
+
+  function automatic longint unsigned cam_stalls(int c);
+    case (c)
+      0:       return cam0.stall_cycles;
+      1:       return cam1.stall_cycles;
+      2:       return cam2.stall_cycles;
+      default: return cam3.stall_cycles;
+    endcase
+  endfunction
+
+  function automatic bit cam_idle(int c);
+    case (c)
+      0:       return cam0.idle && cam0.jobs.num() == 0;
+      1:       return cam1.idle && cam1.jobs.num() == 0;
+      2:       return cam2.idle && cam2.jobs.num() == 0;
+      default: return cam3.idle && cam3.jobs.num() == 0;
+    endcase
+  endfunction
+
+  function void cams_flush();
+    cam0.flush();
+    cam1.flush();
+    cam2.flush();
+    cam3.flush();
+  endfunction
+
+  // ===========================================================================
+  // Register programming
+  // ===========================================================================
+  task automatic program_set(int c, int s, usk_ref_ctx ctx);
+    apb.wr(set_reg(c, s, SET_FRAME_SIZE), {2'b0, 14'(ctx.height), 2'b0, 14'(ctx.width)});
+    apb.wr(set_reg(c, s, SET_TIMEOUT), 32'(ctx.timeout));
+    apb.wr(set_reg(c, s, SET_THRESH), {4'b0, 12'(ctx.thr_hi), 4'b0, 12'(ctx.thr_lo)});
+    apb.wr(set_reg(c, s, SET_CLASSIFY), {
+           11'b0,
+           ctx.invert,
+           1'b0,
+           3'(ctx.combine),
+           2'b0,
+           ctx.lut_page,
+           ctx.lut_pair,
+           1'b0,
+           3'(ctx.lut_src_b),
+           1'b0,
+           3'(ctx.lut_src_a),
+           1'b0,
+           3'(ctx.thr_src)
+           });
+    // Sets are not reset, so every field is written
+    for (int r = 0; r < 8; r++) begin
+      apb.wr(set_reg(c, s, SET_ROI_X + 16'(8 * r)), {
+             3'b0, 13'(ctx.roi_x1[r]), 3'b0, 13'(ctx.roi_x0[r])});
+      apb.wr(set_reg(c, s, SET_ROI_Y + 16'(8 * r)), {
+             3'b0, 13'(ctx.roi_y1[r]), 3'b0, 13'(ctx.roi_y0[r])});
+    end
+    apb.wr(set_reg(c, s, SET_MORPH), 32'h0);
+    apb.wr(set_reg(c, s, SET_ROI_ENABLE), 32'(ctx.roi_enable));
+    apb.wr(set_reg(c, s, SET_AREA_MIN), 32'(ctx.area_min));
+    apb.wr(set_reg(c, s, SET_AREA_MAX), 32'(ctx.area_max));
+    apb.wr(set_reg(c, s, SET_OPTIONS), {31'b0, ctx.border_remove});
+    sets[c][s] = ctx.copy();
+  endtask
+
+  task automatic program_ring(int c, longint unsigned base, int unsigned size);
+    apb.wr(cam_reg(c, RING_BASE_LO), {base[31:6], 6'b0});
+    apb.wr(cam_reg(c, RING_BASE_HI), {24'b0, base[39:32]});
+    apb.wr(cam_reg(c, RING_SIZE), 32'(size));
+    ring_base[c] = base;
+    ring_size[c] = size;
+    mem.set_ring(c, base, size);
+  endtask
+
+  // Default contexts, rings and enables after a reset
+  task automatic program_defaults();
+    for (int c = 0; c < CAMERAS; c++) begin
+      usk_ref_ctx ctx;
+      ctx = new();
+      program_ring(c, {8'(8'h10 + c), 32'h8000_0000 + 32'(c * 32'h0004_0000)}, 4096);
+      for (int s = 0; s < SETS; s++) sets[c][s] = ctx.copy();
+      program_set(c, 0, ctx);
+      apb.wr(cam_reg(c, CAM_SELECT), 0);
+      selected[c] = 0;
+      apb.wr(cam_reg(c, CAM_CTRL), 1);
+      reader_tail[c] = 0;
+    end
+    apb.wr(REG_ERR_IRQ_EN, 3);
+    apb.wr(REG_CTRL, 1);
+  endtask
+
+  // Wait until every frame handed to a camera has been committed
+  task automatic wait_committed(int c);
+    logic            [31:0] seq;
+    longint unsigned        start;
+    start = cycle;
+    forever begin
+      apb.rd(cam_reg(c, CAM_SEQ), seq);
+      if (seq[15:0] == 16'(next_seq[c])) break;
+      if (cycle - start > 200_000) begin
+        fail($sformatf(
+             "camera %0d: CAM_SEQ stays %0d, %0d frames handed over", c, seq[15:0], next_seq[c]));
+        break;
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  // Select a set for the camera's next frame once its earlier frames are in
+  task automatic select_set(int c, int s);
+    if (selected[c] == s) return;
+    wait_committed(c);
+    apb.wr(cam_reg(c, CAM_SELECT), 32'(s));
+    selected[c] = s;
+  endtask
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+  function automatic usk_tb_frame new_frame(int c, int s);
+    usk_tb_frame job;
+    job = new(c, s, sets[c][s]);
+    return job;
+  endfunction
+
+  function automatic void expect_error(int code, int c, int seq, int detail, bit any_seq = 0,
+                                       bit any_detail = 0);
+    err_entry_t e;
+    e.code       = code;
+    e.camera     = c;
+    e.seq        = seq & 16'hffff;
+    e.detail     = detail;
+    e.any_seq    = any_seq;
+    e.any_detail = any_detail;
+    expected_errors.push_back(e);
+  endfunction
+
+  // Model the frame, queue its expectation, then hand it to the camera
+  task automatic send(usk_tb_frame job);
+    int c;
+    c = job.camera;
+    if (job.fault == FAULT_NO_SOF) begin
+      job.commits = 0;
+      expect_error(ERR_NO_SOF, c, next_seq[c] == 0 ? 0 : next_seq[c] - 1, 0);
+    end
+    if (job.commits) begin
+      job.seq = next_seq[c];
+      next_seq[c]++;
+      job.build_model();
+      expected[c].push_back(job);
+      case (job.fault)
+        FAULT_SHORT:     expect_error(ERR_SHORT_LINE, c, job.seq, job.fault_row);
+        FAULT_LONG:      expect_error(ERR_LONG_LINE, c, job.seq, job.fault_row);
+        FAULT_EARLY_SOF: expect_error(ERR_EARLY_SOF, c, job.seq, job.fault_row);
+        FAULT_STALL:     expect_error(ERR_TIMEOUT, c, job.seq, job.fault_row);
+        FAULT_EXTRA:     expect_error(ERR_EXTRA_LINE, c, job.seq, 0);
+        default:         ;
+      endcase
+    end
+    cam_push(job);
+  endtask
+
+  // Frame from a case file, with the script's records when present
+  task automatic send_case(int c, int s, string name, usk_ref_ctx base_ctx);
+    string       rows[$];
+    int unsigned w;
+    int unsigned h;
+    usk_ref_ctx  ctx;
+    usk_tb_frame job;
+    if (!read_case({case_dir, "/", name, ".img"}, w, h, rows)) begin
+      fail($sformatf("cannot read case %s", name));
+      return;
+    end
+    ctx        = base_ctx.copy();
+    ctx.width  = w;
+    ctx.height = h;
+    if (selected[c] == s) wait_committed(c);
+    program_set(c, s, ctx);
+    select_set(c, s);
+    job = new_frame(c, s);
+    job.load_case(rows);
+    job.name = name;
+    if (read_expected({case_dir, "/", name, ".exp"}, job.scipy, job.scipy_fg)) job.have_scipy = 1;
+    else fail($sformatf("cannot read expected records of %s", name));
+    send(job);
+  endtask
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  function automatic bit [511:0] comp_key(usk_ref_comp_t r);
+    bit [511:0] k;
+    k = pack_comp(r);
+    if (!check_gray) k[148:87] = '0;
+    return k;
+  endfunction
+
+  function automatic void check_frame(int c, input usk_ref_comp_t recs[$],
+                                      input longint unsigned times[$], input usk_ref_end_t seen);
+    usk_tb_frame     job;
+    usk_ref_end_t    want;
+    string           diff;
+    int              skipped;
+    int              wanted    [bit [511:0]];
+    longint unsigned last_pixel[bit [511:0]] [$];
+    int              shown;
+    usk_ref_comp_t   extra     [$];
+    usk_ref_comp_t   missing   [$];
+
+    // Frames before the one seen were dropped, which only some may be
+    skipped = -1;
+    for (int i = 0; i < expected[c].size(); i++) begin
+      if (expected[c][i].seq == seen.seq) begin
+        skipped = i;
+        break;
+      end
+    end
+    if (skipped < 0) begin
+      fail($sformatf("camera %0d: frame not expected: %s", c, end_str(seen)));
+      return;
+    end
+    repeat (skipped) begin
+      job = expected[c].pop_front();
+      if (!job.may_drop)
+        fail($sformatf(
+             "camera %0d seq %0d %s: frame never published, a later one was", c, job.seq, job.name
+             ));
+    end
+    job = expected[c].pop_front();
+    if (job.must_drop)
+      fail($sformatf(
+           "camera %0d seq %0d %s: published although it had to be dropped", c, job.seq, job.name));
+    want                    = job.model.frame_end;
+    want.status[ST_DROPPED] = (skipped > 0);
+    // Under injection the ECC counts are summed by the test, and poisoned
+    // records may carry any value
+    if (job.ecc_tolerant) begin
+      ecc_corrected_seen += seen.ecc_corrected;
+      ecc_uncorrected_seen += seen.ecc_uncorrected;
+      want.ecc_corrected   = seen.ecc_corrected;
+      want.ecc_uncorrected = seen.ecc_uncorrected;
+    end
+    diff = end_diff(seen, want);
+    if (diff != "")
+      fail($sformatf(
+           "camera %0d seq %0d %s: frame-end record differs (seen/expected):%s",
+           c,
+           job.seq,
+           job.name,
+           diff
+           ));
+
+    // Component records as a multiset
+    foreach (job.model.kept[i]) begin
+      bit [511:0] k;
+      k = comp_key(job.model.kept[i]);
+      if (wanted.exists(k)) wanted[k]++;
+      else wanted[k] = 1;
+      last_pixel[k].push_back(job.model.kept_last_pixel[i]);
+    end
+    foreach (recs[i]) begin
+      bit [511:0] k;
+      k = comp_key(recs[i]);
+      if (wanted.exists(k) && wanted[k] > 0) begin
+        wanted[k]--;
+        records_checked++;
+        if (measure_latency && job.beat_time.size() > 0) begin
+          longint unsigned pixel;
+          longint unsigned beat;
+          longint unsigned latency;
+          pixel   = last_pixel[k].pop_front();
+          beat    = (pixel / job.width) * job.beats_per_line() + (pixel % job.width) / 4;
+          latency = times[i] - job.beat_time[beat];
+          latency_sum += latency;
+          latency_count++;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end else extra.push_back(recs[i]);
+    end
+    foreach (job.model.kept[i]) begin
+      bit [511:0] k;
+      k = comp_key(job.model.kept[i]);
+      if (wanted[k] > 0) begin
+        wanted[k]--;
+        missing.push_back(job.model.kept[i]);
+      end
+    end
+
+    // Pair a wrong record with the expected one of the same box to show the fields
+    shown = 0;
+    if (job.ecc_tolerant) begin
+      int poisoned;
+      poisoned = 0;
+      foreach (extra[i]) if (extra[i].flags[4]) poisoned++;
+      if (poisoned > 0 && poisoned >= missing.size()) begin
+        poisoned_seen += poisoned;
+        extra.delete();
+        missing.delete();
+      end
+    end
+    foreach (extra[i]) begin
+      int pair;
+      pair = -1;
+      foreach (missing[m]) begin
+        if (missing[m].x_min == extra[i].x_min && missing[m].y_min == extra[i].y_min &&
+            missing[m].x_max == extra[i].x_max && missing[m].y_max == extra[i].y_max) begin
+          pair = m;
+          break;
+        end
+      end
+      if (shown++ >= 6) errors++;
+      else if (pair >= 0)
+        fail($sformatf(
+             "camera %0d seq %0d %s: record at x=%0d..%0d y=%0d..%0d differs (seen/expected):%s",
+             c,
+             job.seq,
+             job.name,
+             extra[i].x_min,
+             extra[i].x_max,
+             extra[i].y_min,
+             extra[i].y_max,
+             comp_diff(
+                 extra[i], missing[pair], check_gray
+             )
+             ));
+      else
+        fail($sformatf(
+             "camera %0d seq %0d %s: unexpected record %s", c, job.seq, job.name, comp_str(extra[i])
+             ));
+      if (pair >= 0) missing.delete(pair);
+    end
+    foreach (missing[m]) begin
+      if (shown++ >= 6) errors++;
+      else
+        fail($sformatf(
+             "camera %0d seq %0d %s: missing record %s", c, job.seq, job.name, comp_str(missing[m])
+             ));
+    end
+
+    // Records of the script, matched by box, area and sums
+    if (job.have_scipy) begin
+      if (job.scipy.size() != recs.size() || job.scipy_fg != seen.fg_pixels)
+        fail($sformatf(
+             "%s: %0d records and %0d pixels, the script expects %0d and %0d",
+             job.name,
+             recs.size(),
+             seen.fg_pixels,
+             job.scipy.size(),
+             job.scipy_fg
+             ));
+      foreach (recs[i]) begin
+        bit found;
+        found = 0;
+        foreach (job.scipy[k]) begin
+          if (recs[i].area == job.scipy[k][0] && recs[i].x_min == job.scipy[k][1] &&
+              recs[i].y_min == job.scipy[k][3] && recs[i].sum_x == job.scipy[k][5] &&
+              recs[i].sum_y == job.scipy[k][6]) begin
+            diff = scipy_diff(recs[i], job.scipy[k], check_gray);
+            if (diff != "")
+              fail($sformatf("%s: record differs from the script (seen/expected):%s", job.name, diff
+                   ));
+            found = 1;
+            break;
+          end
+        end
+        if (!found)
+          fail($sformatf("%s: record not in the script: %s", job.name, comp_str(recs[i])));
+      end
+    end
+    frames_checked[c]++;
+    progress();
+  endfunction
+
+  // ===========================================================================
+  // Ring readers
+  // ===========================================================================
+  task automatic read_ring(int c);
+    logic            [ 31:0] head_reg;
+    int unsigned             head;
+    bit                      fresh;
+    bit              [511:0] data;
+    bit                      moved;
+    longint unsigned         addr;
+
+    apb.rd(cam_reg(c, RING_HEAD), head_reg);
+    head = head_reg[23:0];
+    if (head >= ring_size[c] && ring_size[c] != 0) begin
+      fail($sformatf("camera %0d: RING_HEAD %0d past the ring size %0d", c, head, ring_size[c]));
+      return;
+    end
+    mem.unread_to[c] = head;
+    moved            = 0;
+    while (reader_tail[c] != head) begin
+      addr = ring_base[c] + 64 * longint'(reader_tail[c]);
+      data = mem.read_slot(addr, fresh);
+      if (!fresh)
+        fail($sformatf("camera %0d: published slot %0d was not written", c, reader_tail[c]));
+      case (data[1:0])
+        2'd0: begin
+          pending_recs[c].push_back(unpack_comp(data));
+          pending_times[c].push_back(mem.slot_time(addr));
+        end
+        2'd1: begin
+          check_frame(c, pending_recs[c], pending_times[c], unpack_end(data));
+          pending_recs[c].delete();
+          pending_times[c].delete();
+        end
+        default: fail($sformatf("camera %0d: slot %0d has kind %0d", c, reader_tail[c], data[1:0]));
+      endcase
+      reader_tail[c] = (reader_tail[c] + 1) % ring_size[c];
+      moved          = 1;
+      progress();
+    end
+    if (moved) begin
+      if (pending_recs[c].size() != 0)
+        fail($sformatf("camera %0d: RING_HEAD %0d stops inside a frame", c, head));
+      apb.wr(cam_reg(c, RING_TAIL), 32'(reader_tail[c]));
+      mem.unread_from[c] = reader_tail[c];
+    end
+  endtask
+
+  task automatic ring_reader(int c);
+    forever begin
+      if (rst_n && !reader_pause[c]) begin
+        reader_busy[c] = 1;
+        read_ring(c);
+        reader_busy[c] = 0;
+      end
+      repeat ($urandom_range(120, 40)) @(posedge clk);
+    end
+  endtask
+
+  task automatic pause_readers(bit on);
+    foreach (reader_pause[c]) reader_pause[c] = on;
+    if (on)
+      while (!(reader_busy[0] == 0 && reader_busy[1] == 0 && reader_busy[2] == 0 &&
+                  reader_busy[3] == 0))
+        @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Waiting and the error log
+  // ===========================================================================
+  function automatic bit all_done();
+    for (int c = 0; c < CAMERAS; c++) begin
+      for (int i = 0; i < expected[c].size(); i++) if (!expected[c][i].may_drop) return 0;
+      if (!cam_idle(c)) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_done(longint unsigned limit, string what);
+    longint unsigned start;
+    start = cycle;
+    progress();
+    while (!all_done()) begin
+      @(posedge clk);
+      if (cycle - last_progress > limit) begin
+        for (int c = 0; c < CAMERAS; c++)
+        if (expected[c].size() > 0)
+          fail($sformatf(
+               "%s: camera %0d still waits for %0d frames from seq %0d (%s, %0dx%0d, %0d records)",
+               what,
+               c,
+               expected[c].size(),
+               expected[c][0].seq,
+               expected[c][0].name,
+               expected[c][0].width,
+               expected[c][0].height,
+               expected[c][0].model.kept.size()
+               ));
+        fail($sformatf("%s: no progress for %0d cycles", what, limit));
+        return;
+      end
+    end
+    // Let the readers see the last heads, then drop frames that were allowed to go
+    repeat (400) @(posedge clk);
+    for (int c = 0; c < CAMERAS; c++) expected[c].delete();
+  endtask
+
+  function automatic string err_str(err_entry_t e);
+    return $sformatf("code %0d camera %0d seq %0d detail %0d", e.code, e.camera, e.seq, e.detail);
+  endfunction
+
+  // Empty the log and match it against the expected entries
+  task automatic check_error_log(string what, int lost = 0);
+    logic       [31:0] count;
+    logic       [31:0] head0;
+    logic       [31:0] head1;
+    logic       [31:0] irq;
+    err_entry_t        seen  [$];
+    int                guard;
+
+    apb.rd(REG_ERRLOG_COUNT, count);
+    if (count[31:16] != lost)
+      fail($sformatf("%s: %0d error entries lost, expected %0d", what, count[31:16], lost));
+    if (lost != 0) begin
+      apb.rd(REG_ERR_IRQ, irq);
+      if (!irq[1]) fail($sformatf("%s: ERR_IRQ.OVERFLOW clear after lost entries", what));
+    end
+    apb.rd(REG_ERR_IRQ, irq);
+    if ((count[7:0] != 0 || expected_errors.size() != 0) && !irq[0])
+      fail($sformatf("%s: ERR_IRQ.ENTRY clear with %0d entries held", what, count[7:0]));
+    if (count[7:0] != 0 && irq_err !== 1'b1)
+      fail($sformatf("%s: irq_err low with ERR_IRQ set", what));
+    guard = 0;
+    forever begin
+      err_entry_t e;
+      apb.rd(REG_ERRLOG_HEAD1, head1);
+      if (!head1[31]) break;
+      apb.rd(REG_ERRLOG_HEAD0, head0);
+      e.code   = head0[4:0];
+      e.camera = head0[9:8];
+      e.seq    = head0[31:16];
+      e.detail = head1[15:0];
+      seen.push_back(e);
+      apb.wr(REG_ERRLOG_POP, 0);
+      if (++guard > 40) break;
+    end
+    if (seen.size() != count[7:0])
+      fail($sformatf("%s: ERRLOG_COUNT said %0d, %0d entries read", what, count[7:0], seen.size()));
+    apb.wr(REG_ERR_IRQ, 3);
+    repeat (4) @(posedge clk);
+    if (irq_err !== 1'b0) fail($sformatf("%s: irq_err high after ERR_IRQ was cleared", what));
+
+    foreach (seen[i]) begin
+      bit found;
+      found = 0;
+      foreach (expected_errors[k]) begin
+        if (expected_errors[k].code == seen[i].code && expected_errors[k].camera == seen[i].camera &&
+            (expected_errors[k].any_seq || expected_errors[k].seq == seen[i].seq) &&
+            (expected_errors[k].any_detail || expected_errors[k].detail == seen[i].detail)) begin
+          expected_errors.delete(k);
+          found = 1;
+          break;
+        end
+      end
+      if (!found) fail($sformatf("%s: unexpected error entry %s", what, err_str(seen[i])));
+      else $display("[%0d] %s: error entry %s", cycle, what, err_str(seen[i]));
+    end
+    foreach (expected_errors[k])
+      fail($sformatf("%s: missing error entry %s", what, err_str(expected_errors[k])));
+    expected_errors.delete();
+  endtask
+
+  task automatic expect_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, string what);
+    logic [31:0] data;
+    apb.rd(addr, data);
+    if ((data & mask) !== (value & mask))
+      fail($sformatf(
+           "%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  task automatic clear_state();
+    for (int c = 0; c < CAMERAS; c++) begin
+      expected[c].delete();
+      pending_recs[c].delete();
+      pending_times[c].delete();
+      next_seq[c]        = 0;
+      selected[c]        = 0;
+      reader_tail[c]     = 0;
+      mem.unread_from[c] = 0;
+      mem.unread_to[c]   = 0;
+    end
+    expected_errors.delete();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_state();
+    rst_n <= 1'b1;
+  endtask
+
+  // Outputs that must stay low while reset is held
+  logic rst_prev = 1'b0;
+  always @(posedge clk) begin
+    rst_prev <= rst_n;
+    if (!rst_n && !rst_prev) begin
+      if (s_axis_tready !== 4'b0) fail($sformatf("s_axis_tready %b in reset", s_axis_tready));
+      if (irq_cam !== 4'b0 || irq_err !== 1'b0) fail("interrupt high in reset");
+    end
+  end
+
+  // Nothing left over: no late records, every slot free, the log empty
+  task automatic final_checks();
+    logic [31:0] data;
+    repeat (2000) @(posedge clk);
+    pause_readers(1);
+    for (int c = 0; c < CAMERAS; c++) begin
+      read_ring(c);
+      if (pending_recs[c].size() != 0)
+        fail($sformatf(
+             "camera %0d: %0d records published without a frame end", c, pending_recs[c].size()));
+    end
+    expect_reg(REG_STATUS, 32'hf, 0, "STATUS slots at the end");
+    apb.rd(REG_ERRLOG_COUNT, data);
+    if (data[7:0] != 0) begin
+      fail($sformatf("%0d error entries left at the end", data[7:0]));
+      check_error_log("end");
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  `include "usk_tb_tests.svh"
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int gray_arg;
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("cases=%s", case_dir));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("check_gray=%d", gray_arg)) check_gray = gray_arg != 0;
+    for (int c = 0; c < CAMERAS; c++) begin
+      reader_pause[c]   = 0;
+      reader_busy[c]    = 0;
+      frames_checked[c] = 0;
+      for (int s = 0; s < SETS; s++) sets[c][s] = new();
+    end
+    clear_state();
+    apply_reset(10);
+    repeat (2) @(posedge clk);
+    program_defaults();
+    for (int c = 0; c < CAMERAS; c++) begin
+      automatic int cc = c;
+      fork
+        ring_reader(cc);
+      join_none
+    end
+
+    case (test_name)
+      "smoke":      test_smoke();
+      "corners":    test_corners();
+      "random":     test_random();
+      "contexts":   test_contexts();
+      "faults":     test_faults();
+      "ring":       test_ring();
+      "reset":      test_reset();
+      "idle":       test_idle();
+      "throughput": test_throughput();
+      "single":     test_single();
+      "inject":     test_inject();
+      default:      fail($sformatf("no test named %s", test_name));
+    endcase
+    final_checks();
+
+    errors += apb.errors + mem.errors;
+    $display("[%0d] %s: %0d frames, %0d records checked, %0d APB accesses, %0d bursts", cycle,
+             test_name,
+             frames_checked[0] + frames_checked[1] + frames_checked[2] + frames_checked[3],
+             records_checked, apb.accesses, mem.bursts);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    wait (cycle > 0);
+    while (cycle < max_cycles) @(posedge clk);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

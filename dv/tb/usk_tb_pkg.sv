@@ -1,0 +1,327 @@
+// =============================================================================
+// usk_tb_pkg.sv : frame jobs, image patterns and expected results
+// =============================================================================
+
+package usk_tb_pkg;
+  import usk_ref_pkg::*;
+
+  // ===========================================================================
+  // Fixed values
+  // ===========================================================================
+  localparam int CAMERAS = 4;
+  localparam int SETS = 8;
+  localparam int FG_LOW = 2048;
+  localparam int FG_HIGH = 4095;
+
+  // Error codes of the log
+  localparam int ERR_SHORT_LINE = 1;
+  localparam int ERR_LONG_LINE = 2;
+  localparam int ERR_NO_SOF = 3;
+  localparam int ERR_EARLY_SOF = 4;
+  localparam int ERR_EXTRA_LINE = 5;
+  localparam int ERR_TIMEOUT = 6;
+  localparam int ERR_RING_FULL = 9;
+  localparam int ERR_SLVERR = 10;
+  localparam int ERR_DECERR = 11;
+  localparam int ERR_STRAY_RESP = 12;
+  localparam int ERR_RESTART_DROP = 15;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_SHORT,
+    FAULT_LONG,
+    FAULT_NO_SOF,
+    FAULT_EARLY_SOF,
+    FAULT_STALL,
+    FAULT_EXTRA
+  } fault_e;
+
+  typedef struct {
+    int code;
+    int camera;
+    int seq;
+    int detail;
+    bit any_seq;
+    bit any_detail;
+  } err_entry_t;
+
+  // ===========================================================================
+  // One frame as a camera sends it
+  // ===========================================================================
+  class usk_tb_frame;
+    int unsigned            camera;
+    int unsigned            set;
+    int unsigned            seq;
+    usk_ref_ctx             ctx;
+    int unsigned            width;
+    int unsigned            height;
+    bit              [11:0] gray         [];
+
+    // Protocol fault, at line fault_row after fault_beats beats of that line
+    fault_e                 fault                  = FAULT_NONE;
+    int unsigned            fault_row              = 0;
+    int unsigned            fault_beats            = 0;
+    int unsigned            fault_cycles           = 0;
+    bit                     send_rest              = 0;
+
+    // Blanking in cycles
+    int unsigned            hblank_min             = 32;
+    int unsigned            hblank_max             = 48;
+    int unsigned            vblank                 = 40;
+    int unsigned            gap_percent            = 0;
+
+    // Hold the first beat until released, for set switches
+    bit                     hold                   = 0;
+    bit                     release_start          = 0;
+
+    // Filled by the camera and the scoreboard
+    bit                     started                = 0;
+    bit                     sent                   = 0;
+    longint unsigned        beat_time    [];
+    bit                     commits                = 1;
+    bit                     may_drop               = 0;
+    bit                     must_drop              = 0;
+    bit                     ecc_tolerant           = 0;
+    usk_ref_frame           model;
+    bit                     have_scipy             = 0;
+    string                  name                   = "";
+    longint                 scipy        [$ ][20];
+    longint unsigned        scipy_fg;
+
+    function new(int unsigned camera, int unsigned set, usk_ref_ctx ctx);
+      this.camera = camera;
+      this.set    = set;
+      this.ctx    = ctx.copy();
+      width       = ctx.width;
+      height      = ctx.height;
+      gray        = new[width * height];
+    endfunction
+
+    function int unsigned beats_per_line();
+      return (width + 3) / 4;
+    endfunction
+
+    // Pixel value on the wire; pixels past the width carry junk
+    function bit [11:0] pixel(int x, int y);
+      if (x >= int'(width)) return 12'($urandom_range(4095, 0));
+      return gray[y*width+x];
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Patterns
+    // ---------------------------------------------------------------------
+    function void put(int x, int y, bit fg);
+      if (x < 0 || y < 0 || x >= int'(width) || y >= int'(height)) return;
+      gray[y*width+x] = fg ? 12'(FG_LOW + $urandom_range(FG_HIGH - FG_LOW, 0)) :
+          12'($urandom_range(FG_LOW - 1, 0));
+    endfunction
+
+    function void fill_random(int unsigned percent);
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++) put(x, y, $urandom_range(99, 0) < percent);
+    endfunction
+
+    // Random rectangles and lines, so components span rows and beats
+    function void fill_blobs(int unsigned count);
+      fill_random(0);
+      repeat (count) begin
+        int x0;
+        int y0;
+        int bw;
+        int bh;
+        x0 = $urandom_range(width - 1, 0);
+        y0 = $urandom_range(height - 1, 0);
+        bw = $urandom_range(12, 1);
+        bh = $urandom_range(6, 1);
+        for (int y = y0; y < y0 + bh; y++)
+        for (int x = x0; x < x0 + bw; x++) if ($urandom_range(9, 0) != 0) put(x, y, 1);
+      end
+    endfunction
+
+    // Gray values over the whole range, for the LUT and threshold windows
+    function void fill_gray();
+      foreach (gray[i]) gray[i] = 12'($urandom_range(4095, 0));
+    endfunction
+
+    // Teeth of one pixel on every other column, joined by a bar at the bottom
+    function void fill_comb();
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++)
+      put(x, y, (y == int'(height) - 1) || (x % 2 == 0 && y % 4 != 3));
+    endfunction
+
+    function void fill_checker();
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++) put(x, y, (x + y) % 2 == 0);
+    endfunction
+
+    // Nested square spirals, one per 2*height columns
+    function void fill_spiral();
+      int size;
+      size = height;
+      fill_random(0);
+      for (int base = 0; base + size <= int'(width); base += size + 1) begin
+        int x0;
+        int y0;
+        int x1;
+        int y1;
+        x0 = base;
+        y0 = 0;
+        x1 = base + size - 1;
+        y1 = size - 1;
+        while (x0 <= x1 && y0 <= y1) begin
+          for (int x = x0; x <= x1; x++) put(x, y0, 1);
+          for (int y = y0; y <= y1; y++) put(x1, y, 1);
+          for (int x = x0; x <= x1; x++) put(x, y1, 1);
+          for (int y = y0 + 2; y <= y1; y++) put(x0, y, 1);
+          x0 += 2;
+          y0 += 2;
+          x1 -= 2;
+          y1 -= 2;
+          if (x0 <= x1) put(x0 - 1, y0, 1);
+        end
+      end
+    endfunction
+
+    // Steps of one-pixel bars, each touching the next one row down, so merges chain
+    function void fill_staircase();
+      fill_random(0);
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++)
+      put(x, y, (x / 3) % int'(height) == y || (y == int'(height) - 1 && x % 5 == 0));
+    endfunction
+
+    // Dust that completes early and frees labels, then U shapes whose arms
+    // enclose newer specks and merge at the bottom
+    function void fill_u_recycle();
+      int arm;
+      fill_random(0);
+      for (int y = 0; y < 3 && y < int'(height); y++)
+      for (int x = 0; x < int'(width); x += 2) put(x, y, y % 2 == 0);
+      arm = 4;
+      for (int base = 0; base + 12 <= int'(width); base += 14) begin
+        for (int y = arm; y < int'(height); y++) begin
+          put(base, y, 1);
+          put(base + 11, y, 1);
+          if (y == int'(height) - 1) for (int x = base; x <= base + 11; x++) put(x, y, 1);
+          else if (y > arm && (y - arm) % 2 == 0)
+            for (int x = base + 2; x <= base + 9; x += 3) put(x, y, 1);
+        end
+      end
+    endfunction
+
+    // Directed image from the case folder: a "W H" line, then rows of . and #
+    function void load_case(string rows[$]);
+      for (int y = 0; y < int'(height); y++) begin
+        for (int x = 0; x < int'(width); x++) begin
+          if (rows[y][x] == "#") gray[y*width+x] = 12'(2048 + (x * 7 + y * 13) % 2048);
+          else gray[y*width+x] = 12'((x * 5 + y * 3) % 2048);
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Expected result
+    // ---------------------------------------------------------------------
+    function void build_model();
+      bit [15:0] status;
+      model = new(ctx, camera, set, seq);
+      foreach (gray[i]) model.gray[i] = gray[i];
+      status = 0;
+      case (fault)
+        FAULT_SHORT: begin
+          status[ST_SHORT_LINE] = 1;
+          model.set_cut(fault_row, 4 * fault_beats);
+        end
+        FAULT_LONG: status[ST_LONG_LINE] = 1;
+        FAULT_EARLY_SOF: begin
+          status[ST_EARLY_SOF] = 1;
+          model.set_cut(fault_row, 0);
+        end
+        FAULT_STALL: begin
+          status[ST_TIMEOUT] = 1;
+          model.set_cut(fault_row, 4 * fault_beats);
+        end
+        default:    ;
+      endcase
+      model.status_in = status;
+      model.compute();
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Case files
+  // ===========================================================================
+  function automatic bit read_case(string path, output int unsigned w, output int unsigned h,
+                                   output string rows[$]);
+    int    fd;
+    int    n;
+    string line;
+    rows.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    n = $fscanf(fd, "%d %d\n", w, h);
+    if (n != 2) begin
+      $fclose(fd);
+      return 0;
+    end
+    for (int y = 0; y < int'(h); y++) begin
+      n = $fgets(line, fd);
+      rows.push_back(line);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Expected records written by the script, one component per line
+  function automatic bit read_expected(string path, ref longint recs[$][20],
+                                       output longint unsigned fg);
+    int     fd;
+    int     n;
+    int     w;
+    int     h;
+    int     count;
+    longint values[20];
+    recs.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    n = $fscanf(fd, "%d %d %d %d\n", w, h, fg, count);
+    for (int i = 0; i < count; i++) begin
+      for (int k = 0; k < 20; k++) n = $fscanf(fd, "%d", values[k]);
+      recs.push_back(values);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Script record against a seen record; empty when they agree
+  function automatic string scipy_diff(usk_ref_comp_t seen, longint e[20], bit check_gray);
+    string s;
+    s = "";
+    if (seen.area != e[0]) s = {s, $sformatf(" area %0d/%0d", seen.area, e[0])};
+    if (seen.x_min != e[1]) s = {s, $sformatf(" x_min %0d/%0d", seen.x_min, e[1])};
+    if (seen.x_max != e[2]) s = {s, $sformatf(" x_max %0d/%0d", seen.x_max, e[2])};
+    if (seen.y_min != e[3]) s = {s, $sformatf(" y_min %0d/%0d", seen.y_min, e[3])};
+    if (seen.y_max != e[4]) s = {s, $sformatf(" y_max %0d/%0d", seen.y_max, e[4])};
+    if (seen.sum_x != e[5]) s = {s, $sformatf(" sum_x %0d/%0d", seen.sum_x, e[5])};
+    if (seen.sum_y != e[6]) s = {s, $sformatf(" sum_y %0d/%0d", seen.sum_y, e[6])};
+    if (seen.sum_x2 != e[7]) s = {s, $sformatf(" sum_x2 %0d/%0d", seen.sum_x2, e[7])};
+    if (seen.sum_y2 != e[8]) s = {s, $sformatf(" sum_y2 %0d/%0d", seen.sum_y2, e[8])};
+    if (seen.sum_xy != e[9]) s = {s, $sformatf(" sum_xy %0d/%0d", seen.sum_xy, e[9])};
+    if (seen.span_xpy != e[10]) s = {s, $sformatf(" span_xpy %0d/%0d", seen.span_xpy, e[10])};
+    if (seen.span_xmy != e[11]) s = {s, $sformatf(" span_xmy %0d/%0d", seen.span_xmy, e[11])};
+    if (seen.quad_corner != e[12])
+      s = {s, $sformatf(" quad_corner %0d/%0d", seen.quad_corner, e[12])};
+    if (seen.quad_edge != e[13]) s = {s, $sformatf(" quad_edge %0d/%0d", seen.quad_edge, e[13])};
+    if (seen.quad_diag != e[14]) s = {s, $sformatf(" quad_diag %0d/%0d", seen.quad_diag, e[14])};
+    if (seen.euler != e[15]) s = {s, $sformatf(" euler %0d/%0d", seen.euler, e[15])};
+    if (seen.flags[2] != e[16][0]) s = {s, $sformatf(" border %0d/%0d", seen.flags[2], e[16])};
+    if (check_gray) begin
+      if (seen.gray_min != e[17]) s = {s, $sformatf(" gray_min %0d/%0d", seen.gray_min, e[17])};
+      if (seen.gray_max != e[18]) s = {s, $sformatf(" gray_max %0d/%0d", seen.gray_max, e[18])};
+      if (seen.gray_sum != e[19]) s = {s, $sformatf(" gray_sum %0d/%0d", seen.gray_sum, e[19])};
+    end
+    return s;
+  endfunction
+
+endpackage

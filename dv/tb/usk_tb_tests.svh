@@ -1,0 +1,1045 @@
+// =============================================================================
+// usk_tb_tests.svh : scenarios of the top-level testbench
+// =============================================================================
+
+// ===========================================================================
+// Helpers
+// ===========================================================================
+function automatic usk_ref_ctx make_ctx(int unsigned width, int unsigned height);
+  usk_ref_ctx ctx;
+  ctx        = new();
+  ctx.width  = width;
+  ctx.height = height;
+  return ctx;
+endfunction
+
+// Isolated single pixels away from the border, one record each
+function automatic void put_dots(usk_tb_frame job, int count);
+  job.fill_random(0);
+  for (int i = 0; i < count; i++) job.put(2 + 4 * (i % 7), 1 + 2 * (i / 7), 1);
+endfunction
+
+task automatic poll_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value,
+                        longint unsigned limit, string what);
+  logic            [31:0] data;
+  longint unsigned        start;
+  start = cycle;
+  forever begin
+    apb.rd(addr, data);
+    if ((data & mask) == (value & mask)) return;
+    if (cycle - start > limit) begin
+      fail($sformatf(
+           "%s: register %h stays %h, waited for %h under mask %h", what, addr, data, value, mask));
+      return;
+    end
+    repeat (30) @(posedge clk);
+  end
+endtask
+
+task automatic set_backpressure(int unsigned aw, int unsigned w, int unsigned b,
+                                int unsigned lat_min, int unsigned lat_max);
+  mem.aw_ready_percent = aw;
+  mem.w_ready_percent  = w;
+  mem.b_valid_percent  = b;
+  mem.latency_min      = lat_min;
+  mem.latency_max      = lat_max;
+endtask
+
+// Random frame on a camera with a fresh set
+task automatic send_random(int c, int s, int unsigned width, int unsigned height);
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  int          pick;
+  int          pattern;
+  ctx  = make_ctx(width, height);
+  pick = $urandom_range(9, 0);
+  if (pick < 2) ctx.area_min = $urandom_range(6, 2);
+  if (pick == 3) ctx.area_max = $urandom_range(30, 4);
+  if (pick == 4 || pick == 5) ctx.border_remove = 1;
+  if ($urandom_range(9, 0) == 0) ctx.invert = 1;
+  if ($urandom_range(7, 0) == 0) begin
+    ctx.roi_enable = 8'($urandom_range(255, 1));
+    for (int r = 0; r < 8; r++) begin
+      ctx.roi_x0[r] = $urandom_range(width - 1, 0);
+      ctx.roi_x1[r] = $urandom_range(width + 2, ctx.roi_x0[r]);
+      ctx.roi_y0[r] = $urandom_range(height - 1, 0);
+      ctx.roi_y1[r] = $urandom_range(height + 2, ctx.roi_y0[r]);
+    end
+  end
+  if (selected[c] == s) wait_committed(c);
+  program_set(c, s, ctx);
+  select_set(c, s);
+  job     = new_frame(c, s);
+  pattern = $urandom_range(10, 0);
+  case (pattern)
+    0:       job.fill_random(5);
+    1:       job.fill_random(25);
+    2:       job.fill_random(45);
+    3:       job.fill_random(65);
+    4:       job.fill_comb();
+    5:       job.fill_checker();
+    6:       job.fill_spiral();
+    7:       job.fill_staircase();
+    8:       job.fill_u_recycle();
+    default: job.fill_blobs(1 + width * height / 40);
+  endcase
+  job.hblank_min = 32;
+  job.hblank_max = 32 + $urandom_range(60, 0);
+  job.vblank = $urandom_range(200, 10);
+  job.gap_percent = $urandom_range(1, 0) * 10;
+  job.name = $sformatf(
+      "random %0dx%0d pattern %0d min %0d max %0d border %0d invert %0d roi %02h gap %0d",
+      width,
+      height,
+      pattern,
+      ctx.area_min,
+      ctx.area_max,
+      ctx.border_remove,
+      ctx.invert,
+      ctx.roi_enable,
+      job.gap_percent
+  );
+  send(job);
+endtask
+
+// ===========================================================================
+// 1 smoke
+// ===========================================================================
+task automatic test_smoke();
+  bit          err;
+  logic [31:0] data;
+  logic [31:0] build;
+  build = {
+    8'($clog2(MAX_HEIGHT)),
+    8'($clog2(MAX_WIDTH)),
+    8'($clog2(`USK_LABELS)),
+    4'b0,
+    1'(`USK_LABEL_IMAGE),
+    1'(`USK_GRAY_STATS),
+    1'(`USK_MORPH),
+    1'(`USK_GRAY_STAGE)
+  };
+  expect_reg(REG_ID, '1, 32'h5553_4B31, "ID");
+  expect_reg(REG_BUILD, '1, build, "BUILD");
+  expect_reg(REG_CTRL, '1, 32'h1, "CTRL");
+
+  // Unmapped, short strobes, features not built
+  apb.read(16'h0080, data, err);
+  if (!err) fail("read of unmapped 0x080 answered OKAY");
+  apb.write(16'h3000, 32'h1, err);
+  if (!err) fail("write to unmapped 0x3000 answered OKAY");
+  apb.access(1, REG_CTRL, 32'h0, 4'b0011, data, err);
+  if (!err) fail("write with partial strobes answered OKAY");
+  expect_reg(REG_CTRL, '1, 32'h1, "CTRL after a refused write");
+  if (!`USK_LABEL_IMAGE) begin
+    apb.read(cam_reg(0, CAM_LIMG), data, err);
+    if (!err) fail("label image register answered OKAY without the label image");
+  end
+  apb.wr(REG_ID, 32'h0);
+  expect_reg(REG_ID, '1, 32'h5553_4B31, "ID after a write");
+
+  // Set registers read back, reserved bits as zero
+  apb.wr(set_reg(3, 7, SET_FRAME_SIZE), 32'h0123_0456);
+  expect_reg(set_reg(3, 7, SET_FRAME_SIZE), '1, 32'h0123_0456, "SET_FRAME_SIZE");
+  apb.wr(set_reg(3, 7, SET_TIMEOUT), '1);
+  expect_reg(set_reg(3, 7, SET_TIMEOUT), '1, 32'h00FF_FFFF, "SET_TIMEOUT");
+  apb.wr(set_reg(3, 7, SET_THRESH), '1);
+  expect_reg(set_reg(3, 7, SET_THRESH), '1, 32'h0FFF_0FFF, "SET_THRESH");
+  apb.wr(set_reg(3, 7, SET_CLASSIFY), 32'h0314_2321);
+  expect_reg(set_reg(3, 7, SET_CLASSIFY), '1, 32'h0314_2321, "SET_CLASSIFY");
+  apb.wr(set_reg(3, 7, SET_ROI_ENABLE), '1);
+  expect_reg(set_reg(3, 7, SET_ROI_ENABLE), '1, 32'h0000_00FF, "SET_ROI_ENABLE");
+  apb.wr(set_reg(3, 7, SET_AREA_MIN), '1);
+  expect_reg(set_reg(3, 7, SET_AREA_MIN), '1, 32'h07FF_FFFF, "SET_AREA_MIN");
+  apb.wr(set_reg(3, 7, SET_AREA_MAX), 32'h0000_1234);
+  expect_reg(set_reg(3, 7, SET_AREA_MAX), '1, 32'h0000_1234, "SET_AREA_MAX");
+  apb.wr(set_reg(3, 7, SET_OPTIONS), 32'h1);
+  expect_reg(set_reg(3, 7, SET_OPTIONS), '1, 32'h1, "SET_OPTIONS");
+  apb.wr(set_reg(3, 7, SET_ROI_X + 16'h38), '1);
+  expect_reg(set_reg(3, 7, SET_ROI_X + 16'h38), '1, 32'h1FFF_1FFF, "SET_ROI_X(7)");
+  apb.wr(set_reg(3, 7, SET_ROI_Y), 32'h0011_0022);
+  expect_reg(set_reg(3, 7, SET_ROI_Y), '1, 32'h0011_0022, "SET_ROI_Y(0)");
+  apb.wr(set_reg(3, 7, SET_MORPH), '1);
+  expect_reg(set_reg(3, 7, SET_MORPH), '1, 32'h07FF_07FF, "SET_MORPH");
+  apb.wr(set_reg(3, 7, 16'h24), '1);
+  expect_reg(set_reg(3, 7, 16'h24), '1, 32'h0, "reserved set offset");
+
+  // Unaligned and write-only addresses
+  apb.read(REG_CTRL + 16'h2, data, err);
+  if (!err) fail("unaligned read answered OKAY");
+  expect_reg(REG_LUT_DATA, '1, 32'h0, "LUT_DATA read");
+  expect_reg(REG_ERRLOG_POP, '1, 32'h0, "ERRLOG_POP read");
+
+  // Camera registers
+  apb.wr(cam_reg(3, CAM_SELECT), '1);
+  expect_reg(cam_reg(3, CAM_SELECT), '1, 32'h7, "CAM_SELECT");
+  apb.wr(cam_reg(3, CAM_SELECT), 0);
+  expect_reg(cam_reg(3, RING_BASE_LO), '1, {ring_base[3][31:6], 6'b0}, "RING_BASE_LO");
+  expect_reg(cam_reg(3, RING_BASE_HI), '1, {24'b0, ring_base[3][39:32]}, "RING_BASE_HI");
+  expect_reg(cam_reg(3, RING_SIZE), '1, ring_size[3], "RING_SIZE");
+  apb.wr(cam_reg(3, CAM_IRQ_EN), '1);
+  expect_reg(cam_reg(3, CAM_IRQ_EN), '1, 32'hF, "CAM_IRQ_EN");
+  apb.wr(cam_reg(3, CAM_IRQ_EN), 0);
+  expect_reg(REG_ERR_IRQ_EN, '1, 32'h3, "ERR_IRQ_EN");
+
+  send_case(0, 0, "smoke", make_ctx(16, 8));
+  wait_done(20_000, "smoke");
+  check_error_log("smoke");
+  expect_reg(cam_reg(0, CAM_FRAMES), '1, 1, "CAM_FRAMES");
+  expect_reg(cam_reg(0, CAM_SEQ), 32'hffff, 1, "CAM_SEQ");
+  expect_reg(cam_reg(0, CAM_TRUNCS), '1, 0, "CAM_TRUNCS");
+  expect_reg(REG_STATUS, 32'hf, 0, "STATUS after the frame");
+  expect_reg(cam_reg(0, CAM_IRQ), 32'hf, 32'h1, "CAM_IRQ.FRAME after a frame");
+  if (irq_cam !== 4'b0) fail("irq_cam high with CAM_IRQ_EN clear");
+  apb.wr(cam_reg(0, CAM_IRQ_EN), 32'h1);
+  repeat (4) @(posedge clk);
+  if (irq_cam !== 4'b0001) fail($sformatf("irq_cam %b with CAM_IRQ.FRAME enabled", irq_cam));
+  apb.wr(cam_reg(0, CAM_IRQ), 32'h1);
+  repeat (4) @(posedge clk);
+  if (irq_cam !== 4'b0) fail($sformatf("irq_cam %b after CAM_IRQ.FRAME was cleared", irq_cam));
+  expect_reg(cam_reg(0, CAM_IRQ), 32'hf, 32'h0, "CAM_IRQ after the clear");
+  apb.wr(cam_reg(0, CAM_FRAMES), 32'h0);
+  expect_reg(cam_reg(0, CAM_FRAMES), '1, 0, "CAM_FRAMES after a clear");
+  expect_reg(cam_reg(0, CAM_SEQ), 32'hffff, 1, "CAM_SEQ after a counter clear");
+endtask
+
+// ===========================================================================
+// 2 corners
+// ===========================================================================
+task automatic test_corners();
+  string names[$] = '{
+      "u_shape",
+      "both_sides",
+      "diag_chains",
+      "rings",
+      "inverted_t",
+      "three_bars",
+      "square_empty",
+      "odd_width_13",
+      "odd_width_1",
+      "odd_width_7",
+      "comb_bar",
+      "smoke"
+  };
+  foreach (names[i]) send_case(i % CAMERAS, 1 + i / CAMERAS, names[i], make_ctx(1, 1));
+  wait_done(50_000, "corners");
+  check_error_log("corners");
+endtask
+
+// ===========================================================================
+// 3 random
+// ===========================================================================
+task automatic test_random();
+  int frames;
+  frames = 16;
+  void'($value$plusargs("frames=%d", frames));
+  set_backpressure(60, 60, 70, 2, 40);
+  fork
+    begin
+      for (int c = 0; c < CAMERAS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int k = 0; k < frames; k++) begin
+            if (k % 4 == 3)
+              send_random(cc, 1 + k % 7, $urandom_range(1024, 256), $urandom_range(12, 2));
+            else if (k % 4 == 2)
+              send_random(cc, 1 + k % 7, $urandom_range(160, 24), $urandom_range(48, 8));
+            else send_random(cc, 1 + k % 7, $urandom_range(64, 1), $urandom_range(20, 1));
+            if (k % 5 == 4)
+              set_backpressure($urandom_range(100, 10), $urandom_range(100, 10), $urandom_range(
+                               100, 20), 2, $urandom_range(80, 4));
+          end
+        join_none
+      end
+      wait fork;
+    end
+  join
+  wait_done(100_000, "random");
+  check_error_log("random");
+endtask
+
+// ===========================================================================
+// 4 contexts
+// ===========================================================================
+task automatic test_contexts();
+  usk_ref_ctx  ctx;
+  usk_tb_frame a;
+  usk_tb_frame b;
+  usk_tb_frame d;
+  usk_tb_frame job;
+
+  // Back-to-back frames of two cameras with different sets and widths
+  ctx          = make_ctx(37, 12);
+  ctx.area_min = 3;
+  program_set(0, 1, ctx);
+  ctx               = make_ctx(64, 10);
+  ctx.border_remove = 1;
+  ctx.area_max      = 20;
+  program_set(1, 2, ctx);
+  program_set(0, 3, make_ctx(20, 6));
+  select_set(0, 1);
+  select_set(1, 2);
+  a = new_frame(0, 1);
+  a.fill_blobs(12);
+  a.vblank = 4;
+  a.name   = "switch A";
+  b        = new_frame(1, 2);
+  b.fill_blobs(14);
+  b.vblank = 4;
+  b.name   = "switch B";
+  send(a);
+  send(b);
+  select_set(0, 3);
+  job = new_frame(0, 3);
+  job.fill_random(40);
+  job.name = "switch C";
+  send(job);
+
+  // Rewrite of unselected sets and a selector switch while a frame is in flight
+  program_set(2, 0, make_ctx(256, 16));
+  d = new_frame(2, 0);
+  d.fill_blobs(30);
+  d.hblank_min = 60;
+  d.hblank_max = 90;
+  d.name       = "in flight";
+  send(d);
+  wait_committed(2);
+  ctx               = make_ctx(48, 9);
+  ctx.area_min      = 4;
+  ctx.border_remove = 1;
+  program_set(2, 5, ctx);
+  apb.wr(cam_reg(2, CAM_SELECT), 5);
+  selected[2]  = 5;
+  ctx          = make_ctx(30, 5);
+  ctx.area_max = 10;
+  program_set(2, 0, ctx);
+  if (d.sent) fail("contexts: the frame ended before the sets were rewritten, test too weak");
+  job = new_frame(2, 5);
+  job.fill_blobs(10);
+  job.name = "after switch";
+  send(job);
+  select_set(2, 0);
+  job = new_frame(2, 0);
+  job.fill_random(30);
+  job.name = "rewritten set";
+  send(job);
+
+  wait_done(50_000, "contexts");
+
+  // Three one-row frames behind a frame whose camera has its next frame waiting
+  program_set(0, 4, make_ctx(32, 8));
+  select_set(0, 4);
+  for (int c = 1; c < CAMERAS; c++) begin
+    program_set(c, 6, make_ctx(20 + 4 * c, 1));
+    select_set(c, 6);
+  end
+  for (int k = 0; k < 2; k++) begin
+    job = new_frame(0, 4);
+    job.fill_blobs(6);
+    job.vblank = 2;
+    job.name   = $sformatf("behind one-row frames %0d", k);
+    send(job);
+    for (int c = 1; c < CAMERAS; c++) begin
+      job = new_frame(c, 6);
+      job.fill_random(40);
+      job.vblank = 2;
+      job.name   = "one row";
+      send(job);
+    end
+  end
+  wait_done(50_000, "one-row frames");
+
+  // A wide frame with blobs on its last row, then at once a narrow frame
+  program_set(0, 5, make_ctx(1000, 3));
+  select_set(0, 5);
+  program_set(1, 7, make_ctx(16, 4));
+  select_set(1, 7);
+  a = new_frame(0, 5);
+  a.fill_random(0);
+  a.put(500, 2, 1);
+  a.put(998, 2, 1);
+  a.put(999, 1, 1);
+  for (int x = 100; x < 140; x++) a.put(x, 2, 1);
+  a.vblank = 0;
+  a.name   = "wide before narrow";
+  b        = new_frame(1, 7);
+  b.fill_random(30);
+  b.hold = 1;
+  b.name = "narrow after wide";
+  send(a);
+  send(b);
+  while (!(a.sent)) @(posedge clk);
+  b.release_start = 1;
+  wait_done(50_000, "wide then narrow");
+
+  // LUT pages and every combination, the pages written while no frame uses them
+  for (int page = 0; page < 2; page++) begin
+    logic [31:0] addr;
+    apb.wr(REG_LUT_ADDR, {19'b0, 1'(page), 12'h0});
+    for (int i = 0; i < 4096; i++) begin
+      bit value;
+      value = page == 0 ? 1'($urandom_range(1, 0)) : 1'(($countones(i) % 2) == 0);
+      apb.wr(REG_LUT_DATA, {31'b0, value});
+      usk_ref_ctx::lut[page][i] = value;
+      if (i == 4) begin
+        apb.rd(REG_LUT_ADDR, addr);
+        if (addr[12:0] != {1'(page), 12'd5})
+          fail($sformatf("LUT_ADDR reads %h after five data writes to page %0d", addr, page));
+      end
+    end
+  end
+  for (int k = 0; k < 10; k++) begin
+    int c;
+    c            = k % CAMERAS;
+    ctx          = make_ctx($urandom_range(70, 5), $urandom_range(12, 2));
+    ctx.combine  = k % 5;
+    ctx.lut_page = $urandom_range(1, 0);
+    ctx.lut_pair = $urandom_range(1, 0);
+    ctx.invert   = (k % 3 == 2);
+    ctx.thr_lo   = $urandom_range(3000, 0);
+    ctx.thr_hi   = $urandom_range(4095, ctx.thr_lo);
+    if (`USK_GRAY_STAGE == 0) begin
+      ctx.thr_src   = $urandom_range(4, 0);
+      ctx.lut_src_a = $urandom_range(4, 0);
+      ctx.lut_src_b = $urandom_range(4, 0);
+    end
+    if (selected[c] == 2) wait_committed(c);
+    program_set(c, 2, ctx);
+    select_set(c, 2);
+    job = new_frame(c, 2);
+    job.fill_gray();
+    job.name = $sformatf("lut combination %0d", ctx.combine);
+    send(job);
+  end
+  wait_done(50_000, "lut");
+
+  // Disabled camera, then the global enable
+  apb.wr(cam_reg(3, CAM_CTRL), 0);
+  job = new_frame(3, selected[3]);
+  job.fill_random(30);
+  job.commits = 0;
+  cam_push(job);
+  while (!(job.sent)) @(posedge clk);
+  repeat (300) @(posedge clk);
+  expect_reg(cam_reg(3, CAM_SEQ), 32'hffff, next_seq[3], "CAM_SEQ after a disabled frame");
+  apb.wr(REG_CTRL, 0);
+  apb.wr(cam_reg(3, CAM_CTRL), 1);
+  job = new_frame(3, selected[3]);
+  job.fill_random(30);
+  job.commits = 0;
+  cam_push(job);
+  while (!(job.sent)) @(posedge clk);
+  repeat (300) @(posedge clk);
+  expect_reg(cam_reg(3, CAM_SEQ), 32'hffff, next_seq[3], "CAM_SEQ with CTRL.ENABLE clear");
+  apb.wr(REG_CTRL, 1);
+  job = new_frame(3, selected[3]);
+  job.fill_random(30);
+  job.name = "enabled again";
+  send(job);
+  wait_done(50_000, "enable");
+  check_error_log("contexts");
+endtask
+
+// ===========================================================================
+// 5 faults
+// ===========================================================================
+task automatic test_faults();
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  bit          done;
+  int          truncs;
+  int          kind;
+
+  ctx         = make_ctx(32, 10);
+  ctx.timeout = 400;
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  done = 0;
+
+  // Other cameras keep streaming
+  for (int c = 1; c < CAMERAS; c++) begin
+    automatic int cc = c;
+    fork
+      begin
+        int k;
+        k = 0;
+        while (!done) begin
+          send_random(cc, 1 + k % 7, $urandom_range(40, 8), $urandom_range(10, 3));
+          k++;
+          while (!(cam_idle(cc) || done)) @(posedge clk);
+        end
+      end
+    join_none
+  end
+
+  truncs = 0;
+  for (int step = 0; step < 25; step++) begin
+    job = new_frame(0, 1);
+    job.fill_blobs(6);
+    job.name = $sformatf("fault step %0d", step);
+    case (step)
+      1: begin
+        // Short line at column 8, under a blob that ends far to the right
+        job.fault       = FAULT_SHORT;
+        job.fault_row   = 4;
+        job.fault_beats = 2;
+        job.send_rest   = 1;
+        for (int y = 1; y <= 3; y++) for (int x = 20; x <= 28; x++) job.put(x, y, 1);
+        truncs++;
+      end
+      3: begin
+        job.fault       = FAULT_LONG;
+        job.fault_row   = 2;
+        job.fault_beats = 3;
+      end
+      0: begin
+        // Camera 0 has had no frame since reset
+        job.fault  = FAULT_NO_SOF;
+        job.height = 1;
+      end
+      6: begin
+        job.fault     = FAULT_EARLY_SOF;
+        job.fault_row = 5;
+        job.vblank    = 8;
+        truncs++;
+      end
+      8: begin
+        job.fault        = FAULT_STALL;
+        job.fault_row    = 3;
+        job.fault_beats  = 3;
+        job.fault_cycles = 6000;
+        truncs++;
+      end
+      10: job.fault = FAULT_EXTRA;
+      12: begin
+        job.fault       = FAULT_SHORT;
+        job.fault_row   = 0;
+        job.fault_beats = 1;
+        truncs++;
+      end
+      13: begin
+        job.fault        = FAULT_STALL;
+        job.fault_row    = 6;
+        job.fault_beats  = 0;
+        job.fault_cycles = 6000;
+        truncs++;
+      end
+      default:
+      if (step >= 15 && step % 2 == 1) begin
+        // Cuts at random places under random blobs
+        kind = $urandom_range(2, 0);
+        case (kind)
+          0: begin
+            job.fault       = FAULT_SHORT;
+            job.fault_row   = $urandom_range(9, 0);
+            job.fault_beats = $urandom_range(7, 1);
+            job.send_rest   = $urandom_range(1, 0);
+          end
+          1: begin
+            job.fault        = FAULT_STALL;
+            job.fault_row    = $urandom_range(9, 0);
+            job.fault_beats  = $urandom_range(7, job.fault_row == 0 ? 1 : 0);
+            job.fault_cycles = 6000;
+          end
+          default: begin
+            job.fault     = FAULT_EARLY_SOF;
+            job.fault_row = $urandom_range(9, 1);
+            job.vblank    = 8;
+          end
+        endcase
+        truncs++;
+      end
+    endcase
+    send(job);
+  end
+  while (!(cam_idle(0))) @(posedge clk);
+  done = 1;
+  wait_done(100_000, "faults");
+  check_error_log("faults");
+  expect_reg(cam_reg(0, CAM_TRUNCS), '1, truncs, "CAM_TRUNCS");
+  expect_reg(cam_reg(0, CAM_IRQ), 32'h8, 32'h8, "CAM_IRQ.TRUNC");
+  expect_reg(cam_reg(0, CAM_FRAMES), '1, next_seq[0], "CAM_FRAMES");
+
+  // More entries than the log holds
+  for (int k = 0; k < 18; k++) begin
+    job = new_frame(0, 1);
+    job.fill_random(10);
+    job.fault = FAULT_EXTRA;
+    job.name  = "log overflow";
+    send(job);
+  end
+  wait_done(100_000, "log overflow");
+  repeat (18 - 16) void'(expected_errors.pop_back());
+  check_error_log("log overflow", 2);
+endtask
+
+// ===========================================================================
+// 6 ring
+// ===========================================================================
+task automatic test_ring();
+  usk_tb_frame            job;
+  usk_tb_frame            dropped;
+  logic            [31:0] head;
+  longint unsigned        slot_addr;
+
+  // Ring of camera 1 fills in the middle of the third frame
+  program_ring(1, {8'h21, 32'h4000_0000}, 16);
+  apb.wr(cam_reg(1, CAM_IRQ_EN), 32'h2);
+  reader_pause[1] = 1;
+  while (!(reader_busy[1] == 0)) @(posedge clk);
+  program_set(1, 1, make_ctx(32, 6));
+  select_set(1, 1);
+  job = new_frame(1, 1);
+  put_dots(job, 5);
+  job.name = "ring F1";
+  send(job);
+  job = new_frame(1, 1);
+  put_dots(job, 6);
+  job.name = "ring F2";
+  send(job);
+  dropped = new_frame(1, 1);
+  put_dots(dropped, 8);
+  dropped.may_drop  = 1;
+  dropped.must_drop = 1;
+  dropped.name      = "ring F3";
+  send(dropped);
+  expect_error(ERR_RING_FULL, 1, dropped.seq, 0);
+  poll_reg(cam_reg(1, CAM_DROPS), '1, 1, 100_000, "ring full");
+  expect_reg(cam_reg(1, CAM_IRQ), 32'h2, 32'h2, "CAM_IRQ.DROP");
+  if (irq_cam[1] !== 1'b1) fail("irq_cam[1] low with CAM_IRQ.DROP enabled");
+  apb.wr(cam_reg(1, CAM_IRQ), 32'hf);
+  repeat (4) @(posedge clk);
+  if (irq_cam[1] !== 1'b0) fail("irq_cam[1] high after CAM_IRQ was cleared");
+  reader_pause[1] = 0;
+  job             = new_frame(1, 1);
+  put_dots(job, 3);
+  job.name = "ring F4";
+  send(job);
+  wait_done(50_000, "ring full");
+
+  // SLVERR on the third record of a frame of camera 2, then restart
+  program_set(2, 1, make_ctx(32, 6));
+  select_set(2, 1);
+  job = new_frame(2, 1);
+  put_dots(job, 3);
+  job.name = "halt G1";
+  send(job);
+  wait_done(50_000, "halt G1");
+  apb.rd(cam_reg(2, RING_HEAD), head);
+  slot_addr = ring_base[2] + 64 * ((head[23:0] + 2) % ring_size[2]);
+  mem.add_error_range(slot_addr, slot_addr + 63, 2'b10, 1);
+  job = new_frame(2, 1);
+  put_dots(job, 6);
+  job.may_drop  = 1;
+  job.must_drop = 1;
+  job.name      = "halt G2";
+  send(job);
+  expect_error(ERR_SLVERR, 2, job.seq, 0);
+  poll_reg(cam_reg(2, CAM_STATUS), 32'h1, 32'h1, 100_000, "SLVERR halt");
+  expect_reg(cam_reg(2, CAM_IRQ), 32'h4, 32'h4, "CAM_IRQ.HALT");
+  job = new_frame(2, 1);
+  put_dots(job, 3);
+  job.may_drop  = 1;
+  job.must_drop = 1;
+  job.name      = "halt G3";
+  send(job);
+  while (!(cam_idle(2))) @(posedge clk);
+  repeat (3000) @(posedge clk);
+  apb.wr(cam_reg(2, CAM_CTRL), 32'h3);
+  expect_reg(cam_reg(2, CAM_STATUS), 32'h1, 32'h0, "HALTED after restart");
+  expect_reg(cam_reg(2, CAM_CTRL), 32'h2, 32'h0, "RESTART reads 0");
+  job = new_frame(2, 1);
+  put_dots(job, 4);
+  job.name = "halt G4";
+  send(job);
+  wait_done(50_000, "restart");
+
+  // DECERR on the first record of a tall frame of camera 3, restarted while
+  // that frame still streams, so it is dropped at the restart
+  program_set(3, 1, make_ctx(32, 40));
+  select_set(3, 1);
+  apb.rd(cam_reg(3, RING_HEAD), head);
+  slot_addr = ring_base[3] + 64 * head[23:0];
+  mem.add_error_range(slot_addr, slot_addr + 63, 2'b11, 1);
+  job = new_frame(3, 1);
+  put_dots(job, 2);
+  job.hblank_min = 80;
+  job.hblank_max = 90;
+  job.may_drop   = 1;
+  job.must_drop  = 1;
+  job.name       = "decerr H1";
+  send(job);
+  expect_error(ERR_DECERR, 3, job.seq, 0);
+  expect_error(ERR_RESTART_DROP, 3, job.seq, 0);
+  poll_reg(cam_reg(3, CAM_STATUS), 32'h1, 32'h1, 100_000, "DECERR halt");
+  apb.wr(cam_reg(3, CAM_CTRL), 32'h3);
+  if (job.sent) fail("DECERR: the frame ended before the restart, test too weak");
+  while (!(job.sent)) @(posedge clk);
+  repeat (500) @(posedge clk);
+  expect_reg(cam_reg(3, CAM_DROPS), '1, 1, "CAM_DROPS after a restart in a frame");
+  program_set(3, 2, make_ctx(32, 6));
+  select_set(3, 2);
+  job = new_frame(3, 2);
+  put_dots(job, 2);
+  job.name = "decerr H2";
+  send(job);
+  wait_done(50_000, "DECERR");
+
+  // Many small frames through a ring of 16 slots, so the head wraps often
+  program_ring(2, {8'h22, 32'h7000_0000}, 16);
+  program_set(2, 3, make_ctx(24, 5));
+  select_set(2, 3);
+  for (int k = 0; k < 24; k++) begin
+    job = new_frame(2, 3);
+    put_dots(job, 1 + k % 5);
+    job.vblank = $urandom_range(300, 20);
+    job.name   = "wrap";
+    send(job);
+  end
+  wait_done(100_000, "wrap");
+
+  // A response that matches no write
+  while (!(mem.quiet())) @(posedge clk);
+  repeat (50) @(posedge clk);
+  mem.send_stray(4'd1);
+  expect_error(ERR_STRAY_RESP, 1, 0, 1);
+  repeat (200) @(posedge clk);
+  job = new_frame(1, 1);
+  put_dots(job, 2);
+  job.name = "after stray";
+  send(job);
+  wait_done(50_000, "stray");
+
+  // A frame-end record behind many records on a slow bus while another camera starts
+  program_ring(0, {8'h40, 32'h0}, 1024);
+  program_ring(1, {8'h41, 32'h0}, 1024);
+  program_set(0, 2, make_ctx(64, 64));
+  select_set(0, 2);
+  program_set(1, 2, make_ctx(40, 12));
+  select_set(1, 2);
+  set_backpressure(15, 30, 50, 20, 60);
+  job = new_frame(0, 2);
+  job.fill_random(0);
+  for (int y = 0; y < 64; y += 3) for (int x = 0; x < 64; x += 3) job.put(x, y, 1);
+  job.name = "dust";
+  send(job);
+  while (!(job.sent)) @(posedge clk);
+  for (int k = 0; k < 3; k++) begin
+    job = new_frame(1, 2);
+    job.fill_blobs(8);
+    job.name = "behind dust";
+    send(job);
+  end
+  wait_done(200_000, "dust");
+  set_backpressure(100, 100, 100, 2, 12);
+  check_error_log("ring");
+endtask
+
+// ===========================================================================
+// 7 reset
+// ===========================================================================
+task automatic test_reset();
+  usk_tb_frame        job;
+  logic        [31:0] data;
+  bit                 err;
+
+  set_backpressure(50, 50, 60, 2, 30);
+  fork
+    begin
+      for (int c = 0; c < CAMERAS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int k = 0; k < 4; k++)
+          send_random(cc, 1 + k, $urandom_range(64, 16), $urandom_range(12, 4));
+        join_none
+      end
+      wait fork;
+    end
+  join
+  while (!(mem.bursts >= 12)) @(posedge clk);
+  pause_readers(1);
+  @(mem.w_mid_burst);
+  rst_n <= 1'b0;
+  cams_flush();
+  repeat (6) @(posedge clk);
+  clear_state();
+
+  // A frame and a register read offered in the first cycle after reset
+  job         = new_frame(2, 0);
+  job.commits = 0;
+  job.fill_random(30);
+  cam_push(job);
+  rst_n <= 1'b1;
+  apb.read(REG_ID, data, err);
+  if (err || data !== 32'h5553_4B31)
+    fail($sformatf("read in the first cycle after reset gave %h, error %0d", data, err));
+  fork
+    begin
+      fork
+        while (!(job.sent)) @(posedge clk);
+        repeat (5000) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  join
+  if (!job.sent) fail("the frame offered after reset was not accepted");
+
+  // Reset values
+  expect_reg(REG_CTRL, '1, 0, "CTRL after reset");
+  expect_reg(REG_STATUS, '1, 0, "STATUS after reset");
+  expect_reg(REG_ERRLOG_COUNT, '1, 0, "ERRLOG_COUNT after reset");
+  for (int c = 0; c < CAMERAS; c++) begin
+    expect_reg(cam_reg(c, RING_HEAD), '1, 0, "RING_HEAD after reset");
+    expect_reg(cam_reg(c, CAM_SEQ), '1, 0, "CAM_SEQ after reset");
+    expect_reg(cam_reg(c, CAM_FRAMES), '1, 0, "CAM_FRAMES after reset");
+  end
+
+  // Normal frames afterwards
+  set_backpressure(100, 100, 100, 2, 12);
+  program_defaults();
+  pause_readers(0);
+  fork
+    begin
+      for (int c = 0; c < CAMERAS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int k = 0; k < 2; k++)
+          send_random(cc, 1 + k, $urandom_range(64, 8), $urandom_range(10, 2));
+        join_none
+      end
+      wait fork;
+    end
+  join
+  wait_done(50_000, "reset");
+  check_error_log("reset");
+endtask
+
+// ===========================================================================
+// 8 idle
+// ===========================================================================
+task automatic test_idle();
+  usk_tb_frame     job;
+  longint unsigned sent_at;
+  program_set(0, 1, make_ctx(100, 6));
+  select_set(0, 1);
+  job = new_frame(0, 1);
+  job.fill_blobs(10);
+  for (int x = 40; x < 60; x++) job.put(x, 5, 1);
+  job.name = "idle";
+  send(job);
+  while (!(job.sent)) @(posedge clk);
+  sent_at = cycle;
+  wait_done(30_000, "idle");
+  $display("[%0d] idle: frame-end record read %0d cycles after the last beat", cycle,
+           cycle - sent_at);
+  check_error_log("idle");
+endtask
+
+// ===========================================================================
+// 9 throughput
+// ===========================================================================
+task automatic test_throughput();
+  int width;
+  int bus;
+  int unsigned bound;
+  usk_tb_frame job;
+  longint unsigned stalls;
+  string patterns[$] = '{
+      "comb",
+      "checkerboard",
+      "spiral",
+      "two-sided comb",
+      "staircase",
+      "stripes",
+      "dust"
+  };
+  int heights[$] = '{4, 4, 9, 5, 8, 4, 4};
+
+  width = MAX_WIDTH;
+  bus   = 70;
+  void'($value$plusargs("tp_width=%d", width));
+  void'($value$plusargs("tp_bus=%d", bus));
+  set_backpressure(bus, bus, bus, 2, 40);
+  program_ring(0, {8'h30, 32'h0}, 16384);
+  measure_latency = 1;
+  bound           = 2 * ((width + 3) / 4 + 32) + 256;
+  foreach (patterns[p]) begin
+    program_set(0, 1 + p, make_ctx(width, heights[p]));
+    select_set(0, 1 + p);
+    job = new_frame(0, 1 + p);
+    case (p)
+      0: job.fill_comb();
+      1: job.fill_checker();
+      2: job.fill_spiral();
+      3: begin
+        // Teeth, a full row, teeth
+        job.fill_random(0);
+        for (int y = 0; y < 5; y++)
+        for (int x = 0; x < width; x++) job.put(x, y, y == 2 || x % 2 == 0);
+      end
+      4: job.fill_staircase();
+      5: begin
+        // One-pixel stripes that all end on the last row
+        job.fill_random(0);
+        for (int y = 0; y < 4; y++) for (int x = 0; x < width; x += 2) job.put(x, y, 1);
+      end
+      default: begin
+        job.fill_random(0);
+        for (int y = 0; y < 4; y += 2) for (int x = 0; x < width; x += 2) job.put(x, y, 1);
+      end
+    endcase
+    job.hblank_min = 32;
+    job.hblank_max = 32;
+    job.vblank     = 64;
+    job.name       = patterns[p];
+    stalls         = cam_stalls(0);
+    send(job);
+    wait_done(200_000, patterns[p]);
+    $display(
+        "[%0d] throughput %s %0dx%0d: %0d input stall cycles, %0d records, latency max %0d mean %0d, bound %0d",
+        cycle, patterns[p], width, job.height, cam_stalls(0) - stalls, job.model.kept.size(),
+        latency_max, latency_count ? latency_sum / latency_count : 0, bound);
+    latency_max   = 0;
+    latency_sum   = 0;
+    latency_count = 0;
+  end
+  check_error_log("throughput");
+endtask
+
+// ===========================================================================
+// One frame chosen by plusargs, to reproduce a failure
+// ===========================================================================
+task automatic test_single();
+  int width;
+  int height;
+  int pattern;
+  int count;
+  int cams;
+  int bus;
+  int width2;
+  int height2;
+  width   = 16;
+  height  = 4;
+  pattern = 0;
+  count   = 1;
+  cams    = 1;
+  void'($value$plusargs("width=%d", width));
+  void'($value$plusargs("height=%d", height));
+  void'($value$plusargs("pattern=%d", pattern));
+  void'($value$plusargs("count=%d", count));
+  void'($value$plusargs("cams=%d", cams));
+  width2  = width;
+  height2 = height;
+  void'($value$plusargs("width2=%d", width2));
+  void'($value$plusargs("height2=%d", height2));
+  if ($value$plusargs("bus=%d", bus)) set_backpressure(bus, bus, bus, 2, 40);
+  for (int c = 0; c < cams; c++) begin
+    usk_ref_ctx ctx;
+    ctx = make_ctx(width, height);
+    void'($value$plusargs("area_min=%d", ctx.area_min));
+    void'($value$plusargs("area_max=%d", ctx.area_max));
+    void'($value$plusargs("border=%d", ctx.border_remove));
+    void'($value$plusargs("invert=%d", ctx.invert));
+    program_set(c, 1, ctx);
+    program_set(c, 2, make_ctx(width2, height2));
+    select_set(c, 1);
+  end
+  fork
+    begin
+      for (int c = 0; c < cams; c++) begin
+        automatic int cc = c;
+        fork
+          for (int k = 0; k < count; k++) begin
+            usk_tb_frame job;
+            select_set(cc, 1 + k % 2);
+            job = new_frame(cc, 1 + k % 2);
+            case (pattern)
+              0:       job.fill_random(5);
+              1:       job.fill_random(25);
+              2:       job.fill_random(45);
+              3:       job.fill_random(65);
+              4:       job.fill_comb();
+              5:       job.fill_checker();
+              6:       job.fill_spiral();
+              7:       job.fill_staircase();
+              8:       job.fill_u_recycle();
+              default: job.fill_blobs(1 + width * height / 40);
+            endcase
+            job.name = $sformatf("single pattern %0d", pattern);
+            void'($value$plusargs("gap=%d", job.gap_percent));
+            void'($value$plusargs("vblank=%d", job.vblank));
+            send(job);
+          end
+        join_none
+      end
+      wait fork;
+    end
+  join
+  wait_done(20_000, "single");
+  check_error_log("single");
+endtask
+
+// ===========================================================================
+// 10 inject
+// ===========================================================================
+task automatic test_inject();
+  usk_tb_frame        job;
+  logic        [31:0] data;
+  bit                 applied;
+
+  program_set(0, 1, make_ctx(64, 16));
+  select_set(0, 1);
+  for (int double_bit = 0; double_bit < 2; double_bit++) begin
+    for (int memory = 0; memory < 5; memory++) begin
+      ecc_corrected_seen   = 0;
+      ecc_uncorrected_seen = 0;
+      apb.wr(REG_INJECT_BITS, {6'b0, 10'd2, 6'b0, 10'd1});
+      apb.wr(REG_INJECT, {27'b0, 1'(double_bit), 3'(memory), 1'b1});
+      applied = 0;
+
+      // Frames with merges read every protected memory
+      for (int tries = 0; tries < 3 && !applied; tries++) begin
+        job = new_frame(0, 1);
+        job.fill_blobs(24);
+        // A U whose merged arms continue as a stem, so merged labels are looked up
+        for (int y = 2; y < 11; y++) begin
+          job.put(40, y, 1);
+          job.put(52, y, 1);
+        end
+        for (int x = 40; x <= 52; x++) job.put(x, 11, 1);
+        for (int y = 12; y < 16; y++) job.put(46, y, 1);
+        job.ecc_tolerant = 1;
+        job.name         = $sformatf("inject memory %0d double %0d", memory, double_bit);
+        send(job);
+        wait_done(50_000, job.name);
+        apb.rd(REG_INJECT, data);
+        applied = !data[0];
+      end
+      if (!applied) fail($sformatf("injection into memory %0d was never applied", memory));
+
+      if (double_bit) begin
+        expect_reg(REG_ECC_UNCORR, '1, 1, $sformatf("ECC_UNCORR after memory %0d", memory));
+        expect_reg(REG_ECC_CORR, '1, 0, $sformatf("ECC_CORR after memory %0d", memory));
+        expect_error(7, 0, 0, memory, 1, 0);
+        if (ecc_uncorrected_seen != 1)
+          fail($sformatf(
+               "memory %0d: frame-end records count %0d uncorrected errors",
+               memory,
+               ecc_uncorrected_seen
+               ));
+      end else begin
+        expect_reg(REG_ECC_CORR, '1, 1, $sformatf("ECC_CORR after memory %0d", memory));
+        expect_reg(REG_ECC_UNCORR, '1, 0, $sformatf("ECC_UNCORR after memory %0d", memory));
+        if (ecc_corrected_seen != 1)
+          fail(
+              $sformatf(
+              "memory %0d: frame-end records count %0d corrected errors", memory, ecc_corrected_seen
+              ));
+      end
+      apb.wr(REG_ECC_CORR, 0);
+      apb.wr(REG_ECC_UNCORR, 0);
+      check_error_log($sformatf("inject memory %0d", memory));
+    end
+  end
+  $display("[%0d] inject: %0d poisoned records seen", cycle, poisoned_seen);
+endtask

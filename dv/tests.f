@@ -1,0 +1,3 @@
+-f rtl/usk.f
+-f rtl/usk_chk.f
+-f dv/tb/tb.f
