@@ -16,6 +16,15 @@ own.
 
    * - Item
      - Reason
+   * - test ``top_inject``
+     - Error injection at the top level: the frame-end records count no
+       ECC errors because no per-frame count reaches the filter, a
+       double-bit error in the equivalence table or merge log can change a
+       record without poisoning it, injections into memory 1 (the duplicate
+       parent) are never applied because no duplicate is kept, and
+       ECC_DOUBLE log entries from the labeler carry a row instead of the
+       memory number. The 100% correction and detection targets are
+       therefore measured only in the unit tests.
    * - Labeler rate
      - The sweep takes one run per clock, not two. Dense rows at width 8,192
        need about twice the line time: the labeling-core throughput tests
