@@ -187,6 +187,9 @@ rest of a short line's frame are dropped. Only those after reset or a timeout
 are logged (NO_SOF), once per run of dropped beats. EXTRA_LINE is logged once
 per frame. A long line is logged on every long line.
 
+Padded pixels are background, and the frame's bit-quad windows are counted
+over the padded rows as over any other rows.
+
 A truncated frame has a cut point, the row R and column C of its first
 missing pixel, where C is four times the beats of row R received before the
 cut. C is 0 when row R is missing whole (start of frame or timeout at a row
@@ -200,11 +203,14 @@ ingress.
 ============================
 
 Each camera has eight context sets (section 5.4) and a selector
-(``CAM_SELECT``). When the first beat of a frame is accepted, the selected set
-is copied into one of four in-flight slots, together with the camera number,
+(``CAM_SELECT``). When the arbiter grants a frame and takes its first beat
+from the camera's input buffer, the selected set is copied into one of four
+in-flight slots, together with the camera number,
 the set number and the camera's 16-bit sequence number, which is 0 after
-reset and then increments by one per committed frame. The copy is the commit. A register write in the same cycle as a
-commit does not reach the copy. Firmware rewrites a set that the selector
+reset and then increments by one per committed frame. The copy is the commit. Because a camera's
+first beats can wait in its input buffer, the commit can come after TREADY
+accepted them. CAM_SEQ shows when the commit has happened. A register write
+in the same cycle as a commit does not reach the copy. Firmware rewrites a set that the selector
 does not name and then switches with one selector write.
 
 A slot stays in use until the record DMA has written or discarded the frame's
@@ -830,8 +836,9 @@ every record it can affect.
 
 ``rst_n`` resets the whole block and all of its interfaces. The stream
 sources, the APB host and the AXI4 subordinate are reset with it, as AXI4
-requires. While ``rst_n`` is low, s_axis_tready, pready, awvalid, wvalid and
-bready are low, and the interrupts are low. Reset discards every frame in
+requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
+wvalid, bready and the interrupts are low from the first clock edge at which
+``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. A transfer offered in the first cycle after
 ``rst_n`` rises is accepted as usual.
