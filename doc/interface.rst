@@ -511,6 +511,30 @@ classified after the write see the new bit, so the boundary inside a frame is
 not defined. Firmware writes the page that no in-flight frame uses and
 switches pages through a context set.
 
+5.6 Gray Stage
+--------------
+
+When the gray stage is built, the sources 1 to 4 are computed over the 3x3
+neighborhood of each pixel. Neighbors outside the frame take the value of
+the nearest pixel inside it, and padded pixels of a truncated row count as
+gray 0. The smoothed value is the binomial kernel [1 2 1; 2 4 2; 1 2 1]
+divided by 16 and rounded down. The Sobel magnitude is \|Gx\| + \|Gy\| with
+the usual 3x3 kernels, shifted right by the context's Sobel shift and
+saturated at 4,095. The maximum and minimum are taken over the nine pixels.
+The gray value that the features use is always the raw input gray.
+
+5.7 Morphology
+--------------
+
+When the morphology is built, two 3x3 binary stages follow the classifier,
+stage 0 first. Each applies its context's mode to the foreground with a
+9-bit mask whose bit 3 dy + dx (dy and dx from 0 to 2, top left first)
+enables one neighbor, bit 4 being the pixel itself. Erode keeps a pixel
+foreground when every enabled neighbor is foreground, dilate makes it
+foreground when any enabled neighbor is, and pass keeps the pixel as it is.
+Pixels outside the frame are background in both modes. Each stage takes its
+parameters from the frame of the row it outputs.
+
 6 Records
 =========
 
