@@ -8,13 +8,13 @@ interface usk_axi_wr_if (
 );
   import usk_pkg::*;
 
-  logic [AXI_ID_W-1:0]   awid;
+  logic [  AXI_ID_W-1:0] awid;
   logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0]            awlen;
-  logic [2:0]            awsize;
-  logic [1:0]            awburst;
-  logic [3:0]            awcache;
-  logic [2:0]            awprot;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic [           3:0] awcache;
+  logic [           2:0] awprot;
   logic                  awvalid;
   logic                  awready;
 
@@ -24,8 +24,8 @@ interface usk_axi_wr_if (
   logic                  wvalid;
   logic                  wready;
 
-  logic [AXI_ID_W-1:0]   bid;
-  logic [1:0]            bresp;
+  logic [  AXI_ID_W-1:0] bid;
+  logic [           1:0] bresp;
   logic                  bvalid;
   logic                  bready;
 

@@ -11,17 +11,17 @@ interface usk_commit_if (
 );
   import usk_pkg::*;
 
-  logic              req;
-  logic [CAM_W-1:0]  cam;
-  logic              ack;
-  logic [SLOT_W-1:0] slot;
+  logic                           req;
+  logic              [ CAM_W-1:0] cam;
+  logic                           ack;
+  logic              [SLOT_W-1:0] slot;
 
-  logic              upd_valid;
-  logic [SLOT_W-1:0] upd_slot;
-  usk_frame_status_t upd_status;
-  logic              upd_cut;
-  logic [ROW_W-1:0]  upd_cut_row;
-  logic [COL_W-1:0]  upd_cut_col;
+  logic                           upd_valid;
+  logic              [SLOT_W-1:0] upd_slot;
+  usk_frame_status_t              upd_status;
+  logic                           upd_cut;
+  logic              [ ROW_W-1:0] upd_cut_row;
+  logic              [ COL_W-1:0] upd_cut_col;
 
   modport ingress(
       output req,

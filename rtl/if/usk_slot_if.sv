@@ -10,9 +10,9 @@ interface usk_slot_if (
 );
   import usk_pkg::*;
 
-  usk_slot_t [SLOTS-1:0] info;
-  logic                  release_valid;
-  logic [SLOT_W-1:0]     release_slot;
+  usk_slot_t [ SLOTS-1:0] info;
+  logic                   release_valid;
+  logic      [SLOT_W-1:0] release_slot;
 
   modport ctx(output info, input release_valid, input release_slot);
   modport user(input info);
