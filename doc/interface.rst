@@ -705,10 +705,15 @@ records. Its fields are listed below.
      - Foreground pixels that got no label (label exhaustion)
    * - 252:237
      - ecc_corrected
-     - Corrected single-bit errors during the frame
+     - Single-bit errors corrected in the equivalence table, merge log,
+       free lists and feature store since the previous frame-end record of
+       any camera was formed, saturating at 65,535. The count restarts from
+       0 when a frame-end record is formed, and an error in that clock cycle
+       is counted in the next record.
    * - 268:253
      - ecc_uncorrected
-     - Detected double-bit errors during the frame
+     - Double-bit errors detected in the same memories, counted in the same
+       way as ecc_corrected
    * - 511:269
      - reserved
      - 0

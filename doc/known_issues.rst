@@ -17,9 +17,7 @@ own.
    * - Item
      - Reason
    * - test ``top_inject``
-     - Error injection at the top level: the frame-end records count no
-       ECC errors because no per-frame count reaches the filter, a
-       double-bit error in the equivalence table or merge log can change a
+     - Error injection at the top level: a double-bit error in the equivalence table or merge log can change a
        record without poisoning it, injections into memory 1 (the duplicate
        parent) are never applied because no duplicate is kept, and
        ECC_DOUBLE log entries from the labeler carry a row instead of the

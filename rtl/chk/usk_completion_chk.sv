@@ -5,29 +5,34 @@
 module usk_completion_chk
   import usk_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 256
+    parameter int unsigned QUEUE_DEPTH = 256,
+    parameter int unsigned ECC_SOURCES = 2
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         done_valid,
-    input logic                         done_ready,
-    input usk_done_t                    done_data,
-    input logic                         push_valid,
-    input logic                         push_ready,
-    input usk_rec_entry_t               push_entry,
-    input logic                         rec_valid,
-    input logic                         rec_ready,
-    input usk_rec_entry_t               rec_data,
-    input logic                         free_valid,
-    input logic                         free_ready,
-    input logic           [LABEL_W-1:0] free_label,
-    input logic                         c2_drop,
-    input logic                         c2_pushed
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic           [ECC_SOURCES-1:0] ecc_corr,
+    input logic           [ECC_SOURCES-1:0] ecc_uncorr,
+    input logic                             done_valid,
+    input logic                             done_ready,
+    input usk_done_t                        done_data,
+    input logic                             push_valid,
+    input logic                             push_ready,
+    input usk_rec_entry_t                   push_entry,
+    input logic                             rec_valid,
+    input logic                             rec_ready,
+    input usk_rec_entry_t                   rec_data,
+    input logic                             free_valid,
+    input logic                             free_ready,
+    input logic           [    LABEL_W-1:0] free_label,
+    input logic                             c2_drop,
+    input logic                             c2_pushed
 );
 
   localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1) + 1;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned FG_W = 27;
+  localparam int unsigned TALLY_W = 16;
+  localparam logic [SUM_W-1:0] TALLY_MAX = SUM_W'({TALLY_W{1'b1}});
 
   logic done_take;
   logic push_take;
@@ -151,6 +156,51 @@ module usk_completion_chk
         "frame end fg_pixels %0d, records and unlabeled add to %0d",
         end_rec.fg_pixels,
         fg_expected[push_entry.slot]
+    );
+
+  // ===========================================================================
+  // ECC counts at every frame end
+  // ===========================================================================
+  // Events up to the cycle before a frame end is taken belong to that frame end
+  logic [SUM_W-1:0]              corr_run;
+  logic [SUM_W-1:0]              uncorr_run;
+  logic [SUM_W-1:0]              corr_next;
+  logic [SUM_W-1:0]              uncorr_next;
+  logic [SLOTS-1:0][TALLY_W-1:0] corr_expected;
+  logic [SLOTS-1:0][TALLY_W-1:0] uncorr_expected;
+
+  assign corr_next   = corr_run + SUM_W'($countones(ecc_corr));
+  assign uncorr_next = uncorr_run + SUM_W'($countones(ecc_uncorr));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_run        <= '0;
+      uncorr_run      <= '0;
+      corr_expected   <= '0;
+      uncorr_expected <= '0;
+    end else if (done_take && done_data.frame_end) begin
+      corr_expected[done_data.slot]   <= corr_run[TALLY_W-1:0];
+      uncorr_expected[done_data.slot] <= uncorr_run[TALLY_W-1:0];
+      corr_run                        <= SUM_W'($countones(ecc_corr));
+      uncorr_run                      <= SUM_W'($countones(ecc_uncorr));
+    end else begin
+      corr_run   <= corr_next > TALLY_MAX ? TALLY_MAX : corr_next;
+      uncorr_run <= uncorr_next > TALLY_MAX ? TALLY_MAX : uncorr_next;
+    end
+  end
+
+  a_ecc_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_take && push_entry.kind == ENTRY_FRAME_END |->
+      end_rec.ecc_corrected == corr_expected[push_entry.slot] &&
+      end_rec.ecc_uncorrected == uncorr_expected[push_entry.slot])
+  else
+    $error(
+        "frame end ECC counts %0d/%0d, expected %0d/%0d",
+        end_rec.ecc_corrected,
+        end_rec.ecc_uncorrected,
+        corr_expected[push_entry.slot],
+        uncorr_expected[push_entry.slot]
     );
 
 endmodule

@@ -28,10 +28,13 @@ bind usk_feature_store usk_feature_store_chk #(
 );
 
 bind usk_completion usk_completion_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .ECC_SOURCES(ECC_SOURCES)
 ) u_completion_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .ecc_corr  (ecc_corr),
+    .ecc_uncorr(ecc_uncorr),
     .done_valid(done.valid),
     .done_ready(done.ready),
     .done_data (done.data),

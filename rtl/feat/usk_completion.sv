@@ -4,13 +4,17 @@
 
 module usk_completion
   import usk_pkg::*;
-(
-    input logic            clk,
-    input logic            rst_n,
-          usk_done_if.dst  done,
-          usk_slot_if.user slots,
-          usk_rec_if.src   rec,
-          usk_free_if.src  free
+#(
+    parameter int unsigned ECC_SOURCES = 2
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic            [ECC_SOURCES-1:0] ecc_corr,
+    input logic            [ECC_SOURCES-1:0] ecc_uncorr,
+          usk_done_if.dst                    done,
+          usk_slot_if.user                   slots,
+          usk_rec_if.src                     rec,
+          usk_free_if.src                    free
 );
 
   localparam int unsigned QUEUE_DEPTH = 256;
@@ -19,16 +23,59 @@ module usk_completion
   localparam int unsigned ECC_TALLY_W = 16;
   localparam int unsigned END_RECORDS_W = 24;
   localparam int unsigned END_BYTE_W = 8;
+  localparam int unsigned ECC_STEP_W = $clog2(ECC_SOURCES + 1);
+
+  // ===========================================================================
+  // ECC event counts
+  // ===========================================================================
+  // Events are counted up to the cycle in which a frame end is taken, and an
+  // event in that cycle starts the count of the next frame end.
+  logic                   end_take;
+  logic [ ECC_STEP_W-1:0] corr_step;
+  logic [ ECC_STEP_W-1:0] uncorr_step;
+  logic [  ECC_TALLY_W:0] corr_sum;
+  logic [  ECC_TALLY_W:0] uncorr_sum;
+  logic [ECC_TALLY_W-1:0] corr_count;
+  logic [ECC_TALLY_W-1:0] uncorr_count;
+
+  assign end_take = done.valid && done.ready && done.data.frame_end;
+
+  always_comb begin
+    corr_step   = '0;
+    uncorr_step = '0;
+    for (int i = 0; i < ECC_SOURCES; i++) begin
+      corr_step   = corr_step + ECC_STEP_W'(ecc_corr[i]);
+      uncorr_step = uncorr_step + ECC_STEP_W'(ecc_uncorr[i]);
+    end
+  end
+
+  assign corr_sum   = {1'b0, corr_count} + (ECC_TALLY_W + 1)'(corr_step);
+  assign uncorr_sum = {1'b0, uncorr_count} + (ECC_TALLY_W + 1)'(uncorr_step);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_count   <= '0;
+      uncorr_count <= '0;
+    end else if (end_take) begin
+      corr_count   <= ECC_TALLY_W'(corr_step);
+      uncorr_count <= ECC_TALLY_W'(uncorr_step);
+    end else begin
+      corr_count   <= corr_sum[ECC_TALLY_W] ? '1 : corr_sum[ECC_TALLY_W-1:0];
+      uncorr_count <= uncorr_sum[ECC_TALLY_W] ? '1 : uncorr_sum[ECC_TALLY_W-1:0];
+    end
+  end
 
   // ===========================================================================
   // Format and filter
   // ===========================================================================
-  logic          c1_valid;
-  logic          c1_move;
-  usk_done_t     c1_done;
-  usk_slot_t     c1_slot;
-  usk_comp_rec_t c1_rec;
-  logic          c1_drop;
+  logic                            c1_valid;
+  logic                            c1_move;
+  usk_done_t                       c1_done;
+  usk_slot_t                       c1_slot;
+  usk_comp_rec_t                   c1_rec;
+  logic                            c1_drop;
+  logic          [ECC_TALLY_W-1:0] c1_corr;
+  logic          [ECC_TALLY_W-1:0] c1_uncorr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -39,7 +86,11 @@ module usk_completion
   end
 
   always_ff @(posedge clk) begin
-    if (done.valid && done.ready) c1_done <= done.data;
+    if (done.valid && done.ready) begin
+      c1_done   <= done.data;
+      c1_corr   <= corr_count;
+      c1_uncorr <= uncorr_count;
+    end
   end
 
   assign c1_slot = slots.info[c1_done.slot];
@@ -58,7 +109,8 @@ module usk_completion
   logic                               c2_complete;
   logic                               c2_frame_end;
   logic                               c2_drop;
-  logic                               c2_poison;
+  logic           [  ECC_TALLY_W-1:0] c2_corr;
+  logic           [  ECC_TALLY_W-1:0] c2_uncorr;
   logic           [      LABEL_W-1:0] c2_label;
   logic           [       SLOT_W-1:0] c2_slot;
   logic           [FRAME_COUNT_W-1:0] c2_area;
@@ -100,7 +152,8 @@ module usk_completion
     if (c1_move) begin
       c2_frame_end <= c1_done.frame_end;
       c2_drop      <= c1_drop && !c1_done.frame_end;
-      c2_poison    <= c1_done.poison;
+      c2_corr      <= c1_corr;
+      c2_uncorr    <= c1_uncorr;
       c2_label     <= c1_done.label;
       c2_slot      <= c1_done.slot;
       c2_area      <= FRAME_COUNT_W'(c1_done.feat.area);
@@ -137,25 +190,21 @@ module usk_completion
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] components;
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] filtered;
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] area_sum;
-  logic [SLOTS-1:0][  ECC_TALLY_W-1:0] poisoned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       components <= '0;
       filtered   <= '0;
       area_sum   <= '0;
-      poisoned   <= '0;
     end else if (c2_complete) begin
       if (c2_frame_end) begin
         components[c2_slot] <= '0;
         filtered[c2_slot]   <= '0;
         area_sum[c2_slot]   <= '0;
-        poisoned[c2_slot]   <= '0;
       end else begin
         components[c2_slot] <= components[c2_slot] + FRAME_COUNT_W'(1);
         filtered[c2_slot]   <= filtered[c2_slot] + FRAME_COUNT_W'(c2_drop);
         area_sum[c2_slot]   <= area_sum[c2_slot] + c2_area;
-        poisoned[c2_slot]   <= poisoned[c2_slot] + ECC_TALLY_W'(c2_poison);
       end
     end
   end
@@ -172,8 +221,6 @@ module usk_completion
 
   assign c2_info = slots.info[c2_slot];
 
-  // ECC events are not seen here, so the uncorrected count is the number of
-  // poisoned records and the corrected count stays zero.
   always_comb begin
     end_status                   = c2_info.status;
     end_status.truncated         = c2_info.status.truncated || c2_end_info.truncated;
@@ -193,7 +240,8 @@ module usk_completion
     end_rec.filtered             = filtered[c2_slot];
     end_rec.fg_pixels            = area_sum[c2_slot] + c2_end_info.unlabeled;
     end_rec.unlabeled            = c2_end_info.unlabeled;
-    end_rec.ecc_uncorrected      = poisoned[c2_slot];
+    end_rec.ecc_corrected        = c2_corr;
+    end_rec.ecc_uncorrected      = c2_uncorr;
 
     push_entry                   = '0;
     push_entry.slot              = c2_slot;

@@ -298,13 +298,17 @@ module usk_top
   // ===========================================================================
   // Completion and record DMA
   // ===========================================================================
-  usk_completion u_completion (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .done (done),
-      .slots(slots),
-      .rec  (rec),
-      .free (free)
+  usk_completion #(
+      .ECC_SOURCES(2)
+  ) u_completion (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ecc_corr  ({store_ecc_corr, table_ecc_corr}),
+      .ecc_uncorr({store_ecc_uncorr, table_ecc_uncorr}),
+      .done      (done),
+      .slots     (slots),
+      .rec       (rec),
+      .free      (free)
   );
 
   usk_record_dma u_record_dma (

@@ -40,6 +40,10 @@ module tb_feat;
   logic        ecc_corr;
   logic        ecc_uncorr;
 
+  // The testbench stands in for the equivalence table's ECC events
+  logic        table_ecc_corr = 1'b0;
+  logic        table_ecc_uncorr = 1'b0;
+
   usk_feature_store u_store (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -50,13 +54,17 @@ module tb_feat;
       .ecc_uncorr(ecc_uncorr)
   );
 
-  usk_completion u_comp (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .done (done_if.dst),
-      .slots(slot_if.user),
-      .rec  (rec_if.src),
-      .free (free_if.src)
+  usk_completion #(
+      .ECC_SOURCES(2)
+  ) u_comp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ecc_corr  ({ecc_corr, table_ecc_corr}),
+      .ecc_uncorr({ecc_uncorr, table_ecc_uncorr}),
+      .done      (done_if.dst),
+      .slots     (slot_if.user),
+      .rec       (rec_if.src),
+      .free      (free_if.src)
   );
 
   // ===========================================================================
@@ -106,7 +114,8 @@ module tb_feat;
   int             frame_count              [SLOTS];
   int             frame_filtered           [SLOTS];
   longint         frame_area               [SLOTS];
-  int             frame_poisoned           [SLOTS];
+  int             corr_tally = 0;
+  int             uncorr_tally = 0;
 
   longint         cycle = 0;
   longint         close_time               [int];
@@ -133,6 +142,7 @@ module tb_feat;
   longint         stall_cycles = 0;
   bit             measure = 0;
   int             rec_ready_pct = 70;
+  int             table_ecc_permille = 10;
   int             free_ready_pct = 80;
   int             done_ready_pct = 100;
   int             seq_next = 0;
@@ -323,6 +333,9 @@ module tb_feat;
     COVER_EULER_NEGATIVE,
     COVER_POISONED,
     COVER_OVERFLOWED,
+    COVER_ECC_AT_END,
+    COVER_ECC_TWO_SOURCES,
+    COVER_ECC_SATURATED,
     COVERS
   } cover_e;
 
@@ -390,13 +403,14 @@ module tb_feat;
           end_rec.filtered        = 27'(frame_filtered[want.slot]);
           end_rec.fg_pixels       = 27'(frame_area[want.slot] + want.end_info.unlabeled);
           end_rec.unlabeled       = want.end_info.unlabeled;
-          end_rec.ecc_uncorrected = 16'(frame_poisoned[want.slot]);
+          end_rec.ecc_corrected   = 16'(corr_tally);
+          end_rec.ecc_uncorrected = 16'(uncorr_tally);
+          if (corr_tally == 65535 || uncorr_tally == 65535) cover_hits[COVER_ECC_SATURATED]++;
           rec_push_time.push_back(cycle);
           exp_rec.push_back('{ENTRY_FRAME_END, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, end_rec});
           frame_count[want.slot]    = 0;
           frame_filtered[want.slot] = 0;
           frame_area[want.slot]     = 0;
-          frame_poisoned[want.slot] = 0;
         end else begin
           usk_feat_t f;
           longint    last_end;
@@ -427,7 +441,6 @@ module tb_feat;
           frame_count[want.slot]++;
           frame_filtered[want.slot] += drop;
           frame_area[want.slot] += f.area;
-          frame_poisoned[want.slot] += want.rec.poison;
           if (!drop) begin
             rec_push_time.push_back(cycle);
             exp_rec.push_back('{ENTRY_COMPONENT, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, rec});
@@ -437,6 +450,27 @@ module tb_feat;
             close_latency = cycle - close_time[want.label];
           end
         end
+      end
+    end
+
+    // ECC counts, cleared as a frame end is taken. An event in that cycle
+    // belongs to the next frame end.
+    if (!rst_n) begin
+      corr_tally   = 0;
+      uncorr_tally = 0;
+    end else begin
+      int corr_step;
+      int uncorr_step;
+      corr_step   = int'(ecc_corr) + int'(table_ecc_corr);
+      uncorr_step = int'(ecc_uncorr) + int'(table_ecc_uncorr);
+      if (corr_step == 2 || uncorr_step == 2) cover_hits[COVER_ECC_TWO_SOURCES]++;
+      if (done_if.valid && done_if.ready && done_if.data.frame_end) begin
+        if (corr_step + uncorr_step > 0) cover_hits[COVER_ECC_AT_END]++;
+        corr_tally   = corr_step;
+        uncorr_tally = uncorr_step;
+      end else begin
+        corr_tally   = corr_tally + corr_step > 65535 ? 65535 : corr_tally + corr_step;
+        uncorr_tally = uncorr_tally + uncorr_step > 65535 ? 65535 : uncorr_tally + uncorr_step;
       end
     end
   end
@@ -508,8 +542,10 @@ module tb_feat;
 
 
   always @(posedge clk) begin
-    rec_if.ready  <= ($urandom % 100) < rec_ready_pct;
-    free_if.ready <= ($urandom % 100) < free_ready_pct;
+    rec_if.ready     <= ($urandom % 100) < rec_ready_pct;
+    table_ecc_corr   <= ($urandom % 1000) < table_ecc_permille;
+    table_ecc_uncorr <= ($urandom % 1000) < table_ecc_permille;
+    free_if.ready    <= ($urandom % 100) < free_ready_pct;
   end
 
   // ===========================================================================
@@ -961,7 +997,6 @@ module tb_feat;
       frame_count[s]    = 0;
       frame_filtered[s] = 0;
       frame_area[s]     = 0;
-      frame_poisoned[s] = 0;
     end
   endtask
 
@@ -1080,7 +1115,9 @@ module tb_feat;
     slot_next = (slot_next + 1) % SLOTS;
     wait_drained(20000);
 
+    // Table events at half the cycles, so some coincide with the store's
     $display("phase: error injection");
+    table_ecc_permille = 500;
     directed_inject(slot_next, 48);
     slot_next = 0;
     wait_drained(20000);
@@ -1105,6 +1142,17 @@ module tb_feat;
         end
       end
     join
+    wait_drained(20000);
+
+    // Events on every cycle between two frame ends fill both counts
+    $display("phase: ECC count saturation");
+    table_ecc_permille = 1000;
+    repeat (70000) @(posedge clk);
+    run_frame(slot_next, 64, 4, 2);
+    slot_next          = (slot_next + 1) % SLOTS;
+    table_ecc_permille = 10;
+    run_frame(slot_next, 64, 4, 2);
+    slot_next = (slot_next + 1) % SLOTS;
     wait_drained(20000);
 
     // Reset in the middle of traffic, then traffic from the first cycle after it
