@@ -679,7 +679,7 @@ records. Its fields are listed below.
    * - 87:72
      - status
      - [0] truncated, [1] overflowed, [2] short_line, [3] long_line,
-       [4] early_sof, [5] timeout, [6] histogram follows, [7] label image
+       [4] early_sof, [5] timeout, [6] the 16 records before this one hold the frame's histogram, [7] label image
        valid, [8] frames were dropped since the previous frame-end record
        of this ring
    * - 101:88
@@ -721,6 +721,19 @@ records. Its fields are listed below.
 The sum of the areas of all components of a frame, kept or dropped, plus
 ``unlabeled`` equals ``fg_pixels``.
 
+6.5 Histogram Records
+---------------------
+
+When GRAY_STATS is built, every frame has a 256-bin histogram of the raw
+gray values of its received pixels. Bin b counts the pixels whose gray value
+has b as its top eight bits (gray[11:4]). Padded pixels and the pixels past
+the width are not counted. The histogram is written as 16 records between
+the frame's last component record and its frame-end record. Record k holds
+bins 16k to 16k + 15, bin 16k + j as a 32-bit count in bits
+[32j+31:32j]. These records have no flags byte, so software tells them by
+their place before the frame-end record, whose status bit 6 is then set. A
+commit waits while both histogram buffers are held by frames in flight.
+
 7 Record Rings
 ==============
 
@@ -734,7 +747,8 @@ never writes the slot before RING_TAIL, so at most RING_SIZE - 1 slots hold
 unread records.
 
 A frame's component records are written in completion order, followed by its
-frame-end record, in consecutive slots. RING_HEAD moves past the frame-end
+histogram records when GRAY_STATS is built (section 6.5) and its frame-end
+record, in consecutive slots. RING_HEAD moves past the frame-end
 record, and CAM_IRQ.FRAME is set, only after every write of the frame has
 returned OKAY. RING_HEAD never stops in the middle of a frame.
 
