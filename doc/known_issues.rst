@@ -48,3 +48,16 @@ own.
        keeps it. The labeling-core testbench's ``tally_ahead`` case breaks
        the rule on purpose, stalls the sweep for good, and is not in the
        suite.
+   * - Label image not built
+     - The provisional label image, the on-chip remap buffers and the remap
+       table output (LABEL_IMAGE) are not built, so the default build with
+       every option on does not elaborate. Review cases S6 and F2 belong to
+       this part.
+   * - Gray features in every build
+     - The gray sum, minimum and maximum are kept in every build, while the
+       plan ties them to GRAY_STATS. A build without GRAY_STATS therefore
+       carries their storage.
+   * - Control-word watch list not built
+     - A double-bit error in a root's record poisons that record, but the
+       watch list that completes a root whose control word failed is not
+       built (review R14).
