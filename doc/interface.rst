@@ -529,11 +529,14 @@ The gray value that the features use is always the raw input gray.
 When the morphology is built, two 3x3 binary stages follow the classifier,
 stage 0 first. Each applies its context's mode to the foreground with a
 9-bit mask whose bit 3 dy + dx (dy and dx from 0 to 2, top left first)
-enables one neighbor, bit 4 being the pixel itself. Erode keeps a pixel
-foreground when every enabled neighbor is foreground, dilate makes it
-foreground when any enabled neighbor is, and pass keeps the pixel as it is.
-Pixels outside the frame are background in both modes. Each stage takes its
-parameters from the frame of the row it outputs.
+enables one position of the window, bit 4 being the pixel itself. Erode
+makes a pixel foreground when every enabled position is foreground, and
+dilate when any enabled position is, so the pixel itself counts only through
+bit 4, and an empty mask gives all foreground under erode and none under
+dilate. Pass, and mode 3, keep the pixel as it is. Pixels outside the frame
+are background in every mode, and padded pixels of a truncated frame stay
+background at the output of each stage. Each stage takes its parameters from
+the frame of the row it outputs.
 
 6 Records
 =========

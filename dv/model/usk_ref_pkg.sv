@@ -14,7 +14,10 @@ package usk_ref_pkg;
   // ===========================================================================
   // Build figures
   // ===========================================================================
-  localparam int STAGES_3X3 = (`USK_GRAY_STAGE != 0 ? 1 : 0) + (`USK_MORPH != 0 ? 2 : 0);
+  localparam bit GRAY_BUILT = `USK_GRAY_STAGE != 0;
+  localparam bit MORPH_BUILT = `USK_MORPH != 0;
+  localparam int STAGES_3X3 = (GRAY_BUILT ? 1 : 0) + (MORPH_BUILT ? 2 : 0);
+  localparam int SOURCES = 5;
   localparam int ROIS = 8;
 
   // Frame-end status bits
@@ -52,6 +55,9 @@ package usk_ref_pkg;
     longint unsigned       area_min                    = 0;
     longint unsigned       area_max                    = 0;
     bit                    border_remove               = 0;
+    int unsigned           sobel_shift                 = 0;
+    bit              [8:0] morph_mask   [   2];
+    int unsigned           morph_mode   [   2];
 
     // Classifier LUT as last written, shared by every set
     static bit             lut          [   2] [4096];
@@ -80,20 +86,39 @@ package usk_ref_pkg;
       c.area_min      = area_min;
       c.area_max      = area_max;
       c.border_remove = border_remove;
+      c.sobel_shift   = sobel_shift;
+      foreach (morph_mask[k]) begin
+        c.morph_mask[k] = morph_mask[k];
+        c.morph_mode[k] = morph_mode[k];
+      end
       return c;
     endfunction
 
+    // Source codes 5 to 7 select the raw gray
+    static function int unsigned source_index(int unsigned code);
+      return (code >= 1 && code <= 4) ? code : 0;
+    endfunction
+
     function bit is_fg(int x, int y, int unsigned v);
+      bit [11:0] sources[SOURCES];
+      foreach (sources[k]) sources[k] = v;
+      return is_fg_sources(x, y, sources);
+    endfunction
+
+    function bit is_fg_sources(int x, int y, bit [11:0] sources[SOURCES]);
       bit        fg;
       bit        in_roi;
       bit        thr;
       bit        lut_bit;
       bit [11:0] value;
+      bit [11:0] value_a;
+      bit [11:0] value_b;
       bit [11:0] index;
-      // Without the gray stage every source is the raw gray
-      value   = v;
+      value   = sources[source_index(thr_src)];
+      value_a = sources[source_index(lut_src_a)];
+      value_b = sources[source_index(lut_src_b)];
       thr     = (value >= thr_lo) && (value <= thr_hi);
-      index   = lut_pair ? {value[11:6], value[11:6]} : value;
+      index   = lut_pair ? {value_a[11:6], value_b[11:6]} : value_a;
       lut_bit = lut[lut_page][index];
       case (combine)
         0:       fg = thr;
@@ -115,6 +140,80 @@ package usk_ref_pkg;
       return fg;
     endfunction
   endclass
+
+  // ===========================================================================
+  // Gray stage and morphology
+  // ===========================================================================
+  function automatic int clamp(int value, int low, int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // Sources of every pixel, source k of pixel p at k * w * h + p
+  function automatic void gray_sources(input bit [11:0] g[], input int w, input int h,
+                                       input int unsigned shift, ref bit [11:0] sources[]);
+    sources = new[SOURCES * w * h];
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        int n    [3][3];
+        int sum;
+        int gx;
+        int gy;
+        int mag;
+        int high;
+        int low;
+        high = 0;
+        low  = 4095;
+        for (int dy = 0; dy < 3; dy++) begin
+          for (int dx = 0; dx < 3; dx++) begin
+            n[dy][dx] = g[clamp(y+dy-1, 0, h-1)*w+clamp(x+dx-1, 0, w-1)];
+            if (n[dy][dx] > high) high = n[dy][dx];
+            if (n[dy][dx] < low) low = n[dy][dx];
+          end
+        end
+        sum = n[0][0] + 2 * n[0][1] + n[0][2] + 2 * n[1][0] + 4 * n[1][1] + 2 * n[1][2] +
+            n[2][0] + 2 * n[2][1] + n[2][2];
+        gx = (n[0][2] + 2 * n[1][2] + n[2][2]) - (n[0][0] + 2 * n[1][0] + n[2][0]);
+        gy = (n[2][0] + 2 * n[2][1] + n[2][2]) - (n[0][0] + 2 * n[0][1] + n[0][2]);
+        mag = ((gx < 0 ? -gx : gx) + (gy < 0 ? -gy : gy)) >> shift;
+        if (mag > 4095) mag = 4095;
+        sources[0*w*h+y*w+x] = 12'(n[1][1]);
+        sources[1*w*h+y*w+x] = 12'(sum >> 4);
+        sources[2*w*h+y*w+x] = 12'(mag);
+        sources[3*w*h+y*w+x] = 12'(high);
+        sources[4*w*h+y*w+x] = 12'(low);
+      end
+    end
+  endfunction
+
+  // One 3x3 binary stage over rows 0 to h - 1, background outside
+  function automatic void morph_stage(ref bit fg[], input int w, input int h, input bit [8:0] mask,
+                                      input int unsigned mode);
+    bit result[];
+    if (mode != 1 && mode != 2) return;
+    result = new[fg.size()];
+    foreach (result[p]) result[p] = 0;
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        bit all_set;
+        bit any_set;
+        all_set = 1;
+        any_set = 0;
+        for (int k = 0; k < 9; k++) begin
+          int nx;
+          int ny;
+          bit value;
+          if (!mask[k]) continue;
+          nx    = x + k % 3 - 1;
+          ny    = y + k / 3 - 1;
+          value = (nx >= 0 && nx < w && ny >= 0 && ny < h) ? fg[ny*w+nx] : 0;
+          all_set &= value;
+          any_set |= value;
+        end
+        result[y*w+x] = mode == 1 ? all_set : any_set;
+      end
+    end
+    foreach (result[p]) fg[p] = result[p];
+  endfunction
 
   // ===========================================================================
   // Records
@@ -398,37 +497,71 @@ package usk_ref_pkg;
     endfunction
 
     function void compute();
-      int              w;
-      int              h;
-      bit              fg       [];
-      int              lab      [];
-      int              n;
-      int              queue    [$ ];
-      longint          xpy_min  [];
-      longint          xpy_max  [];
-      longint          xmy_min  [];
-      longint          xmy_max  [];
-      longint          q1       [];
-      longint          q2       [];
-      longint          q3       [];
-      longint          qd       [];
-      longint          row_end_x[];
-      usk_ref_comp_t   c;
-      longint unsigned fg_total;
-      longint unsigned filtered;
+      int                     w;
+      int                     h;
+      bit                     fg       [];
+      int                     lab      [];
+      int                     n;
+      int                     queue    [$ ];
+      longint                 xpy_min  [];
+      longint                 xpy_max  [];
+      longint                 xmy_min  [];
+      longint                 xmy_max  [];
+      longint                 q1       [];
+      longint                 q2       [];
+      longint                 q3       [];
+      longint                 qd       [];
+      longint                 row_end_x[];
+      usk_ref_comp_t          c;
+      longint unsigned        fg_total;
+      longint unsigned        filtered;
+      int                     last_row;
+      int                     rows;
+      bit              [11:0] pixels   [];
+      bit              [11:0] sources  [];
 
       w        = ctx.width;
       h        = ctx.height;
       fg       = new[w * h];
       lab      = new[w * h];
       fg_total = 0;
-      for (int y = 0; y < h; y++) begin
+
+      // One background row follows a cut inside a line, except on the last row
+      if (!cut) last_row = h - 1;
+      else if (cut_col > 0 && cut_row < h - 1) last_row = cut_row + 1;
+      else last_row = cut_row;
+      rows   = last_row + 1;
+
+      // Pipeline input over the processed rows, padded pixels gray 0
+      pixels = new[w * rows];
+      for (int y = 0; y < rows; y++)
+      for (int x = 0; x < w; x++) pixels[y*w+x] = present(x, y) ? gray[y*w+x] : 12'd0;
+      if (GRAY_BUILT) gray_sources(pixels, w, rows, ctx.sobel_shift, sources);
+
+      // Classifier, padded pixels background
+      foreach (fg[p]) begin
+        fg[p]  = 0;
+        lab[p] = -1;
+      end
+      for (int y = 0; y < rows; y++) begin
         for (int x = 0; x < w; x++) begin
-          fg[y*w+x]  = present(x, y) && ctx.is_fg(x, y, gray[y*w+x]);
-          lab[y*w+x] = -1;
-          if (fg[y*w+x]) fg_total++;
+          bit [11:0] pixel_sources[SOURCES];
+          if (!present(x, y)) continue;
+          for (int k = 0; k < SOURCES; k++)
+          pixel_sources[k] = GRAY_BUILT ? sources[k*w*rows+y*w+x] : pixels[y*w+x];
+          fg[y*w+x] = ctx.is_fg_sources(x, y, pixel_sources);
         end
       end
+
+      // Two binary stages, stage 0 first, padded pixels background in each
+      if (MORPH_BUILT) begin
+        for (int stage = 0; stage < 2; stage++) begin
+          morph_stage(fg, w, rows, ctx.morph_mask[stage], ctx.morph_mode[stage]);
+          for (int y = 0; y < rows; y++)
+          for (int x = 0; x < w; x++) if (!present(x, y)) fg[y*w+x] = 0;
+        end
+      end
+      foreach (fg[p]) if (fg[p]) fg_total++;
 
       // Flood fill in raster order of first pixel
       n = 0;
@@ -497,7 +630,7 @@ package usk_ref_pkg;
           longint unsigned v;
           if (!fg[y*w+x]) continue;
           i = lab[y*w+x];
-          v = gray[y*w+x];
+          v = pixels[y*w+x];
           all_comps[i].area++;
           if (x < all_comps[i].x_min) all_comps[i].x_min = x;
           if (x > all_comps[i].x_max) all_comps[i].x_max = x;
@@ -591,19 +724,16 @@ package usk_ref_pkg;
         end
       end
 
-      frame_end         = '{default: 0};
-      frame_end.flags   = 8'd1;
-      frame_end.records = kept.size();
-      frame_end.camera  = camera;
-      frame_end.set     = set;
-      frame_end.seq     = seq & 16'hffff;
-      frame_end.status  = status_in | (cut ? 16'h1 : 16'h0);
-      frame_end.width   = w;
-      frame_end.height  = h;
-      // One background row follows a cut inside a line, except on the last row
-      if (!cut) frame_end.last_row = h - 1;
-      else if (cut_col > 0 && cut_row < h - 1) frame_end.last_row = cut_row + 1;
-      else frame_end.last_row = cut_row;
+      frame_end               = '{default: 0};
+      frame_end.flags         = 8'd1;
+      frame_end.records       = kept.size();
+      frame_end.camera        = camera;
+      frame_end.set           = set;
+      frame_end.seq           = seq & 16'hffff;
+      frame_end.status        = status_in | (cut ? 16'h1 : 16'h0);
+      frame_end.width         = w;
+      frame_end.height        = h;
+      frame_end.last_row      = last_row;
       frame_end.components    = n;
       frame_end.filtered      = filtered;
       frame_end.fg_pixels     = fg_total;

@@ -352,7 +352,9 @@ module tb_usk;
     apb.wr(set_reg(c, s, SET_TIMEOUT), 32'(ctx.timeout));
     apb.wr(set_reg(c, s, SET_THRESH), {4'b0, 12'(ctx.thr_hi), 4'b0, 12'(ctx.thr_lo)});
     apb.wr(set_reg(c, s, SET_CLASSIFY), {
-           11'b0,
+           6'b0,
+           2'(ctx.sobel_shift),
+           3'b0,
            ctx.invert,
            1'b0,
            3'(ctx.combine),
@@ -373,7 +375,14 @@ module tb_usk;
       apb.wr(set_reg(c, s, SET_ROI_Y + 16'(8 * r)), {
              3'b0, 13'(ctx.roi_y1[r]), 3'b0, 13'(ctx.roi_y0[r])});
     end
-    apb.wr(set_reg(c, s, SET_MORPH), 32'h0);
+    apb.wr(set_reg(c, s, SET_MORPH), {
+           5'b0,
+           2'(ctx.morph_mode[1]),
+           ctx.morph_mask[1],
+           5'b0,
+           2'(ctx.morph_mode[0]),
+           ctx.morph_mask[0]
+           });
     apb.wr(set_reg(c, s, SET_ROI_ENABLE), 32'(ctx.roi_enable));
     apb.wr(set_reg(c, s, SET_AREA_MIN), 32'(ctx.area_min));
     apb.wr(set_reg(c, s, SET_AREA_MAX), 32'(ctx.area_max));
@@ -968,6 +977,12 @@ module tb_usk;
       "throughput": test_throughput();
       "single":     test_single();
       "inject":     test_inject();
+      "gray":       test_gray();
+      "morph":      test_morph();
+      "switch":     test_switch();
+      "lone":       test_lone();
+      "cuts":       test_cuts();
+      "probe":      test_probe();
       default:      fail($sformatf("no test named %s", test_name));
     endcase
     final_checks();

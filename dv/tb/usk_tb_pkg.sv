@@ -143,6 +143,20 @@ package usk_tb_pkg;
       foreach (gray[i]) gray[i] = 12'($urandom_range(4095, 0));
     endfunction
 
+    // Tilted ramp with noise, so the neighborhood sources vary smoothly
+    function void fill_ramp(int slope_x, int slope_y, int unsigned noise);
+      int base;
+      base = $urandom_range(4095, 0);
+      for (int y = 0; y < int'(height); y++) begin
+        for (int x = 0; x < int'(width); x++) begin
+          int value;
+          value = (base + slope_x * x + slope_y * y + int'($urandom_range(noise, 0))) % 4096;
+          if (value < 0) value += 4096;
+          gray[y*width+x] = 12'(value);
+        end
+      end
+    endfunction
+
     // Teeth of one pixel on every other column, joined by a bar at the bottom
     function void fill_comb();
       for (int y = 0; y < int'(height); y++)

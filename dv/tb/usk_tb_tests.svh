@@ -45,6 +45,66 @@ task automatic set_backpressure(int unsigned aw, int unsigned w, int unsigned b,
   mem.latency_max      = lat_max;
 endtask
 
+// A frame that stops on the wire is reported with the state of every camera
+task automatic wait_sent(usk_tb_frame job, longint unsigned limit, string what);
+  longint unsigned start;
+  start = cycle;
+  while (!job.sent) begin
+    @(posedge clk);
+    if (cycle - start > limit) begin
+      fail($sformatf(
+           "%s: %s still on the wire after %0d cycles, tready %b tvalid %b",
+           what,
+           job.name,
+           limit,
+           s_axis_tready,
+           s_axis_tvalid
+           ));
+      return;
+    end
+  end
+endtask
+
+// Random mask, with the pixel itself enabled unless +any_mask is given
+function automatic bit [8:0] random_mask();
+  if ($test$plusargs("any_mask")) return 9'($urandom_range(511, 0));
+  return 9'($urandom_range(511, 0)) | 9'h010;
+endfunction
+
+function automatic void random_morph(usk_ref_ctx ctx);
+  for (int k = 0; k < 2; k++) begin
+    ctx.morph_mode[k] = $urandom_range(2, 0);
+    ctx.morph_mask[k] = random_mask();
+  end
+endfunction
+
+function automatic string morph_str(usk_ref_ctx ctx);
+  return $sformatf(
+      "morph %0d/%03h %0d/%03h",
+      ctx.morph_mode[0],
+      ctx.morph_mask[0],
+      ctx.morph_mode[1],
+      ctx.morph_mask[1]
+  );
+endfunction
+
+// Thresholds between two quantiles of the chosen source over the image
+function automatic void source_window(usk_tb_frame job, usk_ref_ctx ctx, int unsigned low_percent,
+                                      int unsigned high_percent);
+  bit [11:0] sources[];
+  bit [11:0] values [$ ];
+  int        count;
+  int        index;
+  count = job.width * job.height;
+  if (GRAY_BUILT) gray_sources(job.gray, job.width, job.height, ctx.sobel_shift, sources);
+  index = usk_ref_ctx::source_index(ctx.thr_src);
+  for (int p = 0; p < count; p++)
+  values.push_back(GRAY_BUILT ? sources[index*count+p] : job.gray[p]);
+  values.sort();
+  ctx.thr_lo = values[(count-1)*low_percent/100];
+  ctx.thr_hi = values[(count-1)*high_percent/100];
+endfunction
+
 // Random frame on a camera with a fresh set
 task automatic send_random(int c, int s, int unsigned width, int unsigned height);
   usk_ref_ctx  ctx;
@@ -66,6 +126,12 @@ task automatic send_random(int c, int s, int unsigned width, int unsigned height
       ctx.roi_y1[r] = $urandom_range(height + 2, ctx.roi_y0[r]);
     end
   end
+  // Built stages get random settings that keep the pattern mostly intact
+  if (GRAY_BUILT) begin
+    ctx.sobel_shift = $urandom_range(3, 0);
+    if ($urandom_range(3, 0) == 0) ctx.thr_src = $urandom_range(7, 0);
+  end
+  if (MORPH_BUILT && $urandom_range(1, 0) == 0) random_morph(ctx);
   if (selected[c] == s) wait_committed(c);
   program_set(c, s, ctx);
   select_set(c, s);
@@ -88,7 +154,7 @@ task automatic send_random(int c, int s, int unsigned width, int unsigned height
   job.vblank = $urandom_range(200, 10);
   job.gap_percent = $urandom_range(1, 0) * 10;
   job.name = $sformatf(
-      "random %0dx%0d pattern %0d min %0d max %0d border %0d invert %0d roi %02h gap %0d",
+      "random %0dx%0d pattern %0d min %0d max %0d border %0d invert %0d roi %02h gap %0d src %0d %s",
       width,
       height,
       pattern,
@@ -97,7 +163,11 @@ task automatic send_random(int c, int s, int unsigned width, int unsigned height
       ctx.border_remove,
       ctx.invert,
       ctx.roi_enable,
-      job.gap_percent
+      job.gap_percent,
+      ctx.thr_src,
+      morph_str(
+          ctx
+      )
   );
   send(job);
 endtask
@@ -390,19 +460,18 @@ task automatic test_contexts();
   end
   for (int k = 0; k < 10; k++) begin
     int c;
-    c            = k % CAMERAS;
-    ctx          = make_ctx($urandom_range(70, 5), $urandom_range(12, 2));
-    ctx.combine  = k % 5;
-    ctx.lut_page = $urandom_range(1, 0);
-    ctx.lut_pair = $urandom_range(1, 0);
-    ctx.invert   = (k % 3 == 2);
-    ctx.thr_lo   = $urandom_range(3000, 0);
-    ctx.thr_hi   = $urandom_range(4095, ctx.thr_lo);
-    if (`USK_GRAY_STAGE == 0) begin
-      ctx.thr_src   = $urandom_range(4, 0);
-      ctx.lut_src_a = $urandom_range(4, 0);
-      ctx.lut_src_b = $urandom_range(4, 0);
-    end
+    c             = k % CAMERAS;
+    ctx           = make_ctx($urandom_range(70, 5), $urandom_range(12, 2));
+    ctx.combine   = k % 5;
+    ctx.lut_page  = $urandom_range(1, 0);
+    ctx.lut_pair  = $urandom_range(1, 0);
+    ctx.invert    = (k % 3 == 2);
+    ctx.thr_lo    = $urandom_range(3000, 0);
+    ctx.thr_hi    = $urandom_range(4095, ctx.thr_lo);
+    ctx.thr_src   = $urandom_range(4, 0);
+    ctx.lut_src_a = $urandom_range(4, 0);
+    ctx.lut_src_b = $urandom_range(4, 0);
+    if (GRAY_BUILT) ctx.sobel_shift = $urandom_range(3, 0);
     if (selected[c] == 2) wait_committed(c);
     program_set(c, 2, ctx);
     select_set(c, 2);
@@ -1042,4 +1111,473 @@ task automatic test_inject();
     end
   end
   $display("[%0d] inject: %0d poisoned records seen", cycle, poisoned_seen);
+endtask
+
+// ===========================================================================
+// 11 gray sources
+// ===========================================================================
+task automatic test_gray();
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  int          frames;
+  int          c;
+  int          s;
+  int          max_width;
+  int          max_height;
+
+  max_width  = 90;
+  max_height = 16;
+  void'($value$plusargs("max_width=%d", max_width));
+  void'($value$plusargs("max_height=%d", max_height));
+
+  // Page 0 random, page 1 a checkerboard of the two six-bit halves
+  for (int page = 0; page < 2; page++) begin
+    apb.wr(REG_LUT_ADDR, {19'b0, 1'(page), 12'h0});
+    for (int i = 0; i < 4096; i++) begin
+      bit value;
+      value = page == 0 ? 1'($urandom_range(1, 0)) : 1'((i / 64 + i % 64) % 2);
+      apb.wr(REG_LUT_DATA, {31'b0, value});
+      usk_ref_ctx::lut[page][i] = value;
+    end
+  end
+
+  // Every threshold source under every Sobel shift, then LUT sources
+  frames = 48;
+  void'($value$plusargs("frames=%d", frames));
+  for (int k = 0; k < frames; k++) begin
+    int width;
+    int height;
+    int pattern;
+    c               = k % CAMERAS;
+    s               = 1 + (k / CAMERAS) % 7;
+    width           = k % 6 == 5 ? $urandom_range(3, 1) : $urandom_range(max_width, 4);
+    height          = k % 7 == 6 ? $urandom_range(2, 1) : $urandom_range(max_height, 3);
+    ctx             = make_ctx(width, height);
+    ctx.thr_src     = k % 8;
+    ctx.sobel_shift = (k / 8) % 4;
+    ctx.invert      = (k % 9 == 4);
+    if (k >= 32) begin
+      ctx.combine   = 1 + k % 4;
+      ctx.lut_src_a = $urandom_range(7, 0);
+      ctx.lut_src_b = $urandom_range(7, 0);
+      ctx.lut_pair  = $urandom_range(1, 0);
+      ctx.lut_page  = $urandom_range(1, 0);
+    end
+
+    // Image first, then the window over its own sources
+    job     = new(c, s, ctx);
+    pattern = $urandom_range(3, 0);
+    case (pattern)
+      0:       job.fill_gray();
+      1:       job.fill_blobs(1 + width * height / 30);
+      2:       job.fill_ramp($urandom_range(80, 0) - 40, $urandom_range(300, 0) - 150, 64);
+      default: job.fill_ramp($urandom_range(900, 0) - 450, $urandom_range(30, 0) - 15, 2048);
+    endcase
+    source_window(job, ctx, $urandom_range(50, 10), $urandom_range(100, 55));
+    job.ctx = ctx.copy();
+    if (selected[c] == s) wait_committed(c);
+    program_set(c, s, ctx);
+    select_set(c, s);
+    job.vblank = $urandom_range(40, 0);
+    job.name = $sformatf(
+        "gray %0dx%0d source %0d shift %0d window %0d..%0d combine %0d lut %0d/%0d pair %0d pattern %0d",
+        width,
+        height,
+        ctx.thr_src,
+        ctx.sobel_shift,
+        ctx.thr_lo,
+        ctx.thr_hi,
+        ctx.combine,
+        ctx.lut_src_a,
+        ctx.lut_src_b,
+        ctx.lut_pair,
+        pattern
+    );
+    send(job);
+  end
+  wait_done(100_000, "gray");
+  check_error_log("gray");
+endtask
+
+// ===========================================================================
+// 12 morphology
+// ===========================================================================
+task automatic test_morph();
+  int         frames;
+  int         max_width;
+  int         max_height;
+  // Mode pairs for sets 1 to 7: pass, erode and dilate in every order
+  int         modes      [7][2] = '{'{1, 1}, '{2, 2}, '{1, 2}, '{2, 1}, '{0, 1}, '{2, 0}, '{0, 0}};
+  usk_ref_ctx ctx;
+
+  max_width  = 80;
+  max_height = 14;
+  void'($value$plusargs("max_width=%d", max_width));
+  void'($value$plusargs("max_height=%d", max_height));
+
+  // Different masks and modes in every set of every camera
+  for (int c = 0; c < CAMERAS; c++) begin
+    for (int s = 1; s < SETS; s++) begin
+      ctx = make_ctx($urandom_range(max_width, 1), $urandom_range(max_height, 1));
+      for (int k = 0; k < 2; k++) begin
+        ctx.morph_mode[k] = modes[(s-1+c)%7][k];
+        case ($urandom_range(
+            5, 0
+        ))
+          0:       ctx.morph_mask[k] = 9'h1ff;
+          1:       ctx.morph_mask[k] = 9'h0ba;
+          2:       ctx.morph_mask[k] = 9'h010 | (9'h1 << (2 * $urandom_range(4, 0)));
+          default: ctx.morph_mask[k] = random_mask();
+        endcase
+      end
+      if (GRAY_BUILT && $urandom_range(2, 0) == 0) ctx.thr_src = $urandom_range(4, 1);
+      program_set(c, s, ctx);
+    end
+  end
+
+  frames = 14;
+  void'($value$plusargs("frames=%d", frames));
+  set_backpressure(70, 70, 80, 2, 30);
+  fork
+    begin
+      for (int c = 0; c < CAMERAS; c++) begin
+        automatic int cc = c;
+        fork
+          for (int k = 0; k < frames; k++) begin
+            usk_tb_frame job;
+            int          s;
+            s = 1 + (k + $urandom_range(6, 0)) % 7;
+            select_set(cc, s);
+            job = new_frame(cc, s);
+            case ($urandom_range(
+                4, 0
+            ))
+              0:       job.fill_random(30);
+              1:       job.fill_random(55);
+              2:       job.fill_random(75);
+              3:       job.fill_checker();
+              default: job.fill_blobs(1 + job.width * job.height / 25);
+            endcase
+            job.vblank = $urandom_range(30, 0);
+            job.name = $sformatf("morph set %0d %0dx%0d %s", s, job.width, job.height,
+                                 morph_str(sets[cc][s]));
+            send(job);
+          end
+        join_none
+      end
+      wait fork;
+    end
+  join
+  wait_done(100_000, "morph");
+  check_error_log("morph");
+endtask
+
+// ===========================================================================
+// 13 camera switch with different morphology and widths
+// ===========================================================================
+task automatic test_switch();
+  usk_ref_ctx  ctx;
+  usk_tb_frame first;
+  usk_tb_frame second;
+  int          pairs;
+  int          max_width;
+
+  pairs     = 8;
+  max_width = 1000;
+  void'($value$plusargs("pairs=%d", pairs));
+  void'($value$plusargs("max_width=%d", max_width));
+  for (int k = 0; k < pairs; k++) begin
+    int c0;
+    int c1;
+    int wide;
+    int narrow;
+    c0 = k % CAMERAS;
+    c1 = (k + 1 + k / CAMERAS) % CAMERAS;
+    if (c1 == c0) c1 = (c0 + 1) % CAMERAS;
+    wide              = k < 2 ? max_width - 4 * k : $urandom_range(max_width / 2, 64);
+    narrow            = $urandom_range(40, 3);
+
+    // Wider after narrower on odd pairs
+    ctx               = make_ctx(k % 2 ? narrow : wide, $urandom_range(7, 1));
+    ctx.area_min      = $urandom_range(3, 0);
+    ctx.morph_mode[0] = k % 2 ? 2 : 1;
+    ctx.morph_mask[0] = random_mask();
+    ctx.morph_mode[1] = $urandom_range(2, 0);
+    ctx.morph_mask[1] = random_mask();
+    if (GRAY_BUILT) begin
+      ctx.thr_src     = $urandom_range(4, 0);
+      ctx.sobel_shift = $urandom_range(3, 1);
+    end
+    if (selected[c0] == 1) wait_committed(c0);
+    program_set(c0, 1, ctx);
+    select_set(c0, 1);
+    ctx               = make_ctx(k % 2 ? wide : narrow, $urandom_range(7, 1));
+    ctx.area_max      = $urandom_range(1, 0) * $urandom_range(40, 4);
+    ctx.border_remove = $urandom_range(1, 0);
+    ctx.morph_mode[0] = k % 2 ? 1 : $urandom_range(2, 0);
+    ctx.morph_mask[0] = random_mask();
+    ctx.morph_mode[1] = k % 2 ? $urandom_range(2, 0) : 2;
+    ctx.morph_mask[1] = random_mask();
+    if (GRAY_BUILT) begin
+      ctx.thr_src     = $urandom_range(4, 0);
+      ctx.sobel_shift = $urandom_range(3, 1);
+    end
+    if (selected[c1] == 2) wait_committed(c1);
+    program_set(c1, 2, ctx);
+    select_set(c1, 2);
+
+    // Blobs down to the last row and the right edge of the first frame
+    first = new_frame(c0, 1);
+    first.fill_blobs(2 + first.width * first.height / 30);
+    for (int x = first.width - 9; x < int'(first.width); x++) first.put(x, first.height - 1, 1);
+    first.put(first.width / 2, first.height - 1, 1);
+    first.put(first.width / 2 + 1, first.height - 1, 1);
+    first.vblank = 0;
+    first.name = $sformatf(
+        "switch first %0dx%0d source %0d %s",
+        first.width,
+        first.height,
+        sets[c0][1].thr_src,
+        morph_str(
+            sets[c0][1]
+        )
+    );
+    second = new_frame(c1, 2);
+    second.fill_blobs(2 + second.width * second.height / 20);
+    for (int x = 0; x < 5; x++) second.put(x, 0, 1);
+    second.hold = 1;
+    second.name = $sformatf(
+        "switch second %0dx%0d source %0d %s",
+        second.width,
+        second.height,
+        sets[c1][2].thr_src,
+        morph_str(
+            sets[c1][2]
+        )
+    );
+    send(first);
+    send(second);
+    $display("[%0d] switch pair %0d: camera %0d %s, then camera %0d %s", cycle, k, c0, first.name,
+             c1, second.name);
+    wait_sent(first, 200_000, "switch");
+    second.release_start = 1;
+    if (k % 3 == 2) wait_done(50_000, "switch pair");
+  end
+  wait_done(50_000, "switch");
+
+  // Short frames keep several frames in the stages at once
+  for (int c = 0; c < CAMERAS; c++) begin
+    ctx = make_ctx(8 + 24 * c, 1 + c % 3);
+    random_morph(ctx);
+    if (GRAY_BUILT) ctx.thr_src = $urandom_range(4, 0);
+    program_set(c, 3, ctx);
+    select_set(c, 3);
+  end
+  for (int k = 0; k < 12; k++) begin
+    usk_tb_frame job;
+    job = new_frame(k % CAMERAS, 3);
+    job.fill_random(50);
+    job.vblank = 0;
+    job.name = $sformatf("short %0dx%0d %s", job.width, job.height, morph_str(sets[k%CAMERAS][3]));
+    send(job);
+  end
+  wait_done(50_000, "short frames");
+
+  // One camera alternating two sets of different widths and modes
+  for (int k = 0; k < 8; k++) begin
+    usk_tb_frame job;
+    ctx = make_ctx(k % 2 ? $urandom_range(max_width, 64) : $urandom_range(40, 2),
+                   $urandom_range(5, 1));
+    random_morph(ctx);
+    if (GRAY_BUILT) ctx.thr_src = $urandom_range(4, 0);
+    if (selected[2] == 4 + k % 2) wait_committed(2);
+    program_set(2, 4 + k % 2, ctx);
+    select_set(2, 4 + k % 2);
+    job = new_frame(2, 4 + k % 2);
+    job.fill_blobs(1 + job.width * job.height / 20);
+    for (int x = 0; x < int'(job.width); x += 3) job.put(x, job.height - 1, 1);
+    job.vblank = 0;
+    job.name = $sformatf("same camera %0dx%0d source %0d %s", job.width, job.height, ctx.thr_src,
+                         morph_str(ctx));
+    send(job);
+  end
+  wait_done(50_000, "same camera");
+  check_error_log("switch");
+endtask
+
+// ===========================================================================
+// 14 lone frames, each followed by idle
+// ===========================================================================
+task automatic test_lone();
+  usk_ref_ctx      ctx;
+  usk_tb_frame     job;
+  longint unsigned sent_at;
+  int              heights [6] = '{1, 2, 3, 4, 6, 9};
+
+  foreach (heights[k]) begin
+    ctx = make_ctx(k % 2 ? 97 : 64, heights[k]);
+    if (MORPH_BUILT) begin
+      ctx.morph_mode[0] = 2;
+      ctx.morph_mask[0] = 9'h1ff;
+      ctx.morph_mode[1] = k % 3;
+      ctx.morph_mask[1] = random_mask();
+    end
+    if (GRAY_BUILT) ctx.thr_src = k % 2 ? 3 : 1;
+    program_set(0, 1 + k % 2, ctx);
+    select_set(0, 1 + k % 2);
+    job = new_frame(0, 1 + k % 2);
+    job.fill_blobs(4);
+    for (int x = 30; x < 50; x++) job.put(x, heights[k] - 1, 1);
+    job.put(ctx.width - 1, heights[k] - 1, 1);
+    job.name = $sformatf("lone %0dx%0d %s", ctx.width, heights[k], morph_str(ctx));
+    send(job);
+    while (!(job.sent)) @(posedge clk);
+    sent_at = cycle;
+    wait_done(30_000, job.name);
+    $display("[%0d] lone: %s read %0d cycles after the last beat", cycle, job.name,
+             cycle - sent_at);
+  end
+  check_error_log("lone");
+endtask
+
+// ===========================================================================
+// 15 cuts near the reach of the incomplete rule
+// ===========================================================================
+task automatic test_cuts();
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  int          truncs;
+  int          frames;
+
+  frames = 40;
+  void'($value$plusargs("frames=%d", frames));
+  truncs = 0;
+  for (int k = 0; k < frames; k++) begin
+    int row;
+    int col;
+    int phase;
+    int width;
+    // An early start of frame must not wait out a timeout first
+    width       = $urandom_range(50, 44);
+    ctx         = make_ctx(width, 12);
+    ctx.timeout = k % 3 == 2 ? 0 : 300;
+    if (k % 2 == 1) begin
+      if (MORPH_BUILT) random_morph(ctx);
+      if (GRAY_BUILT) ctx.thr_src = $urandom_range(4, 0);
+    end
+    if (selected[0] == 1 + k % 2) wait_committed(0);
+    program_set(0, 1 + k % 2, ctx);
+    select_set(0, 1 + k % 2);
+    job = new_frame(0, 1 + k % 2);
+    job.fill_random(0);
+
+    // Dots on the rows around R - S - 1, spaced so that none touch
+    row   = $urandom_range(11, 0);
+    col   = 4 * $urandom_range((width - 1) / 4, 1);
+    phase = $urandom_range(3, 0);
+    for (int y = row - STAGES_3X3 - 3; y <= row; y++)
+    for (int x = (y % 2 ? 2 : 0) + phase; x < width; x += 4) job.put(x, y, 1);
+    case (k % 3)
+      0: begin
+        job.fault       = FAULT_SHORT;
+        job.fault_row   = row;
+        job.fault_beats = col / 4;
+        job.send_rest   = $urandom_range(1, 0);
+      end
+      1: begin
+        job.fault        = FAULT_STALL;
+        job.fault_row    = row;
+        job.fault_beats  = row == 0 ? col / 4 : $urandom_range(1, 0) * col / 4;
+        job.fault_cycles = 2000;
+      end
+      default: begin
+        job.fault     = FAULT_EARLY_SOF;
+        job.fault_row = row == 0 ? 1 : row;
+        job.vblank    = 8;
+      end
+    endcase
+    truncs++;
+    job.name = $sformatf(
+        "cut kind %0d row %0d beats %0d phase %0d source %0d %s",
+        k % 3,
+        job.fault_row,
+        job.fault_beats,
+        phase,
+        ctx.thr_src,
+        morph_str(
+            ctx
+        )
+    );
+    send(job);
+
+    // The log holds 16 entries, emptied after a frame that needs no follower
+    if (k % 6 == 3) begin
+      while (!(cam_idle(0))) @(posedge clk);
+      wait_done(100_000, "cuts");
+      check_error_log("cuts");
+    end
+  end
+  while (!(cam_idle(0))) @(posedge clk);
+  wait_done(100_000, "cuts");
+  check_error_log("cuts");
+  expect_reg(cam_reg(0, CAM_TRUNCS), '1, truncs, "CAM_TRUNCS");
+endtask
+
+// ===========================================================================
+// One image file under chosen stages and cut, to reproduce a failure
+// ===========================================================================
+task automatic test_probe();
+  string       path;
+  string       rows [$];
+  int unsigned w;
+  int unsigned h;
+  int          kind;
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+
+  path = "";
+  kind = 0;
+  void'($value$plusargs("image=%s", path));
+  if (!read_case(path, w, h, rows)) begin
+    fail($sformatf("cannot read image %s", path));
+    return;
+  end
+  ctx         = make_ctx(w, h);
+  ctx.timeout = 300;
+  void'($value$plusargs("mode0=%d", ctx.morph_mode[0]));
+  void'($value$plusargs("mask0=%h", ctx.morph_mask[0]));
+  void'($value$plusargs("mode1=%d", ctx.morph_mode[1]));
+  void'($value$plusargs("mask1=%h", ctx.morph_mask[1]));
+  void'($value$plusargs("source=%d", ctx.thr_src));
+  void'($value$plusargs("shift=%d", ctx.sobel_shift));
+  void'($value$plusargs("low=%d", ctx.thr_lo));
+  void'($value$plusargs("high=%d", ctx.thr_hi));
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  job = new_frame(0, 1);
+  job.load_case(rows);
+  void'($value$plusargs("fault=%d", kind));
+  void'($value$plusargs("row=%d", job.fault_row));
+  void'($value$plusargs("beats=%d", job.fault_beats));
+  case (kind)
+    1:       job.fault = FAULT_SHORT;
+    2: begin
+      job.fault        = FAULT_STALL;
+      job.fault_cycles = 2000;
+    end
+    3:       job.fault = FAULT_EARLY_SOF;
+    4:       job.fault = FAULT_LONG;
+    default: ;
+  endcase
+  job.name = $sformatf("probe %s %s fault %0d", path, morph_str(ctx), kind);
+  send(job);
+  if (kind == 3) begin
+    // A second frame ends the first one early
+    job = new_frame(0, 1);
+    job.fill_random(0);
+    job.name = "probe follower";
+    send(job);
+  end
+  wait_done(20_000, "probe");
+  check_error_log("probe");
 endtask
