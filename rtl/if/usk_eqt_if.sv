@@ -2,11 +2,11 @@
 // usk_eqt_if.sv : labeler to equivalence table
 // =============================================================================
 
-// Lookups have fixed latency. A root lookup answers two cycles after its
-// request, a link lookup one cycle after. Every merge written before the
-// request cycle is visible in the answer, later ones are not. A root lookup
-// must not be requested in the cycle after root_busy, and one answered with
-// root_wait must be repeated. Completions must wait while flat_active is set.
+// Lookups have fixed latency. Root and link lookups both answer two cycles
+// after their request. Every merge written before the request cycle is
+// visible in the answer, later ones are not. A root lookup must not be
+// requested in the cycle after root_busy, and one answered with root_wait
+// must be repeated. Completions must wait while flat_active is set.
 interface usk_eqt_if (
     input logic clk,
     input logic rst_n

@@ -28,6 +28,7 @@ module usk_eqt_flatten
     input  logic [LABEL_W-1:0] table_parent,
     input  logic [ RANK_W-1:0] table_rank,
     input  logic               table_poison,
+    output logic               table_forward,
     // Root copy write of a flattened root
     output logic               table_we,
     output logic [LABEL_W-1:0] table_waddr,
@@ -61,9 +62,9 @@ module usk_eqt_flatten
   localparam int unsigned LOG_CNT_W = LOG_ADDR_W + 1;
   localparam int unsigned LOG_W = 2 * LABEL_W + RANK_W + 1;
   localparam int unsigned LOG_CODE_W = secded_code_w(LOG_W);
-  localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_PTR_W = 2;
-  localparam int unsigned OUT_CNT_W = 3;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_PTR_W = 3;
+  localparam int unsigned OUT_CNT_W = 4;
 
   // Three logs rotate: one is written by the sweep, one is flattened while
   // the next row is swept, and one gives its sources back to the free lists.
@@ -144,6 +145,9 @@ module usk_eqt_flatten
 
   logic                                        stage1_valid;
   logic       [LOG_ADDR_W-1:0]                 stage1_index;
+  logic                                        lookup_valid;
+  logic                                        lookup_drop;
+  logic       [LOG_ADDR_W-1:0]                 lookup_index;
   logic                                        stage2_drop;
   logic                                        drop_now;
   logic       [LOG_ADDR_W-1:0]                 stage2_index;
@@ -277,9 +281,10 @@ module usk_eqt_flatten
   // has finished. The next row may be swept at once, into the next log.
   assign start = start_pending && !busy && !late_job.valid;
   assign flat_issue = busy && (flat_left != '0) &&
-      ((out_count + OUT_CNT_W'(stage1_valid) + OUT_CNT_W'(stage2_valid)) < OUT_CNT_W'(OUT_DEPTH));
-  assign finish = busy && (flat_left == '0) && !stage1_valid && !stage2_valid &&
-      (out_count == '0) && !early_job.valid;
+      ((out_count + OUT_CNT_W'(stage1_valid) + OUT_CNT_W'(lookup_valid) +
+        OUT_CNT_W'(stage2_valid)) < OUT_CNT_W'(OUT_DEPTH));
+  assign finish = busy && (flat_left == '0) && !stage1_valid && !lookup_valid &&
+      !stage2_valid && (out_count == '0) && !early_job.valid;
   assign bank_busy = (release_active && (bank_rel == bank_cur)) ||
       (early_job.valid && (early_job.bank == bank_cur)) ||
       (late_job.valid && (late_job.bank == bank_cur));
@@ -287,7 +292,7 @@ module usk_eqt_flatten
   assign row_ready = !start_pending && !row_done && !bank_busy;
   assign swap = start;
   assign active = busy || start_pending;
-  assign read_next = flat_issue;
+  assign read_next = stage1_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -414,10 +419,13 @@ module usk_eqt_flatten
   // Flatten pipeline
   // ===========================================================================
   // Entries are replayed newest first, so a target merged later in the row
-  // already holds its root. The write of the previous cycle is forwarded
-  // because the read in that cycle saw the old contents.
+  // already holds its root. The table registers each root write for a cycle
+  // before the root array, so the writes of the last two cycles are
+  // forwarded, because the read saw the old contents. The decoded entry is
+  // registered before its target indexes the bitmaps and the root array.
   // The stored flag of a flattened entry is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  log_entry_t               lookup_entry;
   log_entry_t               stage2_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     stage2_merged;
@@ -425,22 +433,34 @@ module usk_eqt_flatten
   logic       [LABEL_W-1:0] last_source;
   logic       [LABEL_W-1:0] last_root;
   logic       [ RANK_W-1:0] last_rank;
+  logic                     older_valid;
+  logic       [LABEL_W-1:0] older_source;
+  logic       [LABEL_W-1:0] older_root;
+  logic       [ RANK_W-1:0] older_rank;
+  logic                     forward_last;
+  logic                     forward_older;
   logic       [LABEL_W-1:0] root;
   logic       [ RANK_W-1:0] root_rank;
   logic                     forwarded;
 
-  assign merged_label = flat_entry.target;
-  assign table_re     = stage1_valid && !flat_double;
-  assign table_raddr  = flat_entry.target;
+  assign merged_label  = lookup_entry.target;
+  assign table_re      = lookup_valid && !lookup_drop;
+  assign table_raddr   = lookup_entry.target;
+
+  assign forward_last  = last_valid && (last_source == stage2_entry.target);
+  assign forward_older = older_valid && (older_source == stage2_entry.target);
+  assign forwarded     = forward_last || forward_older;
 
   always_comb begin
     root      = stage2_entry.target;
     root_rank = stage2_entry.rank;
-    forwarded = last_valid && (last_source == stage2_entry.target);
     if (stage2_merged) begin
-      if (forwarded) begin
+      if (forward_last) begin
         root      = last_root;
         root_rank = last_rank;
+      end else if (forward_older) begin
+        root      = older_root;
+        root_rank = older_rank;
       end else begin
         root      = table_parent;
         root_rank = table_rank;
@@ -448,32 +468,48 @@ module usk_eqt_flatten
     end
   end
 
+  // A forwarded entry ignores its root read, which raced a pending write
+  assign table_forward = stage2_valid && stage2_merged && forwarded;
+
   // An uncorrectable root read drops the entry like an uncorrectable log read
   assign drop_now = stage2_valid && (stage2_drop || (stage2_merged && !forwarded && table_poison));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      lookup_valid <= 1'b0;
+      lookup_drop  <= 1'b0;
       stage2_valid <= 1'b0;
       stage2_drop  <= 1'b0;
       last_valid   <= 1'b0;
+      older_valid  <= 1'b0;
     end else begin
-      stage2_valid <= stage1_valid;
-      stage2_drop  <= flat_double;
+      lookup_valid <= stage1_valid;
+      lookup_drop  <= flat_double;
+      stage2_valid <= lookup_valid;
+      stage2_drop  <= lookup_drop;
       last_valid   <= stage2_valid && !drop_now;
+      older_valid  <= last_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage1_valid) begin
-      stage2_entry  <= flat_entry;
+      lookup_entry <= flat_entry;
+      lookup_index <= stage1_index;
+    end
+    if (lookup_valid) begin
+      stage2_entry  <= lookup_entry;
       stage2_merged <= merged_bit;
-      stage2_index  <= stage1_index;
+      stage2_index  <= lookup_index;
     end
     if (stage2_valid) begin
       last_source <= stage2_entry.source;
       last_root   <= root;
       last_rank   <= root_rank;
     end
+    older_source <= last_source;
+    older_root   <= last_root;
+    older_rank   <= last_rank;
   end
 
   assign table_we      = stage2_valid && !drop_now;

@@ -64,6 +64,8 @@ module usk_eqt_free
   /* verilator lint_off UNUSEDSIGNAL */
   logic [    LFSR_W-1:0]              lfsr_value;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LIST_SEL_W-1:0]              pick_next;
+  logic                               pick_next_found;
   logic [LIST_SEL_W-1:0]              pick;
   logic                               pick_found;
   logic                               refill;
@@ -80,6 +82,8 @@ module usk_eqt_free
   logic                               read_double;
   logic                               read_live;
   logic                               fetch_keep;
+  logic                               check_valid;
+  logic [   LABEL_W-1:0]              check_label;
 
   for (genvar list = 0; list < LISTS; list++) begin : g_list
     assign nonempty[list] = (virgin_next[list] < CNT_W'(LIST_DEPTH)) || (stored[list] != '0);
@@ -119,21 +123,33 @@ module usk_eqt_free
       .value(lfsr_value)
   );
 
-  // First non-empty list at or after the LFSR's pick, over eight flops only
+  // First non-empty list at or after the LFSR's pick. The choice is
+  // registered, and a list emptied meanwhile skips its turn.
   always_comb begin
     logic [LIST_SEL_W-1:0] candidate;
-    pick       = '0;
-    pick_found = 1'b0;
+    pick_next       = '0;
+    pick_next_found = 1'b0;
     for (int offset = LISTS - 1; offset >= 0; offset--) begin
       candidate = lfsr_value[LIST_SEL_W-1:0] + LIST_SEL_W'(offset);
       if (nonempty[candidate]) begin
-        pick       = candidate;
-        pick_found = 1'b1;
+        pick_next       = candidate;
+        pick_next_found = 1'b1;
       end
     end
   end
 
-  assign refill = pick_found && ((buf_count + BUF_CNT_W'(fetch_valid)) < BUF_CNT_W'(BUF_DEPTH));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick       <= '0;
+      pick_found <= 1'b0;
+    end else begin
+      pick       <= pick_next;
+      pick_found <= pick_next_found;
+    end
+  end
+
+  assign refill = pick_found && nonempty[pick] &&
+      ((buf_count + BUF_CNT_W'(fetch_valid) + BUF_CNT_W'(check_valid)) < BUF_CNT_W'(BUF_DEPTH));
 
   always_comb begin
     pop = '0;
@@ -190,7 +206,7 @@ module usk_eqt_free
   logic [  LABEL_W-1:0]              fetched;
 
   // A stored label with a double-bit error is dropped, so it is never handed
-  // out twice
+  // out twice. The decoded label is registered before it enters the buffer.
   assign read_live    = fetch_valid && !fetch_virgin;
   assign inject_taken = inject_pending && read_live;
   assign fetch_keep   = fetch_valid && !(read_live && read_double);
@@ -215,6 +231,8 @@ module usk_eqt_free
       fetch_virgin <= 1'b0;
       fetch_label  <= '0;
       fetch_list   <= '0;
+      check_valid  <= 1'b0;
+      check_label  <= '0;
       buf_head     <= '0;
       buf_tail     <= '0;
       buf_count    <= '0;
@@ -223,14 +241,16 @@ module usk_eqt_free
       fetch_virgin <= stored[pick] == '0;
       fetch_label  <= {virgin_next[pick][ENTRY_W-1:0], pick};
       fetch_list   <= pick;
-      if (fetch_keep) buf_tail <= buf_tail + BUF_PTR_W'(1);
+      check_valid  <= fetch_keep;
+      check_label  <= fetched;
+      if (check_valid) buf_tail <= buf_tail + BUF_PTR_W'(1);
       if (alloc_take && alloc_valid) buf_head <= buf_head + BUF_PTR_W'(1);
-      buf_count <= buf_count + BUF_CNT_W'(fetch_keep) - BUF_CNT_W'(alloc_take && alloc_valid);
+      buf_count <= buf_count + BUF_CNT_W'(check_valid) - BUF_CNT_W'(alloc_take && alloc_valid);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_keep) buf_label[buf_tail] <= fetched;
+    if (check_valid) buf_label[buf_tail] <= check_label;
   end
 
   assign alloc_valid = buf_count != '0;

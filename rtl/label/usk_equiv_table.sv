@@ -74,7 +74,8 @@ module usk_equiv_table
   // Error injection
   // ===========================================================================
   // An armed injection waits for the next read of a written entry, so that
-  // every injection is decoded and counted.
+  // every injection is decoded and counted. The bit choice is static while
+  // armed, so the mask is registered to keep its compares off the decoders.
   logic              inject_arm_q;
   logic              pending_root;
   logic              pending_link;
@@ -87,13 +88,14 @@ module usk_equiv_table
   logic              root_read_live;
   logic              link_read_live;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int position = 0; position < 64; position++) begin
-      inject_bits[position] = (inject.bit_a == 10'(position)) ||
+      inject_bits[position] <= (inject.bit_a == 10'(position)) ||
           (inject.double_bit && (inject.bit_b == 10'(position)));
     end
-    inject_mask = inject_bits[CODE_W-1:0];
   end
+
+  assign inject_mask = inject_bits[CODE_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,6 +124,8 @@ module usk_equiv_table
   logic   [LABEL_W-1:0] flat_raddr;
   logic   [LABEL_W-1:0] flat_wparent;
   logic   [ RANK_W-1:0] flat_wrank;
+  logic                 root_write;
+  logic   [LABEL_W-1:0] root_waddr;
   entry_t               root_wentry;
   logic   [ CODE_W-1:0] root_wcode;
   logic                 flat_read_next;
@@ -139,8 +143,23 @@ module usk_equiv_table
   logic                 flat_stage_valid;
   logic                 flat_stage_merged;
   logic                 flat_stage_written;
+  logic                 flat_forwarded;
 
-  assign root_wentry = '{parent: flat_wparent, rank: flat_wrank};
+  // Flatten writes are registered on their way to the root array, which
+  // keeps the read, decode and encode of one entry out of a single cycle. The
+  // flatten forwards the write that is still waiting here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_write <= 1'b0;
+    end else begin
+      root_write <= flat_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    root_waddr  <= flat_waddr;
+    root_wentry <= '{parent: flat_wparent, rank: flat_wrank};
+  end
 
   usk_secded_enc #(
       .DATA_W(DATA_W)
@@ -162,13 +181,13 @@ module usk_equiv_table
       .re   (root_re),
       .raddr(root_raddr),
       .rdata(root_code),
-      .we   (flat_we),
-      .waddr(flat_waddr),
+      .we   (root_write),
+      .waddr(root_waddr),
       .wdata(root_wcode)
   );
 
   assign root_read_live = (root_stage_valid && root_stage_merged && !root_stage_early) ||
-      (flat_stage_valid && flat_stage_merged);
+      (flat_stage_valid && flat_stage_merged && !flat_forwarded);
 
   usk_secded_dec #(
       .DATA_W(DATA_W)
@@ -279,10 +298,20 @@ module usk_equiv_table
     end
   end
 
-  assign eqt.link_merged = link_stage_merged;
-  assign eqt.link_parent = link_entry.parent;
-  assign eqt.link_rank   = link_entry.rank;
-  assign eqt.link_poison = link_read_live && link_double;
+  // Link lookup answer, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eqt.link_merged <= 1'b0;
+      eqt.link_parent <= '0;
+      eqt.link_rank   <= '0;
+      eqt.link_poison <= 1'b0;
+    end else begin
+      eqt.link_merged <= link_stage_merged;
+      eqt.link_parent <= link_entry.parent;
+      eqt.link_rank   <= link_entry.rank;
+      eqt.link_poison <= link_read_live && link_double;
+    end
+  end
 
   // ===========================================================================
   // Error pulses
@@ -337,6 +366,7 @@ module usk_equiv_table
       .table_parent  (root_entry.parent),
       .table_rank    (root_entry.rank),
       .table_poison  (flat_stage_merged && (root_double || !flat_stage_written)),
+      .table_forward (flat_forwarded),
       .table_we      (flat_we),
       .table_waddr   (flat_waddr),
       .table_wparent (flat_wparent),

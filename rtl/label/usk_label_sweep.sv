@@ -140,7 +140,7 @@ module usk_label_sweep
   assign upper_done = passed == upper_count;
 
   // ===========================================================================
-  // Upper run window: link lookup (2), next (1) and head (0)
+  // Upper run window: link request (3), answer (2), next (1) and head (0)
   // ===========================================================================
   logic           u1_valid;
   usk_lab_upper_t u1_info;
@@ -151,11 +151,19 @@ module usk_label_sweep
   logic           u2_poison;
   usk_lab_upper_t u2_info;
   label_rank_t    u2_held;
-  merge_ev_t      u2_miss_a;
-  merge_ev_t      u2_miss_b;
   label_rank_t    u2_now;
+  logic           u2_link_poison;
   logic           u2_move;
-  logic           u2_load;
+  logic           u3_valid;
+  logic           u3_new;
+  logic           u3_fresh;
+  logic           u3_poison;
+  usk_lab_upper_t u3_info;
+  label_rank_t    u3_held;
+  label_rank_t    u3_now;
+  logic           u3_link_poison;
+  logic           u3_move;
+  logic           u3_load;
 
   logic           u0_valid;
   // The head's live label and rank are kept in u0_star
@@ -167,14 +175,31 @@ module usk_label_sweep
   merge_ev_t      decision;
   merge_ev_t      merge_q;
 
-  // The link read misses the merge written in its own cycle and the one
-  // decided in that cycle, so both are kept and replayed on the answer.
+  // A link answer arrives two cycles after its request. It misses the merge
+  // written in the request cycle and the decisions of that cycle and the
+  // next, so all three are kept and replayed on the answer.
+  label_rank_t    ask_base;
+  merge_ev_t      ask_miss_a;
+  merge_ev_t      ask_miss_b;
+  label_rank_t    answer_base;
+  merge_ev_t      answer_miss_a;
+  merge_ev_t      answer_miss_b;
+  merge_ev_t      answer_miss_c;
+  label_rank_t    answer_now;
+
   always_comb begin
     label_rank_t base;
-    base = '{u2_info.root, u2_info.rank};
+    base = answer_base;
     if (link_merged) base = '{link_parent, link_rank};
-    u2_now = u2_fresh ? follow(follow(base, u2_miss_a), u2_miss_b) : u2_held;
+    answer_now = follow(follow(follow(base, answer_miss_a), answer_miss_b), answer_miss_c);
   end
+
+  // The answer lands in slot 3 when its run has not moved on since the
+  // request, otherwise in slot 2
+  assign u3_now         = u3_fresh ? answer_now : u3_held;
+  assign u3_link_poison = u3_fresh ? link_poison : u3_poison;
+  assign u2_now         = u2_fresh ? answer_now : u2_held;
+  assign u2_link_poison = u2_fresh ? link_poison : u2_poison;
 
   // ===========================================================================
   // Sweep step
@@ -358,13 +383,32 @@ module usk_label_sweep
     end
   end
 
+  // A merge source is always the running label or one of the two upper roots,
+  // so their stored bits are read ahead and the decision only picks one. The
+  // last choice, label zero, is the source of an empty decision.
+  logic stored_v;
+  logic stored_u0;
+  logic stored_u1;
+  logic stored_pick;
+
+  assign stored_v  = stored[v_label];
+  assign stored_u0 = stored[u0_star.label];
+  assign stored_u1 = stored[u1_star.label];
+
+  always_comb begin
+    if (decision.source == v_label) stored_pick = stored_v;
+    else if (decision.source == u0_star.label) stored_pick = stored_u0;
+    else if (decision.source == u1_star.label) stored_pick = stored_u1;
+    else stored_pick = stored[NO_LABEL];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_q        <= '0;
       merge_stored_q <= 1'b0;
     end else begin
       merge_q        <= decision;
-      merge_stored_q <= stored[decision.source];
+      merge_stored_q <= stored_pick;
     end
   end
 
@@ -449,25 +493,29 @@ module usk_label_sweep
   // ===========================================================================
   assign u1_move     = u1_valid && (!u0_valid || do_pass);
   assign u2_move     = u2_valid && (!u1_valid || u1_move);
-  assign u2_load     = (state == ST_SWEEP) && upper_valid && (!u2_valid || u2_move);
-  assign upper_ready = u2_load;
-  assign link_req    = u2_load && (upper_data.root != NO_LABEL);
+  assign u3_move     = u3_valid && (!u2_valid || u2_move);
+  assign u3_load     = (state == ST_SWEEP) && upper_valid && (!u3_valid || u3_move);
+  assign upper_ready = u3_load;
+  assign link_req    = u3_load && (upper_data.root != NO_LABEL);
   assign link_label  = upper_data.root;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      u3_valid <= 1'b0;
+      u3_new   <= 1'b0;
+      u3_fresh <= 1'b0;
       u2_valid <= 1'b0;
       u2_fresh <= 1'b0;
       u1_valid <= 1'b0;
       u0_valid <= 1'b0;
     end else begin
-      if (u2_load) begin
-        u2_valid <= 1'b1;
-        u2_fresh <= 1'b1;
-      end else begin
-        u2_fresh <= 1'b0;
-        if (u2_move) u2_valid <= 1'b0;
-      end
+      if (u3_load) u3_valid <= 1'b1;
+      else if (u3_move) u3_valid <= 1'b0;
+      u3_new   <= u3_load;
+      u3_fresh <= u3_new && !u3_move;
+      if (u3_move) u2_valid <= 1'b1;
+      else if (u2_move) u2_valid <= 1'b0;
+      u2_fresh <= u3_move && u3_new;
       if (u2_move) u1_valid <= 1'b1;
       else if (u1_move) u1_valid <= 1'b0;
       if (u1_move) u0_valid <= 1'b1;
@@ -476,19 +524,32 @@ module usk_label_sweep
   end
 
   always_ff @(posedge clk) begin
-    if (u2_load) begin
-      u2_poison <= 1'b0;
-      u2_info   <= upper_data;
-      u2_miss_a <= merge_q;
-      u2_miss_b <= decision;
+    ask_base      <= '{upper_data.root, upper_data.rank};
+    ask_miss_a    <= merge_q;
+    ask_miss_b    <= decision;
+    answer_base   <= ask_base;
+    answer_miss_a <= ask_miss_a;
+    answer_miss_b <= ask_miss_b;
+    answer_miss_c <= decision;
+  end
+
+  always_ff @(posedge clk) begin
+    if (u3_load) u3_info <= upper_data;
+    u3_held   <= follow(u3_now, decision);
+    u3_poison <= u3_link_poison;
+    if (u3_move) begin
+      u2_info   <= u3_info;
+      u2_held   <= follow(u3_now, decision);
+      u2_poison <= u3_link_poison;
+    end else begin
+      u2_held   <= follow(u2_now, decision);
+      u2_poison <= u2_link_poison;
     end
-    u2_held <= follow(u2_now, decision);
-    if (u2_fresh && !u2_load) u2_poison <= link_poison;
     if (u2_move) begin
       u1_info        <= u2_info;
-      u1_info.poison <= u2_info.poison || (u2_fresh ? link_poison : u2_poison);
+      u1_info.poison <= u2_info.poison || u2_link_poison;
       // An uncorrectable link drops the upper run from the sweep
-      if (u2_fresh ? link_poison : u2_poison) u1_info.root <= NO_LABEL;
+      if (u2_link_poison) u1_info.root <= NO_LABEL;
       u1_star <= follow(u2_now, decision);
     end else begin
       u1_star <= follow(u1_star, decision);
