@@ -86,8 +86,8 @@ module usk_dma_ring
   // ===========================================================================
   // Ring limits
   // ===========================================================================
-  // The full flag trails a pointer change by two cycles, so a camera that has
-  // just moved its pointer waits for it to settle before the next decision.
+  // The full flag trails a pointer change by two cycles, so after a camera
+  // has moved its pointer, records wait for it to settle.
   // During reset the limits are loaded for pointer zero, so that a record
   // offered in the first cycle after reset sees a settled flag.
   always_ff @(posedge clk) begin
@@ -114,25 +114,20 @@ module usk_dma_ring
   logic              entry_skip;
   logic              entry_write;
   logic              entry_drop;
-  logic              entry_hold;
   logic              take;
   logic              take_write;
   logic              take_drop;
 
-  assign entry_cam   = rec_entry.cam;
-  assign entry_slot  = rec_entry.slot;
-  assign entry_end   = rec_entry.kind == ENTRY_FRAME_END;
-  assign entry_skip  = halted[entry_cam] || discard[entry_slot];
-  assign entry_write = !entry_skip && !ring_full[entry_cam];
-  assign entry_drop  = !entry_skip && ring_full[entry_cam];
-  assign entry_hold  = !entry_skip && settle[entry_cam] != '0;
+  assign entry_cam     = rec_entry.cam;
+  assign entry_slot    = rec_entry.slot;
+  assign entry_end     = rec_entry.kind == ENTRY_FRAME_END;
+  assign entry_skip    = halted[entry_cam] || discard[entry_slot];
+  assign entry_write   = !entry_skip && !ring_full[entry_cam];
+  assign entry_drop    = !entry_skip && ring_full[entry_cam];
 
-  always_comb begin
-    rec_ready = 1'b0;
-    if (entry_skip) rec_ready = 1'b1;
-    else if (!entry_hold && entry_write) rec_ready = issue_room;
-    else if (!entry_hold && entry_drop) rec_ready = !full_busy;
-  end
+  // Ready is formed from state alone, never from the entry, so it waits until
+  // an entry of any camera could be taken.
+  assign rec_ready     = (settle == '0) && issue_room && !full_busy;
 
   assign take          = rec_valid && rec_ready;
   assign take_write    = take && entry_write;
