@@ -38,6 +38,7 @@ UNITS = [
     ("regs",          r"rtl/regs/",                                "regs",           "-"),
     ("gray_stage",    r"rtl/gray/",                                "gray",           "gray"),
     ("morph",         r"rtl/morph/",                               "morph",          "morph"),
+    ("histogram",     r"rtl/hist/",                                "-",              "-"),
 ]
 
 EXCLUDED_DIRS = ("rtl/pkg/", "rtl/if/", "rtl/chk/", "rtl/top/")
