@@ -9,12 +9,13 @@ JOBS        ?= $(shell nproc)
 TOP         := usk_top
 
 # Shipped builds and their options
-# The default build has every option on. Until the histogram and the label
-# image are built, the build "stages" stands in for it with the gray stage and
-# the morphology on.
-BUILDS       := minimal stages
+# The default build has every option on. Until the label image is built, the
+# build "stats" stands in for it with every other option on, and the build
+# "stages" keeps the gray stage and the morphology without the histogram.
+BUILDS       := minimal stages stats
 DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
 DEFS_stages  := USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
+DEFS_stats   := USK_LABEL_IMAGE=0
 DEFS_default :=
 
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))

@@ -17,6 +17,7 @@ rtl/if/usk_slot_if.sv
 -f rtl/morph.f
 -f rtl/gray.f
 -f rtl/pixel.f
+-f rtl/hist.f
 -f rtl/label.f
 -f rtl/feat.f
 -f rtl/dma.f

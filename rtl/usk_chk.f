@@ -14,6 +14,7 @@ rtl/chk/usk_skid_chk.sv
 rtl/chk/usk_row_window_chk.sv
 rtl/chk/usk_gray_stage_chk.sv
 rtl/chk/usk_morph_chk.sv
+rtl/chk/usk_histogram_chk.sv
 rtl/chk/usk_context_bind.sv
 rtl/chk/usk_feat_bind.sv
 rtl/chk/usk_ingress_bind.sv
@@ -23,3 +24,4 @@ rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_record_dma_bind.sv
 rtl/chk/usk_regs_bind.sv
 rtl/chk/usk_gray_morph_bind.sv
+rtl/chk/usk_hist_bind.sv

@@ -129,7 +129,10 @@ module tb_core;
       .done      (done),
       .slots     (slots),
       .rec       (rec),
-      .free      (free)
+      .free      (free),
+      .hist_valid(1'b0),
+      .hist_ready(),
+      .hist_entry('0)
   );
 
   // ===========================================================================

@@ -13,7 +13,8 @@ module usk_context
           usk_slot_if.ctx                 slots,
     input logic                           overflow_valid,
     input logic             [  CAM_W-1:0] overflow_cam,
-    input logic             [  SEQ_W-1:0] overflow_seq
+    input logic             [  SEQ_W-1:0] overflow_seq,
+    input logic                           hist_free
 );
 
   // ===========================================================================
@@ -151,7 +152,8 @@ module usk_context
   logic                 free_any;
 
   // The commit owns the read port in its read cycle. A register read waits.
-  assign commit_read = (commit_state == C_IDLE) && commit.req && free_any;
+  // A commit also waits for a free histogram buffer.
+  assign commit_read = (commit_state == C_IDLE) && commit.req && free_any && hist_free;
   assign csr_write   = csr.req && !csr_busy && csr.write && csr_hit;
   assign csr_read    = csr.req && !csr_busy && !csr.write && csr_hit && !commit_read;
 

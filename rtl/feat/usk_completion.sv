@@ -5,16 +5,23 @@
 module usk_completion
   import usk_pkg::*;
 #(
-    parameter int unsigned ECC_SOURCES = 2
+    parameter int unsigned ECC_SOURCES = 2,
+    parameter bit          HISTOGRAM   = 1'b0
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic            [ECC_SOURCES-1:0] ecc_corr,
-    input logic            [ECC_SOURCES-1:0] ecc_uncorr,
-          usk_done_if.dst                    done,
-          usk_slot_if.user                   slots,
-          usk_rec_if.src                     rec,
-          usk_free_if.src                    free
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic            [ECC_SOURCES-1:0] ecc_corr,
+    input  logic            [ECC_SOURCES-1:0] ecc_uncorr,
+           usk_done_if.dst                    done,
+           usk_slot_if.user                   slots,
+           usk_rec_if.src                     rec,
+           usk_free_if.src                    free,
+    // Histogram records are taken only when HISTOGRAM is set
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                              hist_valid,
+    output logic                              hist_ready,
+    input  usk_rec_entry_t                    hist_entry
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned QUEUE_DEPTH = 256;
@@ -24,6 +31,7 @@ module usk_completion
   localparam int unsigned END_RECORDS_W = 24;
   localparam int unsigned END_BYTE_W = 8;
   localparam int unsigned ECC_STEP_W = $clog2(ECC_SOURCES + 1);
+  localparam int unsigned HIST_COUNT_W = $clog2(HIST_RECS + 1);
 
   // ===========================================================================
   // ECC event counts
@@ -162,12 +170,30 @@ module usk_completion
     end
   end
 
+  // A frame end first passes the frame's histogram records from the
+  // histogram unit into the queue, then its own record.
+  logic                    hist_phase;
+  logic [HIST_COUNT_W-1:0] hist_sent;
+
+  assign hist_phase = HISTOGRAM && c2_valid && c2_frame_end && hist_sent != HIST_COUNT_W'(HIST_RECS);
+  assign hist_ready = hist_phase && push_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_sent <= '0;
+    end else if (c2_complete) begin
+      hist_sent <= '0;
+    end else if (hist_valid && hist_ready) begin
+      hist_sent <= hist_sent + 1'b1;
+    end
+  end
+
   // The free waits for the push, so a label never returns before its record
   // is in the queue. It can go in the same cycle as the push.
-  assign push_valid = c2_valid && !c2_drop && !c2_pushed;
+  assign push_valid = hist_phase ? hist_valid : c2_valid && !c2_drop && !c2_pushed;
   assign free.valid  = c2_valid && !c2_frame_end && !c2_freed && (c2_drop || c2_pushed || push_ready);
   assign free.label = c2_label;
-  assign push_done = c2_drop || c2_pushed || push_ready;
+  assign push_done = !hist_phase && (c2_drop || c2_pushed || push_ready);
   assign free_done = c2_frame_end || c2_freed || free.ready;
   assign c2_complete = c2_valid && push_done && free_done;
 
@@ -179,7 +205,7 @@ module usk_completion
       c2_pushed <= 1'b0;
       c2_freed  <= 1'b0;
     end else begin
-      if (push_valid && push_ready) c2_pushed <= 1'b1;
+      if (push_valid && push_ready && !hist_phase) c2_pushed <= 1'b1;
       if (free.valid && free.ready) c2_freed <= 1'b1;
     end
   end
@@ -225,6 +251,7 @@ module usk_completion
     end_status                   = c2_info.status;
     end_status.truncated         = c2_info.status.truncated || c2_end_info.truncated;
     end_status.overflowed        = c2_info.status.overflowed || c2_end_info.overflowed;
+    end_status.histogram         = HISTOGRAM;
 
     end_rec                      = '0;
     end_rec.flags.kind           = KIND_FRAME_END;
@@ -247,7 +274,9 @@ module usk_completion
     push_entry.slot              = c2_slot;
     push_entry.cam               = c2_info.tag.cam;
     push_entry.seq               = c2_info.tag.seq;
-    if (c2_frame_end) begin
+    if (hist_phase) begin
+      push_entry = hist_entry;
+    end else if (c2_frame_end) begin
       push_entry.kind = ENTRY_FRAME_END;
       push_entry.data = end_rec;
     end else begin

@@ -51,12 +51,8 @@ module usk_top
   // ===========================================================================
   // Build options
   // ===========================================================================
-  // The gray histogram and the label image are not built yet. Either option
-  // set stops elaboration here, so that no build can leave out a stage it
-  // claims to have.
-  if (GRAY_STATS) begin : g_no_gray_stats
-    $error("USK_GRAY_STATS=1 selects the gray histogram, which is not built");
-  end
+  // The label image is not built yet. The option set stops elaboration here,
+  // so that no build can leave out a stage it claims to have.
   if (LABEL_IMAGE) begin : g_no_label_image
     $error("USK_LABEL_IMAGE=1 selects the label image output, which is not built");
   end
@@ -149,17 +145,24 @@ module usk_top
       .rst_n(rst_n)
   );
 
-  usk_cam_cfg_t  [CAMERAS-1:0] cam_cfg;
-  usk_cam_stat_t [CAMERAS-1:0] cam_stat;
-  logic          [CAMERAS-1:0] cam_trunc_pub;
-  logic          [CAMERAS-1:0] frame_start;
-  logic          [CAMERAS-1:0] frame_trunc;
-  usk_inject_t                 inject;
-  logic                        inject_done;
-  logic                        table_ecc_corr;
-  logic                        table_ecc_uncorr;
-  logic                        store_ecc_corr;
-  logic                        store_ecc_uncorr;
+  usk_cam_cfg_t   [CAMERAS-1:0] cam_cfg;
+  usk_cam_stat_t  [CAMERAS-1:0] cam_stat;
+  logic           [CAMERAS-1:0] cam_trunc_pub;
+  logic           [CAMERAS-1:0] frame_start;
+  logic           [CAMERAS-1:0] frame_trunc;
+  usk_inject_t                  inject;
+  logic                         inject_done;
+  logic                         table_ecc_corr;
+  logic                         table_ecc_uncorr;
+  logic                         store_ecc_corr;
+  logic                         store_ecc_uncorr;
+  logic                         hist_free;
+  logic                         hist_valid;
+  // Left open when the histogram is not built
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         hist_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  usk_rec_entry_t               hist_entry;
 
   // ===========================================================================
   // Ingress and contexts
@@ -190,7 +193,8 @@ module usk_top
       .slots         (slots),
       .overflow_valid(labeler_err.valid && labeler_err.err.code == ERR_EXHAUSTED),
       .overflow_cam  (labeler_err.err.cam),
-      .overflow_seq  (labeler_err.err.seq)
+      .overflow_seq  (labeler_err.err.seq),
+      .hist_free     (hist_free)
   );
 
   // ===========================================================================
@@ -220,6 +224,30 @@ module usk_top
       .slots  (slots),
       .lut_csr(lut_csr)
   );
+
+  // The histogram counts the raw gray at the classifier input
+  if (GRAY_STATS) begin : g_histogram
+    usk_histogram u_histogram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .pixel_valid  (gray_beat.valid),
+        .pixel_ready  (gray_beat.ready),
+        .pixel        (gray_beat.data.base),
+        .commit_valid (commit.ack),
+        .commit_slot  (commit.slot),
+        .buffer_free  (hist_free),
+        .slots        (slots),
+        .release_valid(slots.release_valid),
+        .release_slot (slots.release_slot),
+        .rec_valid    (hist_valid),
+        .rec_ready    (hist_ready),
+        .rec_entry    (hist_entry)
+    );
+  end else begin : g_no_histogram
+    assign hist_free  = 1'b1;
+    assign hist_valid = 1'b0;
+    assign hist_entry = '0;
+  end
 
   if (MORPH) begin : g_morph
     usk_morph u_morph (
@@ -299,7 +327,8 @@ module usk_top
   // Completion and record DMA
   // ===========================================================================
   usk_completion #(
-      .ECC_SOURCES(2)
+      .ECC_SOURCES(2),
+      .HISTOGRAM  (GRAY_STATS)
   ) u_completion (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -308,7 +337,10 @@ module usk_top
       .done      (done),
       .slots     (slots),
       .rec       (rec),
-      .free      (free)
+      .free      (free),
+      .hist_valid(hist_valid),
+      .hist_ready(hist_ready),
+      .hist_entry(hist_entry)
   );
 
   usk_record_dma u_record_dma (

@@ -64,7 +64,10 @@ module tb_feat;
       .done      (done_if.dst),
       .slots     (slot_if.user),
       .rec       (rec_if.src),
-      .free      (free_if.src)
+      .free      (free_if.src),
+      .hist_valid(1'b0),
+      .hist_ready(),
+      .hist_entry('0)
   );
 
   // ===========================================================================

@@ -132,7 +132,8 @@ module usk_ingress_tb;
       .slots         (slots.ctx),
       .overflow_valid(1'b0),
       .overflow_cam  ('0),
-      .overflow_seq  ('0)
+      .overflow_seq  ('0),
+      .hist_free     (1'b1)
   );
 
   // ===========================================================================

@@ -1,0 +1,102 @@
+// =============================================================================
+// usk_histogram_chk.sv : histogram buffer, port and output assertions
+// =============================================================================
+
+module usk_histogram_chk
+  import usk_pkg::*;
+#(
+    parameter int unsigned BUFFERS = 2,
+    parameter int unsigned BUF_W   = 1
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     commit_valid,
+    input logic                                     buffer_free,
+    input logic                                     release_valid,
+    input logic           [ SLOT_W-1:0]             release_slot,
+    input logic           [BUFFERS-1:0]             held,
+    input logic           [BUFFERS-1:0][SLOT_W-1:0] owner,
+    input logic                                     swept,
+    input logic                                     end_seen,
+    input logic           [  BUF_W-1:0]             end_buffer,
+    input logic                                     waiting,
+    input logic           [  BUF_W-1:0]             waiting_buffer,
+    input logic                                     summing,
+    input logic           [  BUF_W-1:0]             sum_buffer,
+    input logic                                     sum_read,
+    input logic           [BUFFERS-1:0]             count_access,
+    input logic           [  LANES-1:0]             forward_near,
+    input logic           [  LANES-1:0]             forward_far,
+    input logic                                     rec_valid,
+    input logic                                     rec_ready,
+    input usk_rec_entry_t                           rec_entry
+);
+
+  // ===========================================================================
+  // Buffer ownership
+  // ===========================================================================
+  commit_has_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> swept && !(&held));
+
+  free_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_free |-> swept);
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+    // A buffer is given back only after its sum and records are done
+    release_after_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && held[b] && owner[b] == release_slot |->
+        !(summing && sum_buffer == BUF_W'(b)) && !(waiting && waiting_buffer == BUF_W'(b)) &&
+        !(rec_valid && rec_entry.slot == release_slot));
+
+    frame_end_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      end_seen && end_buffer == BUF_W'(b) |-> held[b]);
+
+    // The count pipeline and the sum never share a buffer
+    no_shared_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sum_read && sum_buffer == BUF_W'(b) |-> !count_access[b]);
+
+    count_held :
+    assert property (@(posedge clk) disable iff (!rst_n) count_access[b] |-> held[b]);
+  end
+
+  // ===========================================================================
+  // Sum order
+  // ===========================================================================
+  single_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) end_seen |-> !waiting);
+
+  waiting_not_summed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_seen && summing |-> end_buffer != sum_buffer);
+
+  // Repeated bins one and two cycles apart
+  near_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) |forward_near);
+
+  far_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) |(forward_far & ~forward_near));
+
+  // A sum running while the next frame counts
+  sum_beside_count :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_read && (|count_access));
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+  rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec_entry
+  ));
+
+  rec_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid |-> rec_entry.kind == ENTRY_HISTOGRAM);
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !rec_valid && !buffer_free);
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/hist/usk_histogram.sv
