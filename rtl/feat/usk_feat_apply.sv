@@ -34,7 +34,8 @@ module usk_feat_apply
   logic      [ SPLITS-1:0] mid_carry;
   usk_high_t               mid_old_high;
   usk_high_t               mid_delta_high;
-  logic                    mid_chain;
+  usk_high_t               mid_other_high;
+  logic                    mid_takes_out;
   usk_frec_t               capture;
   usk_frec_t [HISTORY-1:0] history_rec;
 
@@ -45,6 +46,9 @@ module usk_feat_apply
   usk_frec_t               delta_rec;
   usk_frec_t               low_rec;
   logic      [ SPLITS-1:0] low_carry;
+  logic                    forward;
+  logic                    chain;
+  usk_high_t               delta_high_early;
 
   always_comb begin
     old_rec        = ram_rec;
@@ -66,6 +70,17 @@ module usk_feat_apply
 
     low_rec        = frec_combine_low(old_rec, delta_rec, low_carry);
     low_rec.poison = low_rec.poison || in_ctl.poison;
+
+    // High halves known now
+    forward        = in_select[SRC_MID] && !in_ctl.fresh;
+    chain          = in_ctl.chain && in_ctl.kind != OP_ADD;
+    if (in_ctl.kind == OP_ADD) begin
+      delta_high_early = frec_high(in_delta);
+    end else if (chain && !in_adjacent) begin
+      delta_high_early = frec_high(capture);
+    end else begin
+      delta_high_early = '0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -79,28 +94,35 @@ module usk_feat_apply
   always_ff @(posedge clk) begin
     if (in_valid) begin
       mid_ctl        <= in_ctl;
-      mid_forward    <= in_select[SRC_MID] && !in_ctl.fresh;
-      mid_chain      <= in_ctl.chain && in_ctl.kind != OP_ADD;
+      mid_forward    <= forward;
+      mid_takes_out  <= forward || (chain && in_adjacent);
       mid_rec        <= low_rec;
       mid_carry      <= low_carry;
       mid_old_high   <= frec_high(old_rec);
-      mid_delta_high <= (in_ctl.kind == OP_ADD) ? frec_high(in_delta) : '0;
+      mid_delta_high <= delta_high_early;
+      mid_other_high <= forward ? delta_high_early : frec_high(old_rec);
     end
   end
 
   // ===========================================================================
   // Second stage
   // ===========================================================================
-  usk_high_t old_high;
-  usk_high_t delta_high;
+  usk_high_t out_high;
+  usk_high_t plain_sum;
+  usk_high_t out_sum;
   usk_high_t high_sum;
 
+  // Both sums are formed and the result is picked after the adders, to keep
+  // the select off the loop from out_rec back to itself. A chained update
+  // right behind its loser reads the loser's result from out_rec, which holds
+  // the same value as capture in that cycle.
   always_comb begin
-    old_high   = mid_forward ? frec_high(out_rec) : mid_old_high;
-    delta_high = mid_chain ? frec_high(capture) : mid_delta_high;
+    out_high = frec_high(out_rec);
     for (int i = 0; i < SPLITS; i++) begin
-      high_sum[i] = old_high[i] + delta_high[i] + HIGH_W'(mid_carry[i]);
+      plain_sum[i] = mid_old_high[i] + mid_delta_high[i] + HIGH_W'(mid_carry[i]);
+      out_sum[i]   = out_high[i] + mid_other_high[i] + HIGH_W'(mid_carry[i]);
     end
+    high_sum = mid_takes_out ? out_sum : plain_sum;
   end
 
   always_ff @(posedge clk) begin
