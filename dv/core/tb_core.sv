@@ -147,6 +147,15 @@ module tb_core;
   int     rec_ready_pct;
   bit     exhaust_mode;
   longint watchdog_cycles;
+  longint stall_cycles;
+  longint last_progress;
+
+  // Progress is any handshake on the run stream, featop, done or record path
+  always @(posedge clk) begin
+    if (!rst_n || (run_in.valid && run_in.ready) || (runs.valid && runs.ready) ||
+        (featop.valid && featop.ready) || (done.valid && done.ready) || (rec.valid && rec.ready))
+      last_progress <= cycle;
+  end
 
   function automatic void fail(string msg);
     if (errors == 0) first_error = msg;
@@ -1291,6 +1300,7 @@ module tb_core;
     exhaust_mode    = 1'b0;
     enc_opts        = '{lazy: 1'b0, piece_pct: 0, marker_pct: 0};
     watchdog_cycles = 2000000;
+    stall_cycles    = 200000;
     row_due         = 0;
     max_lag         = 0;
     input_stalls    = 0;
@@ -1313,6 +1323,7 @@ module tb_core;
     foreach (slot_busy[i]) slot_busy[i] = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "u_shape";
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("stall=%d", stall_cycles));
     trace = $test$plusargs("trace");
 
     repeat (5) @(posedge clk);
@@ -1322,10 +1333,11 @@ module tb_core;
     fork
       run_test();
       begin
-        while (cycle < watchdog_cycles) @(posedge clk);
+        while (cycle < watchdog_cycles && cycle - last_progress < stall_cycles) @(posedge clk);
         fail($sformatf(
-             "watchdog after %0d cycles: %0d of %0d frames done, %0d transfers unsent",
+             "watchdog after %0d cycles, %0d without progress: %0d of %0d frames done, %0d transfers unsent",
              cycle,
+             cycle - last_progress,
              frames_done,
              frames_sent,
              feed.size()

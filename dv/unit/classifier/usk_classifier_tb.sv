@@ -9,6 +9,7 @@ module usk_classifier_tb;
   // Settings
   // ===========================================================================
   localparam int unsigned WATCHDOG = 500000;
+  localparam int unsigned CSR_WATCHDOG = 1000;
   localparam int unsigned LUT_SIZE = 4096;
   localparam int unsigned WIDTH = 64;
   localparam int unsigned ROWS = 16;
@@ -144,12 +145,22 @@ module usk_classifier_tb;
 
   task automatic csr_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
+    int waited;
     @(negedge clk);
     csr.req   = 1'b1;
     csr.write = write;
     csr.addr  = addr;
     csr.wdata = wdata;
-    do @(negedge clk); while (!csr.ack);
+    waited    = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > CSR_WATCHDOG) begin
+        $display("FAIL %0t register access at %h not acknowledged in %0d cycles", $time, addr,
+                 CSR_WATCHDOG);
+        $fatal(1, "register access hangs");
+      end
+    end while (!csr.ack);
     rdata = csr.rdata;
     err   = csr.err;
     @(posedge clk);

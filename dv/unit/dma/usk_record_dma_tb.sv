@@ -866,6 +866,30 @@ module usk_record_dma_tb;
     if (err_q.size() != 0) fail("queued: unexpected error logged");
   endtask
 
+  // Write data waits for its address, so a held address channel uses up both
+  // queues and the ring must hold its records until the channel opens.
+  task automatic test_aw_hold();
+    int first;
+    $display("test aw_hold: address channel held, then opened");
+    aw_stall = 100;
+    w_stall  = 0;
+    b_stall  = 0;
+    lat_min  = 1;
+    lat_max  = 8;
+    src_gap  = 0;
+    reset_all(64);
+    first = f_count;
+    send_frame(0, 20);
+    send_frame(1, 4);
+    repeat (400) @(posedge clk);
+    aw_stall = 0;
+    wait_idle();
+    for (int f = first; f < f_count; f++) begin
+      if (!f_published[f]) fail($sformatf("aw_hold: frame %0d not published", f));
+    end
+    if (err_q.size() != 0) fail("aw_hold: unexpected error logged");
+  endtask
+
   task automatic test_throughput();
     int  first;
     real per_record;
@@ -908,6 +932,7 @@ module usk_record_dma_tb;
     if (name == "all" || name == "stray") test_stray();
     if (name == "all" || name == "reset") test_reset();
     if (name == "all" || name == "queued") test_queued();
+    if (name == "all" || name == "aw_hold") test_aw_hold();
     if (name == "all" || name == "throughput") test_throughput();
     if (errors == 0) $display("PASS usk_record_dma_tb %s", name);
     else $display("FAIL usk_record_dma_tb %s: %0d errors", name, errors);

@@ -10,6 +10,7 @@ module usk_ingress_tb;
   // ===========================================================================
   localparam int unsigned TIMEOUT = 300;
   localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned CSR_WATCHDOG = 1000;
   localparam int unsigned RELEASE_MAX = 200;
   localparam int unsigned BLANK = 32;
   localparam int unsigned FRAME_GAP = 2500;
@@ -20,7 +21,8 @@ module usk_ingress_tb;
     FAULT_LONG,
     FAULT_EARLY,
     FAULT_EXTRA,
-    FAULT_TIMEOUT
+    FAULT_TIMEOUT,
+    FAULT_LONG_EARLY
   } fault_e;
 
   typedef enum int {
@@ -173,12 +175,21 @@ module usk_ingress_tb;
 
   task automatic csr_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata);
+    int waited;
     @(negedge clk);
     csr.req   = 1'b1;
     csr.write = write;
     csr.addr  = addr;
     csr.wdata = wdata;
-    do @(negedge clk); while (!csr.ack);
+    waited    = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > CSR_WATCHDOG) begin
+        $display("FAIL: register access at %h not acknowledged in %0d cycles", addr, CSR_WATCHDOG);
+        $fatal(1, "register access hangs");
+      end
+    end while (!csr.ack);
     rdata = csr.rdata;
     @(negedge clk);
     csr.req = 1'b0;
@@ -354,6 +365,22 @@ module usk_ingress_tb;
         cam_mode[cam]        = MODE_HUNT;
         cam_hunt_logged[cam] = 1;
         ended                = 1;
+      end else if (fault == FAULT_LONG_EARLY && r == fault_row) begin
+        // A start of frame among the dropped beats of a long line cuts the
+        // frame at the next row
+        push_line(cam, wb + fault_beats, r == 0, 0, line);
+        add_row(f, r, line, wb, 0);
+        add_row(f, r + 1, line, 0, 1);
+        f.cut              = 1;
+        f.cut_row          = r + 1;
+        f.cut_col          = 0;
+        f.status.truncated = 1;
+        f.status.long_line = 1;
+        f.status.early_sof = 1;
+        exp_errors.push_back('{ERR_LONG_LINE, cam, f.seq});
+        exp_errors.push_back('{ERR_EARLY_SOF, cam, f.seq});
+        cam_mode[cam] = MODE_HUNT;
+        ended         = 1;
       end else if (fault == FAULT_LONG && r == fault_row) begin
         push_line(cam, wb + fault_beats, r == 0, 1, line);
         add_row(f, r, line, wb, r == f.height - 1);
@@ -625,7 +652,8 @@ module usk_ingress_tb;
       waited++;
       if (waited > WATCHDOG) begin
         fail("watchdog: traffic does not drain");
-        return;
+        $display("FAIL: no drain in %0d cycles, %0d failures", WATCHDOG, failures);
+        $fatal(1, "traffic does not drain");
       end
       idle = (cam_queue[0].size() + cam_queue[1].size() + cam_queue[2].size() +
               cam_queue[3].size() == 0 && !out.valid) ? idle + 1 : 0;
@@ -702,6 +730,13 @@ module usk_ingress_tb;
     add_frame(2, 0, FAULT_LONG, 1, 3);
     next_sof(2);
     add_frame(2, 0, FAULT_LONG, 3, 1);
+    wait_idle();
+
+    $display("test: long line cut by a start of frame");
+    next_sof(2);
+    add_frame(2, 0, FAULT_LONG_EARLY, 1, 2);
+    next_sof(2);
+    add_frame(2, 0, FAULT_NONE, 0, 0);
     wait_idle();
 
     $display("test: early start of frame");
