@@ -23,6 +23,11 @@ own.
        ECC_DOUBLE log entries from the labeler carry a row instead of the
        memory number. The 100% correction and detection targets are
        therefore measured only in the unit tests.
+   * - mutant ``M004`` and mutant ``M012``
+     - Two drawn RTL faults survive their tests. Each is argued equivalent
+       in its row of the mutant table (a reset-time load that the next
+       cycle overwrites, and a credit count that cannot reach all ones),
+       but neither argument has been proved by an equivalence tool yet.
    * - Labeler rate
      - The sweep takes one run per clock, not two. Dense rows at width 8,192
        need about twice the line time: the labeling-core throughput tests

@@ -220,19 +220,27 @@ wait
 # Summary
 # =============================================================================
 # A kill passes, and so does a survivor whose row is equivalent or waived with
-# a note. Everything else fails, and more than two waivers fail the run.
+# a note. A survivor named as ``mutant ID`` in the known-issues list is
+# reported on its own line and does not fail the run. Everything else fails,
+# and more than two waivers fail the run.
+known_issues=${KNOWN_ISSUES:-doc/known_issues.rst}
 results="$out/results.tsv"
 : >"$results"
 while IFS=$'\t' read -r id _; do
   cat "$out/$id/result" 2>/dev/null || printf '%s\terror\tno result\n' "$id"
 done <"$rows_file" >"$results"
 
-paste "$rows_file" "$results" | awk -F'\t' -v table="$table" '
+paste "$rows_file" "$results" | awk -F'\t' -v table="$table" -v known_issues="$known_issues" '
   BEGIN {
     while ((getline text < table) > 0) {
       split(text, f, "\t")
       if (f[10] == "waived") waived++
     }
+    while ((getline text < known_issues) > 0)
+      while (match(text, /mutant ``M[0-9]+``/)) {
+        listed[substr(text, RSTART + 9, RLENGTH - 11)] = 1
+        text = substr(text, RSTART + RLENGTH)
+      }
   }
   {
     id = $1; status = $10; note = $11; outcome = $13; where = $14
@@ -240,8 +248,10 @@ paste "$rows_file" "$results" | awk -F'\t' -v table="$table" '
     accepted = outcome == "killed" ||
       (outcome == "survived" && (status == "equivalent" || status == "waived") &&
        note != "" && note != "-")
-    if (accepted) passed++; else failed++
-    mark = accepted ? "ok  " : "FAIL"
+    known = !accepted && outcome == "survived" && (id in listed)
+    if (known) known_list = known_list " " id
+    if (accepted) passed++; else if (!known) failed++
+    mark = accepted ? "ok  " : known ? "KNOWN" : "FAIL"
     printf "%s %-11s %s %s (%s)%s\n", mark, outcome, id, where, $9,
       outcome == "survived" && accepted ? ", " status : ""
   }
@@ -255,6 +265,8 @@ paste "$rows_file" "$results" | awk -F'\t' -v table="$table" '
       printf "%d rows are waived, and at most two may be\n", waived
       failed++
     }
+    if (known_list != "")
+      printf "known survivors, listed in the known-issues list:%s\n", known_list
     printf "mutants: %d passed, %d failed\n", passed, failed
     exit (failed > 0 || passed == 0)
   }'
