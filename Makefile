@@ -65,3 +65,4 @@ include tools/synth.mk
 cases:
 	python3 dv/tests/cases/gen_cases.py
 	python3 dv/scripts/expected.py
+include formal.mk

@@ -1,0 +1,10 @@
+-f rtl/usk.f
+-f rtl/usk_chk.f
+formal/usk_fifo_formal_chk.sv
+formal/usk_error_log_formal_chk.sv
+formal/usk_context_formal_chk.sv
+formal/usk_record_dma_formal_chk.sv
+formal/usk_feat_formal_chk.sv
+formal/usk_label_formal_chk.sv
+rtl/chk/usk_formal_bind.sv
+-f dv/tb/tb.f

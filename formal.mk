@@ -1,0 +1,24 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs at small sizes
+# =============================================================================
+
+FORMAL_DIR    ?= $(BUILD_DIR)/formal
+FORMAL_PROOFS := fifo_d4 fifo_d5 error_log_d4 context record_dma feat label
+FORMAL_COVERS := record_dma feat label
+
+.PHONY: formal formal-cover
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-cover: $(addprefix formal-cover-,$(FORMAL_COVERS))
+
+# Each proof runs in its own folder, so they can run side by side
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby
+
+# Reach of the bounded proofs: the step at which each cover is first met
+$(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby cover

@@ -1,0 +1,56 @@
+# =============================================================================
+# feat.sby : feature store and completion at 16 labels, bounded
+# =============================================================================
+
+[tasks]
+bmc: default
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 40
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+# SECDED stand-ins keep the parity trees out of the solver, as nothing is
+# injected. Memories become flops so that unread fields drop out.
+read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=16 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_delta.sv usk_feat_banks.sv usk_feat_apply.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_prop.sv usk_feat_fv.sv 
+prep -top usk_feat_fv
+memory_map
+opt -fast
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+rtl/pkg/usk_pkg.sv
+rtl/if/usk_featop_if.sv
+rtl/if/usk_done_if.sv
+rtl/if/usk_rec_if.sv
+rtl/if/usk_free_if.sv
+rtl/if/usk_slot_if.sv
+rtl/prim/usk_ram_sp_macro.sv
+rtl/prim/usk_ram_sp.sv
+rtl/prim/usk_ram_1r1w_macro.sv
+rtl/prim/usk_ram_1r1w.sv
+formal/abstract/usk_secded_enc.sv
+formal/abstract/usk_secded_dec.sv
+rtl/prim/usk_fifo_flop.sv
+rtl/prim/usk_fifo.sv
+rtl/prim/usk_skid.sv
+rtl/prim/usk_lfsr.sv
+rtl/feat/usk_feat_pkg.sv
+rtl/feat/usk_feat_delta.sv
+rtl/feat/usk_feat_banks.sv
+rtl/feat/usk_feat_apply.sv
+rtl/feat/usk_feature_store.sv
+rtl/feat/usk_comp_format.sv
+rtl/feat/usk_completion.sv
+formal/usk_feat_prop.sv
+formal/usk_feat_fv.sv

@@ -1,0 +1,21 @@
+# =============================================================================
+# fifo_d4.sby : usk_fifo at depth 4, full proof
+# =============================================================================
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top usk_fifo_fv -G WIDTH=3 -G DEPTH=4 usk_pkg.sv usk_fifo_flop.sv usk_fifo.sv usk_ram_1r1w.sv usk_fifo_prop.sv usk_fifo_fv.sv
+prep -top usk_fifo_fv
+
+[files]
+rtl/pkg/usk_pkg.sv
+rtl/prim/usk_fifo_flop.sv
+rtl/prim/usk_fifo.sv
+rtl/prim/usk_ram_1r1w.sv
+formal/usk_fifo_prop.sv
+formal/usk_fifo_fv.sv

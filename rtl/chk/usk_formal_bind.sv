@@ -1,0 +1,95 @@
+// =============================================================================
+// usk_formal_bind.sv : simulation twins of the formal properties
+// =============================================================================
+
+bind usk_fifo usk_fifo_formal_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_formal_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
+bind usk_error_log usk_error_log_formal_chk #(
+    .DEPTH(DEPTH)
+) u_error_log_formal_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .event_valid(event_valid),
+    .event_err  (event_err),
+    .pop        (pop),
+    .count      (count),
+    .lost       (lost),
+    .head       (head),
+    .head_valid (head_valid)
+);
+
+bind usk_context usk_context_formal_chk u_context_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit_req   (commit.req),
+    .commit_ack   (commit.ack),
+    .commit_slot  (commit.slot),
+    .info         (slots.info),
+    .release_valid(slots.release_valid),
+    .release_slot (slots.release_slot)
+);
+
+// Ring indices past RING_SLOTS are never taken as boundaries, so the rings of
+// a test must be smaller.
+bind usk_record_dma usk_record_dma_formal_chk #(
+    .RING_SLOTS(16384)
+) u_record_dma_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rec_valid    (rec.valid),
+    .rec_ready    (rec.ready),
+    .rec_data     (rec.data),
+    .cam_cfg      (cam_cfg),
+    .issue_valid  (u_ring.issue_valid),
+    .issue_cam    (u_ring.issue_cam),
+    .issue_index  (u_ring.issue_index),
+    .cam_stat     (cam_stat),
+    .release_valid(slots.release_valid),
+    .release_slot (slots.release_slot)
+);
+
+bind usk_top usk_label_formal_chk u_label_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .beat_take    (morph_beat.valid && morph_beat.ready),
+    .beat_data    (morph_beat.data),
+    .alloc_take   (eqt.alloc_take),
+    .alloc_label  (eqt.alloc_label),
+    .alloc_rank   (u_labeler.u_sweep.final_rank),
+    .merge_valid  (eqt.merge_valid),
+    .merge_source (eqt.merge_source),
+    .merge_target (eqt.merge_target),
+    .merge_rank   (eqt.merge_rank),
+    .release_valid(u_equiv_table.u_free.merged_valid),
+    .release_label(u_equiv_table.u_free.merged_label),
+    .free_valid   (free.valid && free.ready),
+    .free_label   (free.label),
+    .featop_take  (featop.valid && featop.ready),
+    .featop_data  (featop.data)
+);
+
+bind usk_top usk_feat_formal_chk u_feat_formal_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .featop_take(featop.valid && featop.ready),
+    .featop_data(featop.data),
+    .done_take  (done.valid && done.ready),
+    .done_data  (done.data),
+    .rec_take   (rec.valid && rec.ready),
+    .rec_data   (rec.data),
+    .free_take  (free.valid && free.ready),
+    .free_label (free.label)
+);
