@@ -66,3 +66,4 @@ cases:
 	python3 dv/tests/cases/gen_cases.py
 	python3 dv/scripts/expected.py
 include formal.mk
+include coverage.mk
