@@ -1,0 +1,279 @@
+==================================
+Ustka-CCL Design Review Findings
+==================================
+
+1 Scope
+=======
+
+The plan was reviewed before design work by readers who had no part in it
+and who worked concrete cases through it. A second review and a review of the
+fixes followed. Each finding below names the failing case, its severity, the
+fix now in the design, and the test or run that covers it. The status column
+says what ``make test`` showed for that test in this release.
+
+2 Findings
+==========
+
+The table below lists every finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 25 17 10
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - P1
+     - Serious
+     - With recycled labels, a U-shaped component with label 8 encloses later
+       components labelled 5, 3 and 1. A run below chains 8, 5, 3, 1, and a
+       second run under the right arm reads T(T(8)) = 3, which is no root, so
+       a later merge overwrites T(3) and the component splits.
+     - Merges keep the lower rank (start row, start column), not the lower
+       number.
+     - U shapes around recycled low labels (``core_recycled``); merge rank
+       assertion in the labeler checker
+     - Passes
+   * - P2
+     - Serious
+     - A zig-zag scan lets the flatten run ahead, but a right-to-left row
+       starts only once it has fully arrived, so a component at the left edge
+       completes about three lines after its last pixel.
+     - Raster sweep with a fast newest-first flatten and a bounded wait.
+     - Record latency in ``top_throughput``
+     - Measured, target missed (see the known-issues list)
+   * - R1
+     - Serious
+     - A single frame followed by idle leaves its last rows in the 3x3
+       stages, so its components, frame-end record and head update never
+       come.
+     - Padded rows are injected after a frame at its width and slot.
+     - ``top_idle`` and ``top_stages_lone``; ingress unit test
+     - Passes
+   * - R2
+     - Serious
+     - Back-to-back frames of two cameras with different widths and
+       parameters: the last row of the first frame leaves a 3x3 stage with the
+       second frame's parameters, and its components are filtered with the
+       second frame's limits.
+     - Every row and record carries its slot, parameters are latched where
+       applied, the input is held while a wider row drains, and a slot lives
+       until its frame-end record has left the DMA.
+     - ``top_contexts``, ``top_stages_switch`` and ``top_stages_switch_wide``
+     - Passes
+   * - R3
+     - Serious
+     - Inverted T: the bar under the stem is still open when the scan passes
+       the stem, so the stem would be retired and completed alone.
+     - Open runs are sent as pieces and upper runs retire only once the scan
+       has passed their end plus one.
+     - ``core_inv_t`` and ``top_corners``; run encoder unit test
+     - Passes
+   * - R4
+     - Serious
+     - Three bars joined by one run: the second merge reads the first winner
+       while the first write is in flight and loses its area. A blob followed
+       by an empty row: the completion read misses the bottom tally.
+     - One in-order feature pipeline with hazard checks on read and written
+       labels, same-clock merge chains combined.
+     - ``core_three_bars`` and ``core_square_empty``; area-sum check on every
+       frame-end record
+     - Passes
+   * - R5
+     - Serious
+     - Back-to-back frames: summing the four histogram lane copies overlaps
+       the next frame's first pixels.
+     - Histogram copies double-buffered by frame and held until the
+       frame-end record.
+     - Histogram unit test ``hist`` with back-to-back frames
+     - Passes in the unit test; no top-level histogram test yet
+   * - R6
+     - Minor
+     - A row of V pairs whose right arm is older waits for the whole
+       newest-first replay although no chain exists.
+     - Only a lookup whose target was merged later waits.
+     - ``core_v_pairs`` and ``core_tp_v_pairs`` with stall counts
+     - Passes; stalls measured
+   * - R7
+     - Serious
+     - A full-density comb needs two log appends and four table accesses per
+       clock, more than the single-port banks give.
+     - Planned: two log entries per word and bank slots shared through
+       short queues. Built: one-read-one-write table arrays and one merge
+       per clock, which keeps records exact at about half the rate.
+     - ``core_tp_comb`` and ``top_throughput``
+     - Records exact; zero-stall target missed
+   * - R8
+     - Serious
+     - A staircase comb chains 4,095 merges, and a newest-first replay at one
+       entry per clock stalls the input for one to two lines.
+     - Planned: block replay of eight chained entries per clock. Built: a
+       root array, newest-first replay of one entry per clock, and a run
+       FIFO of 1,024 runs.
+     - ``core_tp_stair`` (1,023-merge chain) with stalls reported
+     - Records exact; stalls measured
+   * - R9
+     - Serious
+     - Nested arches with round-robin label allocation put every arch in one
+       feature bank, 168% of that bank's cycles.
+     - The free list is chosen by an LFSR among non-empty lists.
+     - ``core_tp_arches``
+     - Records exact; bank occupancy not reported
+   * - R10
+     - Serious
+     - Dense dust needs 63 bytes per clock of records on a 16-byte bus, so
+       labels held behind the DMA run out and the latency bound fails.
+     - Labels are freed when a record enters the queue, backpressure loses
+       no record, and the latency condition is stated.
+     - ``core_dust`` and the dust pattern of ``top_throughput``
+     - No record lost; latency target missed beyond the bus bandwidth, as
+       stated
+   * - R11
+     - Serious
+     - Counted from the block input, three 3x3 stages alone take three lines
+       against two lines plus 256 cycles.
+     - Latency is counted from the run encoder input.
+     - Latency measurement in ``top_throughput``
+     - Measured from the camera beat, not from the run encoder input
+   * - R12
+     - Serious
+     - A ring restarted after SLVERR mid-frame publishes a partial frame. A
+       reset mid-burst leaves the subordinate expecting beats.
+     - Restart at the published head with the next committed frame, records
+       of a halted ring discarded, every interface reset together, stray
+       responses logged.
+     - Record DMA unit test (SLVERR and DECERR mid-frame, restart, reset mid-
+       burst); ``top_ring`` and ``top_reset``
+     - Passes
+   * - R13
+     - Serious
+     - An error injected on the next write can land in an entry that is never
+       read, so the 100% figures cannot be measured.
+     - Injection on the next read of the chosen memory.
+     - Label unit tests ``label_inject1`` and ``label_inject2``, feature store
+       unit test, ``top_inject``
+     - Unit tests pass; ``top_inject`` fails (known issue)
+   * - R14
+     - Serious
+     - A double-bit error in a root's rightmost-run index or a table parent
+       loses the component or merges part of it into an unpoisoned record.
+     - Planned: parent kept twice and a watch list. Not built.
+     - Double-bit injection into table parents and control words
+     - Not built: no second parent copy and no watch list
+   * - R15
+     - Minor
+     - Two APB writes to the selected set straddle a commit, which copies a
+       rectangle that was never programmed.
+     - Only unselected sets are rewritten and one selector write switches.
+     - Ingress unit test (set rewrite during a frame); ``top_contexts``
+     - Passes
+   * - R16
+     - Minor
+     - A table entry of 46 bits or more is wider than the 2048x39 macro.
+     - The RAM wrapper tiles any width from the available macros.
+     - Synthesis report (``make synth``)
+     - Does not arise: the table is built from one-read-one-write register-file
+       tiles
+   * - S1
+     - Serious
+     - A blob far from a short line's cut column ends one row above the cut,
+       is closed normally by the padding and carries no incomplete flag.
+       Timeouts and erosion hide a cut the same way.
+     - The slot keeps the cut point, and the filter flags components within
+       the reach of the exact rule of interface section 6.2.
+     - ``top_faults``, ``top_stages_cuts`` and the feature store unit test
+     - Passes
+   * - S2
+     - Serious
+     - One normal frame then three one-row frames, with the first camera's
+       next frame waiting for a slot: the first frame needs a row that only
+       the waiting frame would send, and every camera hangs.
+     - Padded rows are injected whenever no committed row can be sent, and
+       the commit also waits for histogram and remap buffers.
+     - Ingress unit test with three one-row frames behind a waiting frame
+     - Passes in the unit test
+   * - S3
+     - Serious
+     - A first-level lookup takes the rank of a source's first target, not of
+       its root, links the wrong way and sends pixels to a merged record.
+     - Log entries hold the target rank, root arrays hold the root rank, and
+       a first-level lookup takes its rank from the root array.
+     - ``core_s3``; merge rank assertion
+     - Passes
+   * - S4
+     - Serious
+     - A frame-end record waits in the queue behind 200 records while another
+       camera's frame takes its freed slot, so the queued records go to the
+       other camera's ring.
+     - A slot is released only when the DMA has published or discarded its
+       frame, and queued records carry their camera.
+     - Record DMA unit test with a frame end queued behind 120 records
+     - Passes
+   * - S5
+     - Serious
+     - A two-sided comb at width 8,192: one open run holds back every upper
+       run to the line end, and the input stalls for about 480 cycles.
+     - Open runs go out as pieces and progress markers at least every 16
+       beats, and upper runs retire as the scan passes them.
+     - Run encoder unit test (two-sided comb stream); ``core_tp_comb2``
+     - Records exact; zero-stall target missed
+   * - S6
+     - Serious
+     - Label image on: a comb of scattered IDs joined by one bar needs 4,095
+       single remap writes in one row, far beyond the bus.
+     - The remap table is collected on chip and burst at frame end.
+     - Scattered-ID comb with the label image on
+     - Not built (no label image)
+   * - F1
+     - Serious
+     - A next frame arriving while two injected rows are still to come waits
+       for both, about 1,600 cycles, and TREADY falls.
+     - Injection is decided one row at a time, and the granted stream has an
+       elastic buffer of at least 2,560 beats.
+     - Ingress unit test with the next frame arriving during injection at width
+       8,192
+     - Passes, zero input stalls
+   * - F2
+     - Serious
+     - A 16-bit remap entry cannot tell an ID from a record index, so two
+       blobs merge or one splits, and a filtered speck keeps a stale value.
+     - Entries carry a kind bit, and every completed root is written.
+     - Remap table check with the label image on
+     - Not built (no label image)
+   * - F3
+     - Serious
+     - A one-pixel blob on the last row of an 8,192-wide frame followed by a
+       64-wide frame: its bottom windows are never tallied and its upper run
+       never retires, so the frame never ends.
+     - Bottom windows of a frame's last row are counted in that row's runs,
+       and a row end retires every waiting upper run.
+     - ``core_f3``; run encoder unit test
+     - Passes
+   * - F4
+     - Serious
+     - A frame dropped for a full ring frees its slot while it still streams,
+       so its later records are filtered and written as another camera's.
+     - Slots and buffers are released only after the frame-end record has
+       passed the DMA and every write has its response.
+     - Record DMA unit test (ring full and SLVERR mid-frame while other cameras
+       start); ``top_ring``
+     - Passes
+   * - F5
+     - Serious
+     - A staircase of 4,095 chained merges in a log of two entries per
+       single-port word takes 2,048 cycles to flatten.
+     - Planned: log and root array banked four ways, eight entries per
+       clock. Built: one entry per clock.
+     - ``core_tp_stair``
+     - Records exact; flatten replays one entry per clock, stalls measured
+   * - F6
+     - Serious
+     - A blob can leave on the bus before a short line below it reveals the
+       cut, so a row-only rule flags by timing.
+     - The rule uses the cut row and column, so every flagged component
+       completes only after padded data reaches the labeler.
+     - ``top_faults`` and ``top_stages_cuts`` against the reference model
+     - Passes
