@@ -66,3 +66,33 @@ own.
      - A double-bit error in a root's record poisons that record, but the
        watch list that completes a root whose control word failed is not
        built (review R14).
+   * - Record latency
+     - Measured from the component's last input beat, records leave 8,154
+       to 18,767 cycles later at width 8,192 in the minimal build
+       (``top_throughput``), against two line times plus 256 cycles from the
+       run encoder input. The labeler rate above is the main cause. The
+       testbench cannot see the run encoder input, so the figure also holds
+       the input buffering.
+   * - Formal proofs of the labeling invariants
+     - The labeling and area-sum properties are only bounded (depth 14 for
+       the feature store and completion, 23 for the labeler), which stops
+       before the first merge and the first frame end, so the 16-pixel
+       proof that the specification asks for is not met. The run encoder
+       does not elaborate below a width of 128, so the labeling proof uses
+       width 128 with frames of at most 16 pixels.
+   * - Coverage not complete
+     - ``make coverage`` measures the unit and labeling-core tests only. The
+       top-level testbench does not run under Verilator (its APB host drives
+       ``psel`` twice in one time step, which Verilator orders differently),
+       the gray stage and morphology tests fail under Verilator, and the
+       histogram is not measured, so the target fails. No cover points are
+       written yet.
+   * - Top-level tests of the stats build
+     - The top-level testbench does not yet check the histogram records, so
+       the stats build is checked by the histogram unit test only.
+   * - First commit after reset
+     - With GRAY_STATS built, the histogram buffers are cleared for 256
+       cycles after reset, so the first frame's commit waits and TREADY can
+       fall on a camera that sends at once.
+   * - Place and route
+     - ``make pnr`` is not part of this release.
