@@ -887,7 +887,10 @@ wvalid, bready and the interrupts are low from the first clock edge at which
 ``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. A transfer offered in the first cycle after
-``rst_n`` rises is accepted as usual.
+``rst_n`` rises is accepted as usual. When GRAY_STATS is built, the histogram buffers are
+cleared during the first 256 cycles after reset, and a frame's commit waits
+for them, so a camera that starts a frame at once can see TREADY fall for
+that long.
 
 11 Requests That Meet
 =====================
