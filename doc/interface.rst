@@ -886,8 +886,9 @@ requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
 wvalid, bready and the interrupts are low from the first clock edge at which
 ``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
-register to its reset value. A transfer offered in the first cycle after
-``rst_n`` rises is accepted as usual. When GRAY_STATS is built, the histogram buffers are
+register to its reset value. An APB access offered in the first cycle
+after ``rst_n`` rises is served as usual, and a stream beat offered then is
+accepted one cycle later (section 3.1). When GRAY_STATS is built, the histogram buffers are
 cleared during the first 256 cycles after reset, and a frame's commit waits
 for them, so a camera that starts a frame at once can see TREADY fall for
 that long.
