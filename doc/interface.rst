@@ -794,6 +794,24 @@ the camera committed after the restart. A frame of the camera already
 committed at the restart is dropped whole, counted in CAM_DROPS and logged as
 RESTART_DROP.
 
+7.4 Label Image
+---------------
+
+The label image output belongs to the LABEL_IMAGE option, which this release
+does not build. Its rules are fixed here so that the design and its tests
+can follow them. Each pixel of a frame gets a 16-bit provisional ID, written
+row by row at the camera's label-image base and stride. IDs are given per
+new label within the frame in raster order, so ID order is rank order. An
+on-chip remap table of 65,536 entries per frame, each a kind bit and 16 bits
+of value, collects the outcome. A merged ID's entry names the winner's ID,
+which is always lower. A completed component's root entry holds the index of
+its record within the frame, or all ones when the filter drops the record.
+At frame end one pass in ID order resolves every entry to a record index or
+all ones, and the 16-bit table is written in full bursts at the camera's
+remap base. A frame with more than 65,535 IDs has status bit 7 clear. Record
+writes take priority over the label image and the remap table, and when the
+bus cannot keep up all of them hold back the labeler rather than drop data.
+
 8 Interrupts
 ============
 
