@@ -87,9 +87,6 @@ own.
        the gray stage and morphology tests fail under Verilator, and the
        histogram is not measured, so the target fails. No cover points are
        written yet.
-   * - Top-level tests of the stats build
-     - The top-level testbench does not yet check the histogram records, so
-       the stats build is checked by the histogram unit test only.
    * - First commit after reset
      - With GRAY_STATS built, the histogram buffers are cleared for 256
        cycles after reset, so the first frame's commit waits and TREADY can

@@ -12,7 +12,8 @@ module usk_context_formal_chk
     input logic      [SLOT_W-1:0] commit_slot,
     input usk_slot_t [ SLOTS-1:0] info,
     input logic                   release_valid,
-    input logic      [SLOT_W-1:0] release_slot
+    input logic      [SLOT_W-1:0] release_slot,
+    input logic                   hist_free
 );
 
   // ===========================================================================
@@ -28,7 +29,8 @@ module usk_context_formal_chk
     for (int s = 0; s < SLOTS; s++) busy[s] = info[s].busy;
   end
 
-  assign free_any = busy != '1;
+  // A commit also waits for a free histogram buffer
+  assign free_any = busy != '1 && hist_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,6 +8,9 @@
 `ifndef USK_MORPH
 `define USK_MORPH 1
 `endif
+`ifndef USK_GRAY_STATS
+`define USK_GRAY_STATS 1
+`endif
 
 package usk_ref_pkg;
 
@@ -16,6 +19,9 @@ package usk_ref_pkg;
   // ===========================================================================
   localparam bit GRAY_BUILT = `USK_GRAY_STAGE != 0;
   localparam bit MORPH_BUILT = `USK_MORPH != 0;
+  localparam bit STATS_BUILT = `USK_GRAY_STATS != 0;
+  localparam int HIST_BINS = 256;
+  localparam int HIST_RECORDS = STATS_BUILT ? HIST_BINS / 16 : 0;
   localparam int STAGES_3X3 = (GRAY_BUILT ? 1 : 0) + (MORPH_BUILT ? 2 : 0);
   localparam int SOURCES = 5;
   localparam int ROIS = 8;
@@ -464,10 +470,11 @@ package usk_ref_pkg;
     bit              [15:0] status_in;
 
     // Outputs
-    usk_ref_comp_t          all_comps      [$ ];
-    usk_ref_comp_t          kept           [$ ];
-    longint unsigned        last_pixel     [$ ];
-    longint unsigned        kept_last_pixel[$ ];
+    usk_ref_comp_t          all_comps      [$        ];
+    usk_ref_comp_t          kept           [$        ];
+    longint unsigned        last_pixel     [$        ];
+    longint unsigned        kept_last_pixel[$        ];
+    int unsigned            hist           [HIST_BINS];
     usk_ref_end_t           frame_end;
 
     function new(usk_ref_ctx ctx, int unsigned camera, int unsigned set, int unsigned seq);
@@ -562,6 +569,11 @@ package usk_ref_pkg;
         end
       end
       foreach (fg[p]) if (fg[p]) fg_total++;
+
+      // Histogram of the raw gray of received pixels only
+      foreach (hist[b]) hist[b] = 0;
+      for (int y = 0; y < h; y++)
+      for (int x = 0; x < w; x++) if (present(x, y)) hist[gray[y*w+x][11:4]]++;
 
       // Flood fill in raster order of first pixel
       n = 0;
@@ -724,22 +736,28 @@ package usk_ref_pkg;
         end
       end
 
-      frame_end               = '{default: 0};
-      frame_end.flags         = 8'd1;
-      frame_end.records       = kept.size();
-      frame_end.camera        = camera;
-      frame_end.set           = set;
-      frame_end.seq           = seq & 16'hffff;
-      frame_end.status        = status_in | (cut ? 16'h1 : 16'h0);
-      frame_end.width         = w;
-      frame_end.height        = h;
-      frame_end.last_row      = last_row;
-      frame_end.components    = n;
-      frame_end.filtered      = filtered;
-      frame_end.fg_pixels     = fg_total;
-      frame_end.reserved_zero = 1;
+      frame_end                      = '{default: 0};
+      frame_end.flags                = 8'd1;
+      frame_end.records              = kept.size();
+      frame_end.camera               = camera;
+      frame_end.set                  = set;
+      frame_end.seq                  = seq & 16'hffff;
+      frame_end.status               = status_in | (cut ? 16'h1 : 16'h0);
+      frame_end.status[ST_HISTOGRAM] = STATS_BUILT;
+      frame_end.width                = w;
+      frame_end.height               = h;
+      frame_end.last_row             = last_row;
+      frame_end.components           = n;
+      frame_end.filtered             = filtered;
+      frame_end.fg_pixels            = fg_total;
+      frame_end.reserved_zero        = 1;
     endfunction
 
   endclass
+
+  // Bins 16 k to 16 k + 15 of histogram record k, 32 bits each
+  function automatic int unsigned hist_bin(bit [511:0] d, int j);
+    return d[32*j+:32];
+  endfunction
 
 endpackage

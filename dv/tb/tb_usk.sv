@@ -262,41 +262,42 @@ module tb_usk;
   // ===========================================================================
   // Testbench state
   // ===========================================================================
-  string           test_name = "smoke";
-  string           case_dir = "dv/tests/cases";
-  bit              check_gray = 1;
-  int              errors = 0;
-  longint unsigned max_cycles = 3_000_000;
+  string                   test_name = "smoke";
+  string                   case_dir = "dv/tests/cases";
+  bit                      check_gray = 1;
+  int                      errors = 0;
+  longint unsigned         max_cycles = 3_000_000;
 
-  usk_ref_ctx      sets                        [CAMERAS] [SETS];
-  int              selected                    [CAMERAS];
-  int              next_seq                    [CAMERAS];
-  longint unsigned ring_base                   [CAMERAS];
-  int unsigned     ring_size                   [CAMERAS];
+  usk_ref_ctx              sets                        [CAMERAS] [SETS];
+  int                      selected                    [CAMERAS];
+  int                      next_seq                    [CAMERAS];
+  longint unsigned         ring_base                   [CAMERAS];
+  int unsigned             ring_size                   [CAMERAS];
 
-  usk_tb_frame     expected                    [CAMERAS] [   $];
-  err_entry_t      expected_errors             [      $];
-  int              frames_checked              [CAMERAS];
-  int              records_checked = 0;
-  longint unsigned last_progress = 0;
+  usk_tb_frame             expected                    [CAMERAS] [   $];
+  err_entry_t              expected_errors             [      $];
+  int                      frames_checked              [CAMERAS];
+  int                      records_checked = 0;
+  int                      hist_frames = 0;
+  longint unsigned         last_progress = 0;
 
-  bit              reader_pause                [CAMERAS];
-  bit              reader_busy                 [CAMERAS];
-  bit              readers_stop = 0;
-  int unsigned     reader_tail                 [CAMERAS];
-  usk_ref_comp_t   pending_recs                [CAMERAS] [   $];
-  longint unsigned pending_times               [CAMERAS] [   $];
+  bit                      reader_pause                [CAMERAS];
+  bit                      reader_busy                 [CAMERAS];
+  bit                      readers_stop = 0;
+  int unsigned             reader_tail                 [CAMERAS];
+  bit              [511:0] pending_slots               [CAMERAS] [   $];
+  longint unsigned         pending_times               [CAMERAS] [   $];
 
   // Injection figures
-  longint unsigned ecc_corrected_seen = 0;
-  longint unsigned ecc_uncorrected_seen = 0;
-  longint unsigned poisoned_seen = 0;
+  longint unsigned         ecc_corrected_seen = 0;
+  longint unsigned         ecc_uncorrected_seen = 0;
+  longint unsigned         poisoned_seen = 0;
 
   // Latency figures
-  bit              measure_latency = 0;
-  longint unsigned latency_max = 0;
-  longint unsigned latency_sum = 0;
-  longint unsigned latency_count = 0;
+  bit                      measure_latency = 0;
+  longint unsigned         latency_max = 0;
+  longint unsigned         latency_sum = 0;
+  longint unsigned         latency_count = 0;
 
   function void fail(string msg);
     errors++;
@@ -397,6 +398,11 @@ module tb_usk;
     ring_base[c] = base;
     ring_size[c] = size;
     mem.set_ring(c, base, size);
+
+    // RING_HEAD survives a new base or size, so the unread window restarts
+    // at the reader's tail rather than at slot 0
+    mem.unread_from[c] = reader_tail[c];
+    mem.unread_to[c]   = reader_tail[c];
   endtask
 
   // Default contexts, rings and enables after a reset
@@ -523,7 +529,8 @@ module tb_usk;
   endfunction
 
   function automatic void check_frame(int c, input usk_ref_comp_t recs[$],
-                                      input longint unsigned times[$], input usk_ref_end_t seen);
+                                      input longint unsigned times[$], input bit [511:0] hist[$],
+                                      input usk_ref_end_t seen);
     usk_tb_frame     job;
     usk_ref_end_t    want;
     string           diff;
@@ -576,6 +583,40 @@ module tb_usk;
            job.name,
            diff
            ));
+
+    // Histogram bins, a few shown when they differ
+    if (hist.size() != HIST_RECORDS)
+      fail($sformatf(
+           "camera %0d seq %0d %s: %0d histogram records, expected %0d",
+           c,
+           job.seq,
+           job.name,
+           hist.size(),
+           HIST_RECORDS
+           ));
+    else begin
+      int wrong;
+      wrong = 0;
+      for (int b = 0; b < HIST_RECORDS * 16; b++) begin
+        int unsigned count;
+        count = hist_bin(hist[b/16], b % 16);
+        if (count != job.model.hist[b]) begin
+          if (wrong < 4)
+            fail($sformatf(
+                 "camera %0d seq %0d %s: histogram bin %0d counts %0d, expected %0d",
+                 c,
+                 job.seq,
+                 job.name,
+                 b,
+                 count,
+                 job.model.hist[b]
+                 ));
+          else errors++;
+          wrong++;
+        end
+      end
+      if (HIST_RECORDS > 0) hist_frames++;
+    end
 
     // Component records as a multiset
     foreach (job.model.kept[i]) begin
@@ -706,7 +747,12 @@ module tb_usk;
     int unsigned             head;
     bit                      fresh;
     bit              [511:0] data;
-    bit                      moved;
+    bit              [511:0] slots     [$];
+    int unsigned             slot_index[$];
+    longint unsigned         slot_times[$];
+    int                      frame_ends[$];
+    bit              [511:0] hist      [$];
+    usk_ref_comp_t           recs      [$];
     longint unsigned         addr;
 
     apb.rd(cam_reg(c, RING_HEAD), head_reg);
@@ -716,34 +762,93 @@ module tb_usk;
       return;
     end
     mem.unread_to[c] = head;
-    moved            = 0;
     while (reader_tail[c] != head) begin
       addr = ring_base[c] + 64 * longint'(reader_tail[c]);
       data = mem.read_slot(addr, fresh);
       if (!fresh)
         fail($sformatf("camera %0d: published slot %0d was not written", c, reader_tail[c]));
-      case (data[1:0])
-        2'd0: begin
-          pending_recs[c].push_back(unpack_comp(data));
-          pending_times[c].push_back(mem.slot_time(addr));
-        end
-        2'd1: begin
-          check_frame(c, pending_recs[c], pending_times[c], unpack_end(data));
-          pending_recs[c].delete();
-          pending_times[c].delete();
-        end
-        default: fail($sformatf("camera %0d: slot %0d has kind %0d", c, reader_tail[c], data[1:0]));
-      endcase
+      slots.push_back(data);
+      slot_index.push_back(reader_tail[c]);
+      slot_times.push_back(mem.slot_time(addr));
       reader_tail[c] = (reader_tail[c] + 1) % ring_size[c];
-      moved          = 1;
       progress();
     end
-    if (moved) begin
-      if (pending_recs[c].size() != 0)
-        fail($sformatf("camera %0d: RING_HEAD %0d stops inside a frame", c, head));
-      apb.wr(cam_reg(c, RING_TAIL), 32'(reader_tail[c]));
-      mem.unread_from[c] = reader_tail[c];
+    if (slots.size() == 0) return;
+
+    // Histogram records carry no kind, so the frames are found from the last
+    // slot back, each frame-end record giving its own count of records
+    frame_ends.delete();
+    if (HIST_RECORDS > 0) begin
+      int position;
+      position = slots.size() - 1;
+      while (position >= 0) begin
+        usk_ref_end_t e;
+        e = unpack_end(slots[position]);
+        if (slots[position][1:0] != 2'd1 ||
+            longint'(position) < longint'(HIST_RECORDS) + longint'(e.records)) begin
+          fail($sformatf(
+               "camera %0d: slot %0d has kind %0d and a count of %0d records, which does not frame the %0d slots before it",
+               c,
+               slot_index[position],
+               slots[position][1:0],
+               e.records,
+               position
+               ));
+          frame_ends.delete();
+          break;
+        end
+        frame_ends.push_front(position);
+        position -= HIST_RECORDS + e.records + 1;
+      end
     end
+
+    foreach (slots[i]) begin
+      bit is_end;
+      if (HIST_RECORDS > 0 && frame_ends.size() > 0) is_end = (frame_ends[0] == i);
+      else is_end = (slots[i][1:0] == 2'd1);
+      if (!is_end) begin
+        pending_slots[c].push_back(slots[i]);
+        pending_times[c].push_back(slot_times[i]);
+        continue;
+      end
+      if (frame_ends.size() > 0) void'(frame_ends.pop_front());
+      if (pending_slots[c].size() < HIST_RECORDS) begin
+        fail($sformatf(
+             "camera %0d: frame-end record in slot %0d follows only %0d records",
+             c,
+             slot_index[i],
+             pending_slots[c].size()
+             ));
+        pending_slots[c].delete();
+        pending_times[c].delete();
+        continue;
+      end
+      hist.delete();
+      for (int k = 0; k < HIST_RECORDS; k++) begin
+        hist.push_front(pending_slots[c].pop_back());
+        void'(pending_times[c].pop_back());
+      end
+      for (int k = 0; k < pending_slots[c].size(); k++) begin
+        if (pending_slots[c][k][1:0] != 2'd0)
+          fail($sformatf(
+               "camera %0d: slot %0d before the frame end in slot %0d has kind %0d",
+               c,
+               (slot_index[i] + ring_size[c] - pending_slots[c].size() - HIST_RECORDS + k) %
+                   ring_size[c],
+               slot_index[i],
+               pending_slots[c][k][1:0]
+               ));
+        recs.push_back(unpack_comp(pending_slots[c][k]));
+      end
+      check_frame(c, recs, pending_times[c], hist, unpack_end(slots[i]));
+      recs.delete();
+      pending_slots[c].delete();
+      pending_times[c].delete();
+    end
+    if (pending_slots[c].size() != 0)
+      fail($sformatf("camera %0d: RING_HEAD %0d stops inside a frame", c, head));
+    apb.wr(cam_reg(c, RING_TAIL), 32'(reader_tail[c]));
+    mem.unread_from[c] = reader_tail[c];
   endtask
 
   task automatic ring_reader(int c);
@@ -884,7 +989,7 @@ module tb_usk;
   task automatic clear_state();
     for (int c = 0; c < CAMERAS; c++) begin
       expected[c].delete();
-      pending_recs[c].delete();
+      pending_slots[c].delete();
       pending_times[c].delete();
       next_seq[c]        = 0;
       selected[c]        = 0;
@@ -920,9 +1025,9 @@ module tb_usk;
     pause_readers(1);
     for (int c = 0; c < CAMERAS; c++) begin
       read_ring(c);
-      if (pending_recs[c].size() != 0)
+      if (pending_slots[c].size() != 0)
         fail($sformatf(
-             "camera %0d: %0d records published without a frame end", c, pending_recs[c].size()));
+             "camera %0d: %0d records published without a frame end", c, pending_slots[c].size()));
     end
     expect_reg(REG_STATUS, 32'hf, 0, "STATUS slots at the end");
     apb.rd(REG_ERRLOG_COUNT, data);
@@ -982,16 +1087,18 @@ module tb_usk;
       "switch":     test_switch();
       "lone":       test_lone();
       "cuts":       test_cuts();
+      "hist":       test_hist();
       "probe":      test_probe();
       default:      fail($sformatf("no test named %s", test_name));
     endcase
     final_checks();
 
     errors += apb.errors + mem.errors;
-    $display("[%0d] %s: %0d frames, %0d records checked, %0d APB accesses, %0d bursts", cycle,
-             test_name,
-             frames_checked[0] + frames_checked[1] + frames_checked[2] + frames_checked[3],
-             records_checked, apb.accesses, mem.bursts);
+    $display(
+        "[%0d] %s: %0d frames, %0d records checked, %0d histograms, %0d APB accesses, %0d bursts",
+        cycle, test_name,
+        frames_checked[0] + frames_checked[1] + frames_checked[2] + frames_checked[3],
+        records_checked, hist_frames, apb.accesses, mem.bursts);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -651,8 +651,9 @@ task automatic test_ring();
   logic            [31:0] head;
   longint unsigned        slot_addr;
 
-  // Ring of camera 1 fills in the middle of the third frame
-  program_ring(1, {8'h21, 32'h4000_0000}, 16);
+  // Ring of camera 1 fills in the middle of the third frame, the histogram
+  // records of each frame included
+  program_ring(1, {8'h21, 32'h4000_0000}, 16 + 2 * HIST_RECORDS);
   apb.wr(cam_reg(1, CAM_IRQ_EN), 32'h2);
   reader_pause[1] = 1;
   while (!(reader_busy[1] == 0)) @(posedge clk);
@@ -755,7 +756,7 @@ task automatic test_ring();
   wait_done(50_000, "DECERR");
 
   // Many small frames through a ring of 16 slots, so the head wraps often
-  program_ring(2, {8'h22, 32'h7000_0000}, 16);
+  program_ring(2, {8'h22, 32'h7000_0000}, 16 + 2 * HIST_RECORDS);
   program_set(2, 3, make_ctx(24, 5));
   select_set(2, 3);
   for (int k = 0; k < 24; k++) begin
@@ -1521,6 +1522,130 @@ task automatic test_cuts();
   wait_done(100_000, "cuts");
   check_error_log("cuts");
   expect_reg(cam_reg(0, CAM_TRUNCS), '1, truncs, "CAM_TRUNCS");
+endtask
+
+// ===========================================================================
+// 16 histograms of back-to-back frames from changing cameras
+// ===========================================================================
+task automatic test_hist();
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  int          frames;
+  int          max_width;
+  int          max_height;
+  int          c;
+  int          s;
+  int          shorts;
+
+  frames     = 24;
+  max_width  = 160;
+  max_height = 12;
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("max_width=%d", max_width));
+  void'($value$plusargs("max_height=%d", max_height));
+  if (!STATS_BUILT) $display("[%0d] hist: histogram not built, frames checked without it", cycle);
+
+  c      = $urandom_range(CAMERAS - 1, 0);
+  shorts = 0;
+  for (int k = 0; k < frames; k++) begin
+    int width;
+    int height;
+    int pattern;
+
+    // Never the camera of the frame before
+    c      = (c + $urandom_range(CAMERAS - 1, 1)) % CAMERAS;
+    s      = $urandom_range(SETS - 1, 1);
+    width  = k % 5 == 4 ? $urandom_range(7, 1) : $urandom_range(max_width, 8);
+    height = k % 7 == 6 ? 1 : $urandom_range(max_height, 2);
+    ctx    = make_ctx(width, height);
+    if (GRAY_BUILT) ctx.thr_src = $urandom_range(4, 0);
+    if (MORPH_BUILT && $urandom_range(1, 0) == 0) random_morph(ctx);
+
+    // Steep and shallow ramps, and now and then the whole range at random
+    job     = new(c, s, ctx);
+    pattern = $urandom_range(3, 0);
+    case (pattern)
+      0:       job.fill_ramp($urandom_range(64, 0) - 32, $urandom_range(400, 0) - 200, 15);
+      1:       job.fill_ramp($urandom_range(1200, 0) - 600, $urandom_range(40, 0) - 20, 300);
+      2:       job.fill_ramp($urandom_range(4, 0) - 2, $urandom_range(4, 0) - 2, 0);
+      default: job.fill_gray();
+    endcase
+    source_window(job, ctx, $urandom_range(40, 5), $urandom_range(100, 60));
+    job.ctx = ctx.copy();
+
+    // A short line now and then, so the padded rest is left out of the bins
+    if (k % 6 == 5 && height > 1 && job.beats_per_line() > 1) begin
+      job.fault       = FAULT_SHORT;
+      job.fault_row   = $urandom_range(height - 1, 0);
+      job.fault_beats = $urandom_range(job.beats_per_line() - 1, 1);
+      shorts++;
+    end
+    if (selected[c] == s) wait_committed(c);
+    program_set(c, s, ctx);
+    select_set(c, s);
+    job.hblank_min = 32;
+    job.hblank_max = 32 + $urandom_range(8, 0);
+    job.vblank = $urandom_range(4, 0);
+    job.name = $sformatf(
+        "hist %0dx%0d pattern %0d source %0d window %0d..%0d fault %0d row %0d beats %0d",
+        width,
+        height,
+        pattern,
+        ctx.thr_src,
+        ctx.thr_lo,
+        ctx.thr_hi,
+        job.fault,
+        job.fault_row,
+        job.fault_beats
+    );
+    send(job);
+  end
+  wait_done(100_000, "hist");
+  check_error_log("hist");
+  $display("[%0d] hist: %0d frames sent, %0d with a short line", cycle, frames, shorts);
+
+  // Reset in the middle of a frame, then a frame as soon as the camera is
+  // enabled again, so its bins start from the cleared buffers
+  begin
+    usk_tb_frame     cut_job;
+    longint unsigned released;
+    longint unsigned stalls;
+    longint unsigned enabled;
+    program_set(1, 1, make_ctx(64, 16));
+    select_set(1, 1);
+    cut_job = new_frame(1, 1);
+    cut_job.fill_gray();
+    cut_job.name = "hist before reset";
+    send(cut_job);
+    while (!(cam1.beats > 0 && cut_job.started && cut_job.beat_time[8*16] != 0)) @(posedge clk);
+    pause_readers(1);
+    rst_n <= 1'b0;
+    cams_flush();
+    repeat (6) @(posedge clk);
+    clear_state();
+    rst_n <= 1'b1;
+    released = cycle;
+    @(posedge clk);
+
+    // Sets are kept through reset, so set 1 still holds the 64x16 frame
+    program_ring(1, {8'h51, 32'h0}, 256);
+    apb.wr(cam_reg(1, CAM_SELECT), 1);
+    selected[1] = 1;
+    apb.wr(cam_reg(1, CAM_CTRL), 1);
+    apb.wr(REG_CTRL, 1);
+    enabled = cycle - released;
+    job     = new_frame(1, 1);
+    job.fill_ramp($urandom_range(200, 0) - 100, $urandom_range(200, 0) - 100, 40);
+    job.name = "hist after reset";
+    stalls   = cam_stalls(1);
+    send(job);
+    pause_readers(0);
+    wait_done(50_000, "hist after reset");
+    $display(
+        "[%0d] hist: frame after reset enabled %0d cycles after reset, first beat taken at %0d, %0d input stall cycles",
+        cycle, enabled, job.beat_time[0] - released, cam_stalls(1) - stalls);
+    check_error_log("hist after reset");
+  end
 endtask
 
 // ===========================================================================

@@ -39,7 +39,8 @@ bind usk_context usk_context_formal_chk u_context_formal_chk (
     .commit_slot  (commit.slot),
     .info         (slots.info),
     .release_valid(slots.release_valid),
-    .release_slot (slots.release_slot)
+    .release_slot (slots.release_slot),
+    .hist_free    (hist_free)
 );
 
 // Ring indices past RING_SLOTS are never taken as boundaries, so the rings of
