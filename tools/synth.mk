@@ -18,7 +18,7 @@ SYN_DIR      ?= $(BUILD_DIR)/synth
 SYN_BUILD    ?= minimal
 SYN_THREADS  ?= $(shell nproc)
 SYN_EFFORT   ?= medium
-SYN_FLOW     ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+SYN_FLOW     ?= $(FLOW_HOME)
 EQ_WALL      ?= 900
 
 syn_empty :=
