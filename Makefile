@@ -67,3 +67,4 @@ cases:
 	python3 dv/scripts/expected.py
 include formal.mk
 include coverage.mk
+include tools/pnr.mk

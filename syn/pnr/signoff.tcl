@@ -1,0 +1,98 @@
+# =============================================================================
+# signoff.tcl : routing and corner slack figures of a finished layout
+# =============================================================================
+# Runs as the flow's RUN_SCRIPT, so that the flow's settings and corners apply.
+# Writes $(REPORTS_DIR)/signoff.txt, one figure a line.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# A layout with shorts left gets no extraction, so its wires are estimated
+# from the routed design instead, and the summary says so.
+set results $::env(RESULTS_DIR)
+if {[file exists $results/6_final.spef]} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $results/6_final.spef
+  set parasitics extracted
+} else {
+  load_design 5_route.odb 5_route.sdc
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
+  set parasitics estimated
+}
+
+set block [ord::get_db_block]
+
+# =============================================================================
+# Cells and macros
+# =============================================================================
+set cells  0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isCore] && ![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
+    incr cells
+  }
+}
+
+# =============================================================================
+# Signal nets without wire
+# =============================================================================
+# A net with fewer than two pins needs no wire, and the grid nets are special.
+set signal_nets 0
+set unrouted    0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# =============================================================================
+# Router violations
+# =============================================================================
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+set violations 0
+if {[file exists $drc_report]} {
+  set channel [open $drc_report r]
+  foreach line [split [read $channel] "\n"] {
+    if {[string match "violation type:*" [string trim $line]]} {
+      incr violations
+    }
+  }
+  close $channel
+}
+
+# =============================================================================
+# Slack at each corner
+# =============================================================================
+set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+puts $summary [format "%-16s %s" design $::env(DESIGN_NAME)]
+puts $summary [format "%-16s %d" cells $cells]
+puts $summary [format "%-16s %d" macros $macros]
+puts $summary [format "%-16s %d" signal_nets $signal_nets]
+puts $summary [format "%-16s %d" unrouted_nets $unrouted]
+puts $summary [format "%-16s %d" route_drc $violations]
+puts $summary [format "%-16s %s" parasitics $parasitics]
+foreach corner $::env(CORNERS) {
+  foreach {name min_max} {setup -max hold -min} {
+    set slack [worst_slack $min_max -corner $corner]
+    puts $summary [format "%-16s %.1f" "${name}_ws_$corner" $slack]
+  }
+}
+close $summary
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -format end -group_path_count 5 \
+    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -format end -group_path_count 5 \
+    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
+}
