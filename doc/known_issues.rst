@@ -92,4 +92,16 @@ own.
        cycles after reset, so the first frame's commit waits and TREADY can
        fall on a camera that sends at once.
    * - Place and route
-     - ``make pnr`` is not part of this release.
+     - ``make pnr`` lays out the 2,048-pixel minimal build unit by unit,
+       because the whole top is about 372,000 cells. Record DMA, registers,
+       error log, context and run encoder route clean and meet setup and
+       hold at both corners. Every block with the 128x64 register-file
+       macro (classifier, ingress, completion, labeler, equivalence table)
+       has router DRC violations at that macro's pins. The labeler and the
+       equivalence table miss setup by 541 and 1,045 ps when laid out apart,
+       because the interface between them is not registered. The feature
+       store misses hold at the fast corner by 4.7 ps at a RAM pin. The
+       whole top, the gate-level top test and the start from X are not run.
+       Routed netlists of regs, record DMA, error log, context and
+       classifier were proved equal to their RTL, and four others gave no
+       answer within 900 s.
