@@ -105,3 +105,10 @@ own.
        Routed netlists of regs, record DMA, error log, context and
        classifier were proved equal to their RTL, and four others gave no
        answer within 900 s.
+   * - Sweep unit size
+     - ``rtl/label/usk_label_sweep.sv`` holds about 890 lines and should be
+       split into smaller modules.
+   * - Formal twins repeat their models
+     - Each property module in ``formal/`` and its concurrent twin carry
+       the same tracking logic in two copies, which should become one shared
+       module.
