@@ -22,13 +22,15 @@ module usk_ram_1r1w #(
   // ===========================================================================
   // Footprints are the LEF sizes plus the 2 um placement halo on every side,
   // in units of 0.1 um2.
-  localparam int unsigned MACROS = 3;
+  // The 128x64 register file is left out, so 128 words take two 64x64 tiles.
+  // Its M4 supply stripes start 24 nm inside its pins and the router leaves
+  // DRC violations at that pin edge.
+  localparam int unsigned MACROS = 2;
 
   function automatic int unsigned macro_depth(input int unsigned index);
     case (index)
       0:       return 32;
-      1:       return 64;
-      default: return 128;
+      default: return 64;
     endcase
   endfunction
 
@@ -42,8 +44,7 @@ module usk_ram_1r1w #(
   function automatic int unsigned macro_area(input int unsigned index);
     case (index)
       0:       return 2097;
-      1:       return 3955;
-      default: return 4647;
+      default: return 3955;
     endcase
   endfunction
 

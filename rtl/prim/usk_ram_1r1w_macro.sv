@@ -17,8 +17,8 @@ module usk_ram_1r1w_macro #(
 );
 
   // Pins follow the LEF and Liberty views, which give every register file a
-  // read and a write port. The platform's Verilog headers for the 64x64 and
-  // 128x64 sizes show single-port pins instead and are not used.
+  // read and a write port. The platform's Verilog header for the 64x64 size
+  // shows single-port pins instead and is not used.
 
   // The mask input is tied high, because the wrapper writes whole words.
   localparam logic [MACRO_W-1:0] FULL_MASK = '1;
@@ -40,22 +40,9 @@ module usk_ram_1r1w_macro #(
           .wmask_in (FULL_MASK)
       );
     end
-    1: begin : g_64x64
-      fakeregfile_64x64 u_macro (
-          .rclk     (clk),
-          .ren_in   (re),
-          .raddr_in (raddr),
-          .rdata_out(rdata),
-          .wclk     (clk),
-          .wen_in   (we),
-          .waddr_in (waddr),
-          .wdata_in (wdata),
-          .wmask_in (FULL_MASK)
-      );
-    end
     default:
-    begin : g_128x64
-      fakeregfile_128x64 u_macro (
+    begin : g_64x64
+      fakeregfile_64x64 u_macro (
           .rclk     (clk),
           .ren_in   (re),
           .raddr_in (raddr),
