@@ -53,7 +53,11 @@ module usk_run_encoder
   // The line is kept as words of sixteen beats, written once the current row
   // has filled a word, so one register-file macro holds it without a write
   // mask. A word is read at its first beat, before this row rewrites it.
-  localparam int unsigned WORD_BEATS = 16;
+  // Narrow builds use words of half a line, so the address and the slot
+  // index both keep at least one bit.
+  localparam int unsigned FULL_WORD_BEATS = 16;
+  localparam int unsigned WORD_BEATS = (LINE_BEATS >= 2 * FULL_WORD_BEATS) ? FULL_WORD_BEATS
+                                                                           : LINE_BEATS / 2;
   localparam int unsigned SLOT_BITS = $clog2(WORD_BEATS);
   localparam int unsigned LINE_W = WORD_BEATS * LANES;
   localparam int unsigned LINE_WORDS = LINE_BEATS / WORD_BEATS;

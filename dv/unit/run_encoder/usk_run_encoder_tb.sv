@@ -9,7 +9,8 @@ module usk_run_encoder_tb;
   // Settings
   // ===========================================================================
   localparam int unsigned WATCHDOG = 2000000;
-  localparam int unsigned SMALL_MAX = 64;
+  localparam int unsigned SMALL_MAX = (MAX_WIDTH < 64) ? MAX_WIDTH : 64;
+  localparam int unsigned NARROW = (MAX_WIDTH > 64) ? 64 : MAX_WIDTH / 4;
   localparam int SCAN_REACH = 4 * MARKER_BEATS + 4;
 
   typedef enum int {
@@ -566,11 +567,11 @@ module usk_run_encoder_tb;
     // Full rate with the output always ready: the input never waits
     count_stalls = 1'b1;
     small_frames(2 * SMALL_MAX);
-    add_frame(8192, 3, PAT_FULL, 0, 0, 1);
-    add_frame(8192, 3, PAT_ALTERNATE, 0, 1, 1);
-    add_frame(8189, 2, PAT_CHECKER, 0, 2, 1);
-    add_frame(8190, 3, PAT_RANDOM, 50, 3, 1);
-    add_frame(8192, 6, PAT_COMB, 0, 0, 1);
+    add_frame(MAX_WIDTH, 3, PAT_FULL, 0, 0, 1);
+    add_frame(MAX_WIDTH, 3, PAT_ALTERNATE, 0, 1, 1);
+    add_frame(MAX_WIDTH - 3, 2, PAT_CHECKER, 0, 2, 1);
+    add_frame(MAX_WIDTH - 2, 3, PAT_RANDOM, 50, 3, 1);
+    add_frame(MAX_WIDTH, 6, PAT_COMB, 0, 0, 1);
     drain();
     count_stalls = 1'b0;
     if (input_stalls != 0) fail($sformatf("input waited %0d cycles", input_stalls));
@@ -579,8 +580,8 @@ module usk_run_encoder_tb;
     gap_pct   = 20;
     stall_pct = 40;
     small_frames(2 * SMALL_MAX);
-    add_frame(2051, 4, PAT_MIXED, 30, 1, 1);
-    add_frame(4097, 2, PAT_STRIPES, 0, 2, 1);
+    add_frame(MAX_WIDTH / 4 + 3, 4, PAT_MIXED, 30, 1, 1);
+    add_frame(MAX_WIDTH / 2 + 1, 2, PAT_STRIPES, 0, 2, 1);
     drain();
 
     gap_pct   = 60;
@@ -591,9 +592,9 @@ module usk_run_encoder_tb;
     // A wide frame whose last row is followed at once by a narrow frame
     gap_pct   = 0;
     stall_pct = 10;
-    add_frame(8192, 2, PAT_RANDOM, 5, 0, 0);
-    add_frame(64, 3, PAT_RANDOM, 40, 1, 0);
-    add_frame(8192, 4, PAT_COMB, 0, 2, 1);
+    add_frame(MAX_WIDTH, 2, PAT_RANDOM, 5, 0, 0);
+    add_frame(NARROW, 3, PAT_RANDOM, 40, 1, 0);
+    add_frame(MAX_WIDTH, 4, PAT_COMB, 0, 2, 1);
     drain();
 
     // Resets in mid-traffic, each followed by a beat in the first cycle
