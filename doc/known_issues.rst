@@ -77,9 +77,9 @@ own.
      - The labeling and area-sum properties are only bounded (depth 14 for
        the feature store and completion, 23 for the labeler), which stops
        before the first merge and the first frame end, so the 16-pixel
-       proof that the specification asks for is not met. The run encoder
-       does not elaborate below a width of 128, so the labeling proof uses
-       width 128 with frames of at most 16 pixels.
+       proof that the specification asks for is not met. The labeling proof
+       was run at width 128 with frames of at most 16 pixels, before the run
+       encoder could be built at width 16.
    * - Coverage not complete
      - ``make coverage`` measures the unit and labeling-core tests only. The
        top-level testbench does not run under Verilator (its APB host drives
@@ -97,7 +97,10 @@ own.
        error log, context and run encoder route clean and meet setup and
        hold at both corners. Every block with the 128x64 register-file
        macro (classifier, ingress, completion, labeler, equivalence table)
-       has router DRC violations at that macro's pins. The labeler and the
+       had router DRC violations at that macro's pins. The RAM wrapper no
+       longer uses that macro, and the classifier then routes with no
+       violation and meets setup and hold at both corners, but the other
+       four blocks were not laid out again. The labeler and the
        equivalence table miss setup by 541 and 1,045 ps when laid out apart,
        because the interface between them is not registered. The feature
        store misses hold at the fast corner by 4.7 ps at a RAM pin. The
