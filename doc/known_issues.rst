@@ -66,6 +66,13 @@ own.
      - A double-bit error in a root's record poisons that record, but the
        watch list that completes a root whose control word failed is not
        built (review R14).
+   * - Timing of the stats build
+     - Synthesized at full size, the stats build misses 575 MHz by 86.1 ps at
+       the slow corner (``make synth SYN_BUILD=stats``) on the labeler's path
+       from the input event register through the merge decision to the
+       feature-operation register (depth 40). The minimal build meets by
+       25.9 ps, with the same path family close to the edge. Two rounds of
+       pipelining brought the labeling core from -212 ps to these figures.
    * - Record latency
      - Measured from the component's last input beat, records leave 8,154
        to 18,767 cycles later at width 8,192 in the minimal build
