@@ -423,11 +423,31 @@ offset.
      - RW
      - 0
      - Truncated frames. A write clears it
-   * - 0x34 to 0x44
-     - Label image
+   * - 0x34
+     - LIMG_BASE_LO
      - RW
      - 0
-     - Present only when LABEL_IMAGE is built
+     - [31:6] label image address bits 31:6 (section 7.4)
+   * - 0x38
+     - LIMG_BASE_HI
+     - RW
+     - 0
+     - [7:0] label image address bits 39:32
+   * - 0x3C
+     - LIMG_STRIDE
+     - RW
+     - 0
+     - [23:6] label image row stride in bytes
+   * - 0x40
+     - REMAP_BASE_LO
+     - RW
+     - 0
+     - [31:6] remap table address bits 31:6
+   * - 0x44
+     - REMAP_BASE_HI
+     - RW
+     - 0
+     - [7:0] remap table address bits 39:32
    * - 0x48
      - CAM_SEQ
      - RO
@@ -717,7 +737,11 @@ records. Its fields are listed below.
      - ecc_uncorrected
      - Double-bit errors detected in the same memories, counted in the same
        way as ecc_corrected
-   * - 511:269
+   * - 285:269
+     - ids
+     - Provisional IDs given for the label image (section 7.4), 0 when
+       no label image was written
+   * - 511:286
      - reserved
      - 0
 
@@ -797,20 +821,81 @@ RESTART_DROP.
 7.4 Label Image
 ---------------
 
-The label image output belongs to the LABEL_IMAGE option, which this release
-does not build. Its rules are fixed here so that the design and its tests
-can follow them. Each pixel of a frame gets a 16-bit provisional ID, written
-row by row at the camera's label-image base and stride. IDs are given per
-new label within the frame in raster order, so ID order is rank order. An
-on-chip remap table of 65,536 entries per frame, each a kind bit and 16 bits
-of value, collects the outcome. A merged ID's entry names the winner's ID,
-which is always lower. A completed component's root entry holds the index of
-its record within the frame, or all ones when the filter drops the record.
-At frame end one pass in ID order resolves every entry to a record index or
-all ones, and the 16-bit table is written in full bursts at the camera's
-remap base. A frame with more than 65,535 IDs has status bit 7 clear. Record
-writes take priority over the label image and the remap table, and when the
-bus cannot keep up all of them hold back the labeler rather than drop data.
+When LABEL_IMAGE is built and the frame's context set has SET_OPTIONS bit 1
+set, the block writes a label image and a remap table for the frame beside
+its records. The camera's LIMG_BASE, LIMG_STRIDE and REMAP_BASE registers are
+copied into the frame's slot at commit, like the context set, so a write
+takes effect with the camera's next committed frame.
+
+The label image holds a 16-bit provisional ID for every pixel of the frame.
+Pixel (x, y) is the little-endian halfword at LIMG_BASE + y LIMG_STRIDE + 2x.
+Background pixels, padded pixels and foreground pixels that got no ID hold
+0xFFFF. IDs are numbered from 0 within the frame in the order the labeler
+takes new labels, which is the raster order of the runs that take them, so
+ID order is rank order. A run takes a new label when it touches no run of
+the row above. A run that spans more than one beat can be taken in pieces,
+and its label is chosen at its first piece, so such a run also takes a new
+label when it touches the row above only to the right of that piece. Where
+pieces end is not defined, so the number of IDs is not either, but it is
+never less than the number of runs that touch no run of the row above. A foreground pixel holds an ID given to a
+run of its own component, on its own row or above. Which of the component's
+IDs a pixel holds depends on the order of merges and is not defined, and the
+remap table resolves it.
+
+The remap table has one 16-bit entry per ID given in the frame. Entry i is the
+little-endian halfword at REMAP_BASE + 2i. It holds the index of the
+component record of the component that ID i belongs to, counted from 0 over
+the component records written for the frame in ring order, or 0xFFFF when
+the filter dropped that component's record. The table is written after the
+frame's last component has completed, in 64-byte blocks from REMAP_BASE, and
+entries past the last ID in the last block hold 0xFFFF. A frame with no ID
+writes no table.
+
+The registers below set the two areas. Each address is 64-byte aligned, and
+LIMG_STRIDE must be at least 2W. Rows 0 to last_row of the frame-end record
+are written, each from its
+first byte as INCR bursts of 16-byte beats that never cross a 4 KB
+boundary, with the strobes of the bytes at and past 2W clear. Bytes between
+2W and the stride are never written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Meaning
+   * - LIMG_BASE_LO, LIMG_BASE_HI
+     - [31:6], [7:0]
+     - Label image address bits 31:6 and 39:32
+   * - LIMG_STRIDE
+     - [23:6]
+     - Row stride in bytes, bits 23:6
+   * - REMAP_BASE_LO, REMAP_BASE_HI
+     - [31:6], [7:0]
+     - Remap table address bits 31:6 and 39:32
+
+Label image and remap writes use AWID equal to the camera number, AWCACHE
+0011 and AWPROT 000, like the records, and may be interleaved with them in
+any order. Record writes take priority. When the bus cannot keep up, the
+label image and the remap table hold back the labeler, and in the end the
+input, rather than drop data. The frame is published only after every write
+of the frame, its label image and remap table included, has returned OKAY.
+An error response on any of them halts the ring as in section 7.3, and a
+halted camera writes no further label image or remap data. A frame dropped
+for a full ring still writes its label image and remap table, because they
+lie outside the ring, but it is never published.
+
+The frame-end record tells the outcome. Its ids field counts the IDs given,
+and its status bit 7 is set when the label image and the remap table were
+written and every foreground pixel got an ID. A frame that needs more than 65,535 IDs gives no ID past 65,534, its later pixels hold
+0xFFFF, status bit 7 is clear and LIMG_FULL is logged once. A frame that ran
+out of labels also has status bit 7 clear.
+
+The remap table is collected on chip in two buffers of 65,536 entries, one
+taken per frame at commit and released when the frame's frame-end record
+has passed the DMA and every write of the frame has its response. A commit
+waits while both buffers are held, so a camera can see TREADY fall when two
+frames with label images are still being written.
 
 8 Interrupts
 ============
@@ -876,6 +961,9 @@ set. The codes are listed below.
      - Response ID
    * - 13
      - WATCH_FULL
+     - 0
+   * - 14
+     - LIMG_FULL
      - 0
    * - 15
      - RESTART_DROP

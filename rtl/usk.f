@@ -9,6 +9,7 @@ rtl/if/usk_err_if.sv
 rtl/if/usk_featop_if.sv
 rtl/if/usk_free_if.sv
 rtl/if/usk_gray_if.sv
+rtl/if/usk_limg_if.sv
 rtl/if/usk_rec_if.sv
 rtl/if/usk_run_if.sv
 rtl/if/usk_slot_if.sv

@@ -321,17 +321,63 @@ package usk_pkg;
     logic [F_QUAD_W-1:0] qd;
   } usk_feat_t;
 
+  // ===========================================================================
+  // Provisional IDs of the label image
+  // ===========================================================================
+  localparam int unsigned PID_W = 16;
+  localparam int unsigned PID_COUNT_W = PID_W + 1;
+  localparam logic [PID_W-1:0] PID_NONE = '1;
+  localparam int unsigned REMAP_ENTRIES = 1 << PID_W;
+
   // Finished component or frame end, from the store to the filter. last_end
   // is the end column of the component's rightmost run on its bottom row.
+  // On a frame end, pid_count is the number of IDs the frame asked for,
+  // saturating at 65,536, and pid is unused.
   typedef struct packed {
-    logic               frame_end;
-    logic [LABEL_W-1:0] label;
-    logic [SLOT_W-1:0]  slot;
-    logic               poison;
-    usk_feat_t          feat;
-    logic [COL_W-1:0]   last_end;
-    usk_frame_end_t     end_info;
+    logic                   frame_end;
+    logic [LABEL_W-1:0]     label;
+    logic [SLOT_W-1:0]      slot;
+    logic                   poison;
+    usk_feat_t              feat;
+    logic [COL_W-1:0]       last_end;
+    usk_frame_end_t         end_info;
+    logic [PID_W-1:0]       pid;
+    logic [PID_COUNT_W-1:0] pid_count;
   } usk_done_t;
+
+  // Labeled run for the label image, or the frame's end after its last run.
+  // On a frame end, row is the frame's last row and the run fields are unused.
+  typedef struct packed {
+    logic              frame_end;
+    logic [SLOT_W-1:0] slot;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  x_start;
+    logic [COL_W-1:0]  x_end;
+    logic [PID_W-1:0]  pid;
+  } usk_limg_run_t;
+
+  // Remap entry write: a merged ID names its winner's ID, a completed root
+  // its record index or PID_NONE
+  typedef enum logic {
+    REMAP_ID     = 1'b0,
+    REMAP_RECORD = 1'b1
+  } usk_remap_kind_e;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [PID_W-1:0]  pid;
+    usk_remap_kind_e   kind;
+    logic [PID_W-1:0]  value;
+  } usk_remap_t;
+
+  // Completed root, or the frame end that starts the frame's remap pass once
+  // its last record has been formed. On a frame end only entry.slot and
+  // pid_count are used.
+  typedef struct packed {
+    logic                   frame_end;
+    usk_remap_t             entry;
+    logic [PID_COUNT_W-1:0] pid_count;
+  } usk_remap_done_t;
 
   // ===========================================================================
   // Records
