@@ -1,7 +1,10 @@
 -f rtl/usk.f
 -f rtl/usk_chk.f
+formal/usk_fifo_track.sv
 formal/usk_fifo_formal_chk.sv
+formal/usk_error_log_track.sv
 formal/usk_error_log_formal_chk.sv
+formal/usk_context_track.sv
 formal/usk_context_formal_chk.sv
 formal/usk_record_dma_formal_chk.sv
 formal/usk_feat_formal_chk.sv

@@ -19,7 +19,8 @@ module usk_context_fv
     input usk_frame_status_t                  upd_status,
     input logic                               upd_cut,
     input logic                               release_valid,
-    input logic              [    SLOT_W-1:0] release_slot
+    input logic              [    SLOT_W-1:0] release_slot,
+    input logic                               hist_free
 );
 
   // Reset in the first cycle
@@ -88,7 +89,7 @@ module usk_context_fv
       .overflow_valid(1'b0),
       .overflow_cam  ('0),
       .overflow_seq  ('0),
-      .hist_free     (1'b1)
+      .hist_free     (hist_free)
   );
 
   usk_context_prop u_prop (
@@ -99,7 +100,8 @@ module usk_context_fv
       .commit_slot  (commit.slot),
       .info         (slots.info),
       .release_valid(release_valid),
-      .release_slot (release_slot)
+      .release_slot (release_slot),
+      .hist_free    (hist_free)
   );
 
 endmodule

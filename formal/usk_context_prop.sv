@@ -12,47 +12,33 @@ module usk_context_prop
     input logic      [SLOT_W-1:0] commit_slot,
     input usk_slot_t [ SLOTS-1:0] info,
     input logic                   release_valid,
-    input logic      [SLOT_W-1:0] release_slot
+    input logic      [SLOT_W-1:0] release_slot,
+    input logic                   hist_free
 );
 
   // ===========================================================================
-  // Reference owners
+  // Reference owners and commit wait
   // ===========================================================================
-  // A slot is owned from its commit ack until its release
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] busy;
   logic             free_any;
   logic             waiting;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) busy[s] = info[s].busy;
-  end
-
-  assign free_any = busy != '1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owned <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (release_valid && release_slot == SLOT_W'(s)) owned[s] <= 1'b0;
-        if (commit_ack && commit_slot == SLOT_W'(s)) owned[s] <= 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Commit wait
-  // ===========================================================================
-  // waiting is set by a cycle in which a request sees a free slot and gets no
-  // ack, so a second such cycle in a row is a stall with a slot free.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waiting <= 1'b0;
-    end else begin
-      waiting <= commit_req && !commit_ack && free_any;
-    end
-  end
+  usk_context_track u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_req   (commit_req),
+      .commit_ack   (commit_ack),
+      .commit_slot  (commit_slot),
+      .info         (info),
+      .release_valid(release_valid),
+      .release_slot (release_slot),
+      .hist_free    (hist_free),
+      .owned        (owned),
+      .busy         (busy),
+      .free_any     (free_any),
+      .waiting      (waiting)
+  );
 
   // ===========================================================================
   // Properties

@@ -31,52 +31,32 @@ module usk_fifo_formal_chk #(
   assign pop  = out_valid && out_ready;
 
   // ===========================================================================
-  // Reference occupancy
+  // Reference occupancy and tracked word
   // ===========================================================================
   logic [COUNT_W-1:0] level;
   logic               settled;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level   <= '0;
-      settled <= 1'b0;
-    end else begin
-      level   <= level + COUNT_W'(push) - COUNT_W'(pop);
-      settled <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Tracked word
-  // ===========================================================================
-  // The word pushed in the first cycle with pick high is followed through the
-  // FIFO. ahead counts the words still in front of it.
   logic               tracking;
   logic [COUNT_W-1:0] ahead;
   logic [  WIDTH-1:0] tracked;
-  logic               start;
   logic               leave;
 
-  assign start = push && pick && !tracking;
-  assign leave = tracking && pop && ahead == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      ahead    <= '0;
-    end else if (start) begin
-      tracking <= 1'b1;
-      ahead    <= level - COUNT_W'(pop);
-    end else if (leave) begin
-      tracking <= 1'b0;
-    end else if (tracking && pop) begin
-      ahead <= ahead - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) tracked <= in_data;
-  end
+  usk_fifo_track #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pick    (pick),
+      .push    (push),
+      .pop     (pop),
+      .in_data (in_data),
+      .level   (level),
+      .settled (settled),
+      .tracking(tracking),
+      .ahead   (ahead),
+      .tracked (tracked),
+      .leave   (leave)
+  );
 
   // ===========================================================================
   // Properties
