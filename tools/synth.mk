@@ -130,3 +130,5 @@ synth-eq-%:
 	 } > $(SYN_DIR)/eq_$*/job.yaml
 	cd $(SYN_DIR)/eq_$* && $(EQ_BIN) --config job.yaml
 
+
+include tools/gls.mk
