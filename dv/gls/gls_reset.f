@@ -1,0 +1,2 @@
+-f dv/models/models.f
+dv/gls/usk_gls_reset_tb.sv
