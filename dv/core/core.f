@@ -8,6 +8,7 @@ rtl/if/usk_done_if.sv
 rtl/if/usk_rec_if.sv
 rtl/if/usk_free_if.sv
 rtl/if/usk_slot_if.sv
+rtl/if/usk_limg_if.sv
 -f rtl/prim.f
 -f rtl/label.f
 -f rtl/feat.f

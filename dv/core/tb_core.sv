@@ -109,11 +109,26 @@ module tb_core;
       .ecc_uncorr(table_ecc_uncorr)
   );
 
+  usk_limg_if limg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if comp_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign limg.run_ready  = 1'b1;
+  assign limg.link_ready = 1'b1;
+  assign limg.done_ready = 1'b1;
+
   usk_feature_store u_store (
       .clk       (clk),
       .rst_n     (rst_n),
       .featop    (featop),
       .done      (done),
+      .slots     (slots),
+      .limg      (limg),
       .inject    (inject),
       .ecc_corr  (store_ecc_corr),
       .ecc_uncorr(store_ecc_uncorr)
@@ -130,6 +145,8 @@ module tb_core;
       .slots     (slots),
       .rec       (rec),
       .free      (free),
+      .limg      (limg),
+      .err       (comp_err),
       .hist_valid(1'b0),
       .hist_ready(),
       .hist_entry('0)

@@ -4,29 +4,43 @@
 
 module usk_feature_store_chk
   import usk_pkg::*;
-#(
-    parameter int unsigned STAGES      = 6,
-    parameter int unsigned BANK_W      = 3,
-    parameter int unsigned FWD_SOURCES = 6
-) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     featop_valid,
-    input logic                                     featop_ready,
-    input usk_featop_t                              featop_data,
-    input logic                                     done_valid,
-    input logic                                     done_ready,
-    input usk_done_t                                done_data,
-    input logic                                     rd_en,
-    input logic        [    LABEL_W-1:0]            rd_label,
-    input logic                                     wr_busy,
-    input logic        [     BANK_W-1:0]            wr_busy_bank,
-    input logic        [       STAGES:1][LABEL_W:0] stage_tag,
-    input logic                                     p3_valid,
-    input logic                                     p3_uses_old,
-    input logic        [FWD_SOURCES-1:0]            p3_select,
-    input logic                                     done_push,
-    input logic                                     done_push_ready
+  import usk_feat_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           featop_valid,
+    input logic                                           featop_ready,
+    input usk_featop_t                                    featop_data,
+    input logic                                           done_valid,
+    input logic                                           done_ready,
+    input usk_done_t                                      done_data,
+    input logic          [          1:0]                  run_valid,
+    input logic                                           run_ready,
+    input usk_limg_run_t [          1:0]                  run_data,
+    input logic          [          1:0]                  link_valid,
+    input logic                                           link_ready,
+    input usk_remap_t    [          1:0]                  link_data,
+    input logic          [    BANKS-1:0]                  bank_rd_en,
+    input logic          [    BANKS-1:0]                  bank_write,
+    input logic          [LANES_UPD-1:0]                  lane_read,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  issue_ctl,
+    input logic          [LANES_UPD-1:0]                  p1_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p1_ctl,
+    input logic          [LANES_UPD-1:0]                  p2_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p2_ctl,
+    input logic          [LANES_UPD-1:0]                  p3_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p3_ctl,
+    input logic          [LANES_UPD-1:0][SOURCES_FWD-1:0] p3_select,
+    input logic          [LANES_UPD-1:0]                  mid_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  mid_ctl,
+    input logic          [LANES_UPD-1:0]                  out_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                  out_ctl,
+    input logic          [LANES_UPD-1:0]                  wr_en,
+    input logic                                           done_push,
+    input logic                                           done_push_ready,
+    input logic                                           link_push,
+    input logic                                           link_push_ready,
+    input logic          [      ROB_W:0]                  rob_free
 );
 
   // ===========================================================================
@@ -46,51 +60,140 @@ module usk_feature_store_chk
   ))
   else $error("done changed while held");
 
+  a_run_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid != '0 && !run_ready |=> $stable(
+      run_valid
+  ) && $stable(
+      run_data[0]
+  ) && (!run_valid[1] || $stable(
+      run_data[1]
+  )))
+  else $error("label image runs changed while held");
+
+  a_run_order :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid[1] |-> run_valid[0])
+  else $error("label image run on lane 1 alone");
+
+  a_link_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid != '0 && !link_ready |=> $stable(
+      link_valid
+  ) && $stable(
+      link_data
+  ))
+  else $error("links changed while held");
+
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready)
   else $error("done queue overflow");
+
+  a_link_room :
+  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_push_ready)
+  else $error("link queue overflow");
+
+  a_rob_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_free <= (ROB_W + 1)'(ROB_DEPTH))
+  else $error("run retirement buffer overflow");
 
   // ===========================================================================
   // RAM ports and hazards
   // ===========================================================================
   a_bank_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_en && wr_busy |-> rd_label[BANK_W-1:0] != wr_busy_bank)
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_rd_en & bank_write) == '0)
   else $error("read and write of one bank in one cycle");
 
-  // A label is never read while a write of it is still in flight
-  logic read_in_flight;
+  // A label is never read from its bank while a write of it is in flight
+  logic [LANES_UPD-1:0]              wb_valid;
+  logic [LANES_UPD-1:0][LABEL_W-1:0] wb_label;
+  logic [LANES_UPD-1:0]              read_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid <= '0;
+    end else begin
+      wb_valid <= wr_en;
+    end
+    for (int l = 0; l < LANES_UPD; l++) wb_label[l] <= out_ctl[l].label;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic writer(input logic valid, input usk_fop_ctl_t ctl,
+                                  input logic [LABEL_W-1:0] label);
+    return valid && op_writes(ctl.kind) && ctl.label == label;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    read_in_flight = 1'b0;
-    for (int k = 1; k <= STAGES; k++) begin
-      if (stage_tag[k][LABEL_W] && stage_tag[k][LABEL_W-1:0] == rd_label) begin
-        read_in_flight = 1'b1;
+    for (int r = 0; r < LANES_UPD; r++) begin
+      read_in_flight[r] = 1'b0;
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (writer(
+                p1_valid[l], p1_ctl[l], issue_ctl[r].label
+            ) || writer(
+                p2_valid[l], p2_ctl[l], issue_ctl[r].label
+            ) || writer(
+                p3_valid[l], p3_ctl[l], issue_ctl[r].label
+            ) || writer(
+                mid_valid[l], mid_ctl[l], issue_ctl[r].label
+            ) || writer(
+                out_valid[l], out_ctl[l], issue_ctl[r].label
+            ) || (wb_valid[l] && wb_label[l] == issue_ctl[r].label)) begin
+          read_in_flight[r] = 1'b1;
+        end
       end
     end
   end
 
-  a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !read_in_flight)
-  else $error("label %0d read with its write in flight", rd_label);
+  for (genvar r = 0; r < LANES_UPD; r++) begin : g_read
+    a_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_read[r] |-> !read_in_flight[r])
+    else $error("label %0d read with its write in flight", issue_ctl[r].label);
 
-  // Every update that needs the old record gets it from exactly one place,
-  // the RAM or one forwarding source
-  logic [3:1] read_delay;
+    // Every update that needs the old record gets it from exactly one place,
+    // its bank or one forwarding source
+    logic [3:1] read_delay;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_delay <= '0;
+      end else begin
+        read_delay <= {read_delay[2:1], lane_read[r]};
+      end
+    end
+
+    a_one_source :
+    assert property (@(posedge clk) disable iff (!rst_n) p3_valid[r] |-> $onehot0(
+        p3_select[r]
+    ) && (op_uses_old(
+        p3_ctl[r].kind, p3_ctl[r].fresh
+    ) ? (read_delay[3] ^ |p3_select[r]) : !read_delay[3] && p3_select[r] == '0))
+    else $error("update without exactly one old record");
+  end
+
+  // ===========================================================================
+  // Value registers
+  // ===========================================================================
+  // A chained operation reads a value register only after its loser filled it
+  logic [VALUES-1:0] value_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_delay <= '0;
+      value_full <= '0;
     end else begin
-      read_delay <= {read_delay[2:1], rd_en};
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (p3_valid[l] && p3_ctl[l].chain) value_full[p3_ctl[l].value_in] <= 1'b0;
+      end
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (out_valid[l] && out_ctl[l].kind == OP_LOSER) value_full[out_ctl[l].value_out] <= 1'b1;
+      end
     end
   end
 
-  a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> $onehot0(
-      p3_select
-  ) && (p3_uses_old ? (read_delay[3] ^ |p3_select) : !read_delay[3] && p3_select == '0))
-  else $error("update without exactly one old record");
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_value
+    a_value_filled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        p3_valid[l] && p3_ctl[l].chain |-> value_full[p3_ctl[l].value_in])
+    else $error("chained update of label %0d before its loser", p3_ctl[l].label);
+  end
 
   // ===========================================================================
   // One done per close or frame end

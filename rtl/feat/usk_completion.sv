@@ -16,6 +16,8 @@ module usk_completion
            usk_slot_if.user                   slots,
            usk_rec_if.src                     rec,
            usk_free_if.src                    free,
+           usk_limg_if.comp                   limg,
+           usk_err_if.src                     err,
     // Histogram records are taken only when HISTOGRAM is set
     // verilator lint_off UNUSEDSIGNAL
     input  logic                              hist_valid,
@@ -128,6 +130,11 @@ module usk_completion
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               c2_pushed;
   logic                               c2_freed;
+  logic                               c2_sent;
+  logic           [        PID_W-1:0] c2_pid;
+  logic                               c2_poison;
+  logic           [  PID_COUNT_W-1:0] c2_pid_count;
+  logic                               limg_done;
   logic                               push_valid;
   logic                               push_ready;
   usk_rec_entry_t                     push_entry;
@@ -167,6 +174,9 @@ module usk_completion
       c2_area      <= FRAME_COUNT_W'(c1_done.feat.area);
       c2_rec       <= c1_rec;
       c2_end_info  <= c1_done.end_info;
+      c2_pid       <= c1_done.pid;
+      c2_poison    <= c1_done.poison;
+      c2_pid_count <= c1_done.pid_count;
     end
   end
 
@@ -195,18 +205,21 @@ module usk_completion
   assign free.label = c2_label;
   assign push_done = !hist_phase && (c2_drop || c2_pushed || push_ready);
   assign free_done = c2_frame_end || c2_freed || free.ready;
-  assign c2_complete = c2_valid && push_done && free_done;
+  assign c2_complete = c2_valid && push_done && free_done && limg_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c2_pushed <= 1'b0;
       c2_freed  <= 1'b0;
+      c2_sent   <= 1'b0;
     end else if (c2_complete) begin
       c2_pushed <= 1'b0;
       c2_freed  <= 1'b0;
+      c2_sent   <= 1'b0;
     end else begin
       if (push_valid && push_ready && !hist_phase) c2_pushed <= 1'b1;
       if (free.valid && free.ready) c2_freed <= 1'b1;
+      if (limg.done_valid && limg.done_ready) c2_sent <= 1'b1;
     end
   end
 
@@ -216,21 +229,27 @@ module usk_completion
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] components;
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] filtered;
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] area_sum;
+  logic [SLOTS-1:0]                    poisoned;
 
+  // A poisoned record may have lost its ID, so its frame's label image is
+  // not reported valid
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       components <= '0;
       filtered   <= '0;
       area_sum   <= '0;
+      poisoned   <= '0;
     end else if (c2_complete) begin
       if (c2_frame_end) begin
         components[c2_slot] <= '0;
         filtered[c2_slot]   <= '0;
         area_sum[c2_slot]   <= '0;
+        poisoned[c2_slot]   <= 1'b0;
       end else begin
         components[c2_slot] <= components[c2_slot] + FRAME_COUNT_W'(1);
         filtered[c2_slot]   <= filtered[c2_slot] + FRAME_COUNT_W'(c2_drop);
         area_sum[c2_slot]   <= area_sum[c2_slot] + c2_area;
+        if (c2_poison) poisoned[c2_slot] <= 1'b1;
       end
     end
   end
@@ -247,33 +266,47 @@ module usk_completion
 
   assign c2_info = slots.info[c2_slot];
 
+  // Label image of the frame
+  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
+
+  logic                   c2_limg;
+  logic                   c2_limg_full;
+  logic [PID_COUNT_W-1:0] c2_ids;
+
+  assign c2_limg      = LABEL_IMAGE && c2_info.ctx.label_image;
+  assign c2_limg_full = c2_pid_count > PID_LIMIT;
+  assign c2_ids       = c2_limg_full ? PID_LIMIT : c2_pid_count;
+
   always_comb begin
-    end_status                   = c2_info.status;
-    end_status.truncated         = c2_info.status.truncated || c2_end_info.truncated;
-    end_status.overflowed        = c2_info.status.overflowed || c2_end_info.overflowed;
-    end_status.histogram         = HISTOGRAM;
+    end_status = c2_info.status;
+    end_status.truncated = c2_info.status.truncated || c2_end_info.truncated;
+    end_status.overflowed = c2_info.status.overflowed || c2_end_info.overflowed;
+    end_status.histogram = HISTOGRAM;
+    end_status.label_image_valid = c2_limg && !c2_limg_full && !end_status.overflowed &&
+        !poisoned[c2_slot];
 
-    end_rec                      = '0;
-    end_rec.flags.kind           = KIND_FRAME_END;
-    end_rec.records              = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
-    end_rec.camera               = END_BYTE_W'(c2_info.tag.cam);
-    end_rec.set                  = END_BYTE_W'(c2_info.tag.set);
-    end_rec.seq                  = c2_info.tag.seq;
-    end_rec.status               = end_status;
-    end_rec.width[DIM_W-1:0]     = c2_info.ctx.width;
+    end_rec = '0;
+    end_rec.flags.kind = KIND_FRAME_END;
+    end_rec.records = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
+    end_rec.camera = END_BYTE_W'(c2_info.tag.cam);
+    end_rec.set = END_BYTE_W'(c2_info.tag.set);
+    end_rec.seq = c2_info.tag.seq;
+    end_rec.status = end_status;
+    end_rec.width[DIM_W-1:0] = c2_info.ctx.width;
     end_rec.height[HEIGHT_W-1:0] = c2_info.ctx.height;
-    end_rec.last_row[ROW_W-1:0]  = c2_end_info.last_row;
-    end_rec.components           = components[c2_slot];
-    end_rec.filtered             = filtered[c2_slot];
-    end_rec.fg_pixels            = area_sum[c2_slot] + c2_end_info.unlabeled;
-    end_rec.unlabeled            = c2_end_info.unlabeled;
-    end_rec.ecc_corrected        = c2_corr;
-    end_rec.ecc_uncorrected      = c2_uncorr;
+    end_rec.last_row[ROW_W-1:0] = c2_end_info.last_row;
+    end_rec.components = components[c2_slot];
+    end_rec.filtered = filtered[c2_slot];
+    end_rec.fg_pixels = area_sum[c2_slot] + c2_end_info.unlabeled;
+    end_rec.unlabeled = c2_end_info.unlabeled;
+    end_rec.ecc_corrected = c2_corr;
+    end_rec.ecc_uncorrected = c2_uncorr;
+    end_rec.ids = c2_limg ? c2_ids : '0;
 
-    push_entry                   = '0;
-    push_entry.slot              = c2_slot;
-    push_entry.cam               = c2_info.tag.cam;
-    push_entry.seq               = c2_info.tag.seq;
+    push_entry = '0;
+    push_entry.slot = c2_slot;
+    push_entry.cam = c2_info.tag.cam;
+    push_entry.seq = c2_info.tag.seq;
     if (hist_phase) begin
       push_entry = hist_entry;
     end else if (c2_frame_end) begin
@@ -307,5 +340,53 @@ module usk_completion
       .out_data (rec.data),
       .count    (queue_count)
   );
+
+  // ===========================================================================
+  // Label image entries and errors
+  // ===========================================================================
+  // Every root of a label-image frame that got an ID names its record index,
+  // or PID_NONE when the filter drops it. The frame end follows the frame's
+  // last root and carries the frame's ID count.
+  logic            limg_wanted;
+  usk_remap_done_t limg_entry;
+  logic            full_logged;
+
+  assign limg_wanted = c2_limg && !hist_phase && !c2_sent && (c2_frame_end || c2_pid != PID_NONE);
+
+  always_comb begin
+    limg_entry             = '0;
+    limg_entry.frame_end   = c2_frame_end;
+    limg_entry.entry.slot  = c2_slot;
+    limg_entry.entry.pid   = c2_pid;
+    limg_entry.entry.kind  = REMAP_RECORD;
+    limg_entry.entry.value = c2_drop ? PID_NONE : PID_W'(end_rec.records);
+    limg_entry.pid_count   = c2_pid_count;
+    if (c2_frame_end) begin
+      limg_entry.entry.pid   = '0;
+      limg_entry.entry.kind  = REMAP_ID;
+      limg_entry.entry.value = '0;
+    end
+  end
+
+  assign limg.done_valid = c2_valid && limg_wanted;
+  assign limg.done       = limg_entry;
+  assign limg_done       = !limg_wanted || limg.done_ready;
+
+  // LIMG_FULL once, as the frame end of a frame that asked for too many IDs
+  // leaves
+  assign full_logged     = c2_complete && c2_frame_end && c2_limg && c2_limg_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.valid <= 1'b0;
+      err.err   <= '0;
+    end else begin
+      err.valid      <= full_logged;
+      err.err.code   <= ERR_LIMG_FULL;
+      err.err.cam    <= c2_info.tag.cam;
+      err.err.seq    <= c2_info.tag.seq;
+      err.err.detail <= '0;
+    end
+  end
 
 endmodule

@@ -6,20 +6,21 @@ module usk_feat_banks
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  usk_inject_t               inject,
-    input  logic                      rd_en,
-    input  logic        [LABEL_W-1:0] rd_label,
-    output usk_frec_t                 rd_rec,
-    output logic                      rd_double,
-    input  logic                      wr_en,
-    input  logic        [LABEL_W-1:0] wr_label,
-    input  usk_frec_t                 wr_rec,
-    output logic                      wr_busy,
-    output logic        [ BANK_W-1:0] wr_busy_bank,
-    output logic                      ecc_corr,
-    output logic                      ecc_uncorr
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  usk_inject_t                                  inject,
+    input  logic        [    BANKS-1:0]                  bank_rd_en,
+    input  logic        [    BANKS-1:0][BANK_ADDR_W-1:0] bank_rd_addr,
+    input  logic        [LANES_UPD-1:0]                  lane_rd_en,
+    input  logic        [LANES_UPD-1:0][     BANK_W-1:0] lane_rd_bank,
+    output usk_frec_t   [LANES_UPD-1:0]                  rd_rec,
+    output logic        [LANES_UPD-1:0]                  rd_double,
+    input  logic        [LANES_UPD-1:0]                  wr_en,
+    input  logic        [LANES_UPD-1:0][    LABEL_W-1:0] wr_label,
+    input  usk_frec_t   [LANES_UPD-1:0]                  wr_rec,
+    output logic        [    BANKS-1:0]                  bank_write,
+    output logic                                         ecc_corr,
+    output logic                                         ecc_uncorr
 );
 
   typedef logic [ROW_CODE_W-1:0] row_code_t;
@@ -28,69 +29,70 @@ module usk_feat_banks
   // ===========================================================================
   // Write encode
   // ===========================================================================
-  logic       [ROW_W_BITS-1:0] wr_bits;
-  row_code_t                   wr_code;
-  row_code_t                   wr_code_q;
-  logic       [    BANK_W-1:0] wr_bank_q;
-  bank_addr_t                  wr_addr_q;
+  // The scheduler never reads a bank in the cycle it is written, and the two
+  // lanes never write one bank in the same cycle.
+  logic       [LANES_UPD-1:0]             wr_busy;
+  row_code_t  [LANES_UPD-1:0]             wr_code_q;
+  logic       [LANES_UPD-1:0][BANK_W-1:0] wr_bank_q;
+  bank_addr_t [LANES_UPD-1:0]             wr_addr_q;
 
-  assign wr_bits = {PAD_W'(0), wr_rec};
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_write
+    logic      [ROW_W_BITS-1:0] wr_bits;
+    row_code_t                  wr_code;
 
-  for (genvar w = 0; w < WORDS; w++) begin : g_enc
-    usk_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data(wr_bits[w*WORD_W+:WORD_W]),
-        .code(wr_code[w*CODE_W+:CODE_W])
-    );
-  end
+    assign wr_bits = {PAD_W'(0), wr_rec[l]};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_busy <= 1'b0;
-    end else begin
-      wr_busy <= wr_en;
+    for (genvar w = 0; w < WORDS; w++) begin : g_enc
+      usk_secded_enc #(
+          .DATA_W(WORD_W)
+      ) u_enc (
+          .data(wr_bits[w*WORD_W+:WORD_W]),
+          .code(wr_code[w*CODE_W+:CODE_W])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_busy[l] <= 1'b0;
+      end else begin
+        wr_busy[l] <= wr_en[l];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wr_en[l]) begin
+        wr_code_q[l] <= wr_code;
+        wr_bank_q[l] <= wr_label[l][BANK_W-1:0];
+        wr_addr_q[l] <= wr_label[l][LABEL_W-1:BANK_W];
+      end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      wr_code_q <= wr_code;
-      wr_bank_q <= wr_label[BANK_W-1:0];
-      wr_addr_q <= wr_label[LABEL_W-1:BANK_W];
-    end
-  end
-
-  assign wr_busy_bank = wr_bank_q;
 
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic       [BANK_W-1:0] rd_bank;
-  bank_addr_t              rd_addr;
-  row_code_t  [ BANKS-1:0] bank_rdata;
-
-  assign rd_bank = rd_label[BANK_W-1:0];
-  assign rd_addr = rd_label[LABEL_W-1:BANK_W];
+  row_code_t [BANKS-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic       bank_rd;
     logic       bank_wr;
+    logic       wr_lane;
     bank_addr_t bank_addr;
 
-    assign bank_rd   = rd_en && rd_bank == BANK_W'(b);
-    assign bank_wr   = wr_busy && wr_bank_q == BANK_W'(b);
-    assign bank_addr = bank_wr ? wr_addr_q : rd_addr;
+    assign bank_wr       = (wr_busy[0] && wr_bank_q[0] == BANK_W'(b)) ||
+        (wr_busy[1] && wr_bank_q[1] == BANK_W'(b));
+    assign wr_lane = !(wr_busy[0] && wr_bank_q[0] == BANK_W'(b));
+    assign bank_addr = bank_wr ? wr_addr_q[wr_lane] : bank_rd_addr[b];
+    assign bank_write[b] = bank_wr;
 
     usk_ram_sp #(
         .WIDTH(ROW_CODE_W),
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk  (clk),
-        .en   (bank_rd || bank_wr),
+        .en   (bank_rd_en[b] || bank_wr),
         .we   (bank_wr),
         .addr (bank_addr),
-        .wdata(wr_code_q),
+        .wdata(wr_code_q[wr_lane]),
         .rdata(bank_rdata[b])
     );
   end
@@ -98,35 +100,39 @@ module usk_feat_banks
   // ===========================================================================
   // Error injection on the next read
   // ===========================================================================
-  logic                   inject_hit;
-  logic                   inject_hit_q;
-  logic                   inject_pending;
-  logic                   read_q1;
-  logic                   read_q2;
-  logic                   inject_q1;
-  logic                   inject_double;
-  logic      [       9:0] inject_bit_a;
-  logic      [       9:0] inject_bit_b;
-  logic      [BANK_W-1:0] bank_q1;
-  row_code_t              raw_q2;
-  row_code_t              mask_q2;
-  row_code_t              mask1;
+  // When both lanes read in one cycle, lane 0 takes the injection
+  logic                                  inject_hit;
+  logic                                  inject_hit_q;
+  logic                                  inject_pending;
+  logic                                  inject_double;
+  logic      [          9:0]             inject_bit_a;
+  logic      [          9:0]             inject_bit_b;
+  logic      [LANES_UPD-1:0]             read_q1;
+  logic      [LANES_UPD-1:0]             read_q2;
+  logic      [LANES_UPD-1:0]             inject_q1;
+  logic      [LANES_UPD-1:0][BANK_W-1:0] bank_q1;
+  row_code_t [LANES_UPD-1:0]             raw_q2;
+  row_code_t [LANES_UPD-1:0]             mask_q2;
+  row_code_t                             mask1;
+  logic      [LANES_UPD-1:0]             inject_lane;
 
-  assign inject_hit = inject.arm && inject.mem == MEM_FEAT;
+  assign inject_hit     = inject.arm && inject.mem == MEM_FEAT;
+  assign inject_lane[0] = lane_rd_en[0] && inject_pending;
+  assign inject_lane[1] = lane_rd_en[1] && inject_pending && !lane_rd_en[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject_hit_q   <= 1'b0;
       inject_pending <= 1'b0;
-      inject_q1      <= 1'b0;
-      read_q1        <= 1'b0;
-      read_q2        <= 1'b0;
+      inject_q1      <= '0;
+      read_q1        <= '0;
+      read_q2        <= '0;
     end else begin
       inject_hit_q <= inject_hit;
-      read_q1      <= rd_en;
+      read_q1      <= lane_rd_en;
       read_q2      <= read_q1;
-      inject_q1    <= rd_en && inject_pending;
-      if (rd_en) begin
+      inject_q1    <= inject_lane;
+      if (|lane_rd_en) begin
         inject_pending <= 1'b0;
       end
       if (inject_hit && !inject_hit_q) begin
@@ -141,61 +147,72 @@ module usk_feat_banks
       inject_bit_a  <= inject.bit_a;
       inject_bit_b  <= inject.bit_b;
     end
-    if (rd_en) bank_q1 <= rd_bank;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (lane_rd_en[l]) bank_q1[l] <= lane_rd_bank[l];
+    end
   end
 
   // Bit numbers past the row width flip nothing
   always_comb begin
     mask1 = '0;
-    if (inject_q1) begin
-      if (32'(inject_bit_a) < ROW_CODE_W) mask1[inject_bit_a] = 1'b1;
-      if (inject_double && 32'(inject_bit_b) < ROW_CODE_W) mask1[inject_bit_b] = 1'b1;
-    end
+    if (32'(inject_bit_a) < ROW_CODE_W) mask1[inject_bit_a] = 1'b1;
+    if (inject_double && 32'(inject_bit_b) < ROW_CODE_W) mask1[inject_bit_b] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    if (read_q1) begin
-      raw_q2  <= bank_rdata[bank_q1];
-      mask_q2 <= mask1;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (read_q1[l]) begin
+        raw_q2[l]  <= bank_rdata[bank_q1[l]];
+        mask_q2[l] <= inject_q1[l] ? mask1 : '0;
+      end
     end
   end
 
   // ===========================================================================
   // Decode
   // ===========================================================================
-  // Pad bits above the record are written as zero and never used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ROW_W_BITS-1:0] rd_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [     WORDS-1:0] word_single;
-  logic [     WORDS-1:0] word_double;
+  logic [LANES_UPD-1:0] lane_single;
+  logic [LANES_UPD-1:0] lane_double;
 
-  for (genvar w = 0; w < WORDS; w++) begin : g_dec
-    usk_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .code       (raw_q2[w*CODE_W+:CODE_W]),
-        .inject_mask(mask_q2[w*CODE_W+:CODE_W]),
-        .data       (rd_bits[w*WORD_W+:WORD_W]),
-        .single     (word_single[w]),
-        .double     (word_double[w])
-    );
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_read
+    // Pad bits above the record are written as zero and never used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ROW_W_BITS-1:0] rd_bits;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [     WORDS-1:0] word_single;
+    logic [     WORDS-1:0] word_double;
+
+    for (genvar w = 0; w < WORDS; w++) begin : g_dec
+      usk_secded_dec #(
+          .DATA_W(WORD_W)
+      ) u_dec (
+          .code       (raw_q2[l][w*CODE_W+:CODE_W]),
+          .inject_mask(mask_q2[l][w*CODE_W+:CODE_W]),
+          .data       (rd_bits[w*WORD_W+:WORD_W]),
+          .single     (word_single[w]),
+          .double     (word_double[w])
+      );
+    end
+
+    assign lane_single[l] = read_q2[l] && |word_single;
+    assign lane_double[l] = read_q2[l] && |word_double;
+
+    always_ff @(posedge clk) begin
+      if (read_q2[l]) rd_rec[l] <= rd_bits[FREC_W-1:0];
+    end
   end
 
+  // Two errors in one cycle count once
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ecc_corr   <= 1'b0;
       ecc_uncorr <= 1'b0;
-      rd_double  <= 1'b0;
+      rd_double  <= '0;
     end else begin
-      ecc_corr   <= read_q2 && |word_single;
-      ecc_uncorr <= read_q2 && |word_double;
-      rd_double  <= read_q2 && |word_double;
+      ecc_corr   <= |lane_single;
+      ecc_uncorr <= |lane_double;
+      rd_double  <= lane_double;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_q2) rd_rec <= rd_bits[FREC_W-1:0];
   end
 
 endmodule

@@ -11,6 +11,7 @@ module usk_feat_delta
     input  logic                       in_valid,
     output logic                       in_ready,
     input  usk_featop_t                in_data,
+    input  logic        [   SLOTS-1:0] slot_limg,
     output logic                       out_valid,
     input  logic                       out_ready,
     output usk_fop_t    [OP_SLOTS-1:0] out_ops,
@@ -156,6 +157,57 @@ module usk_feat_delta
     end
   end
 
+  // ===========================================================================
+  // Provisional IDs
+  // ===========================================================================
+  // Fresh labels of label-image frames take IDs in lane order. Each lane adds
+  // the fresh lanes before it of the same slot to the slot's count, so the
+  // counts need one adder. Past 65,534 no ID is given and the count stops at
+  // 65,536.
+  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
+  localparam logic [PID_COUNT_W-1:0] PID_FULL = PID_COUNT_W'(REMAP_ENTRIES);
+
+  logic [      SLOTS-1:0][PID_COUNT_W-1:0] pid_count;
+  logic [      SLOTS-1:0][PID_COUNT_W-1:0] pid_next;
+  logic [  LANES_ADD-1:0]                  takes_pid;
+  logic [  LANES_ADD-1:0][      PID_W-1:0] lane_pid;
+  logic [PID_COUNT_W-1:0]                  end_count;
+
+  always_comb begin
+    logic [PID_COUNT_W-1:0] position;
+    logic [PID_COUNT_W-1:0] added;
+    for (int i = 0; i < LANES_ADD; i++) begin
+      takes_pid[i] = op4.add_valid[i] && op4.add[i].fresh && slot_limg[op4.add[i].slot];
+    end
+    for (int i = 0; i < LANES_ADD; i++) begin
+      position = pid_count[op4.add[i].slot];
+      for (int j = 0; j < i; j++) begin
+        if (takes_pid[j] && op4.add[j].slot == op4.add[i].slot) position = position + 1'b1;
+      end
+      lane_pid[i] = (takes_pid[i] && position < PID_LIMIT) ? position[PID_W-1:0] : PID_NONE;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      added = pid_count[s];
+      for (int i = 0; i < LANES_ADD; i++) begin
+        if (takes_pid[i] && op4.add[i].slot == SLOT_W'(s)) added = added + 1'b1;
+      end
+      pid_next[s] = (added > PID_FULL) ? PID_FULL : added;
+    end
+    end_count = pid_next[op4.frame_end.slot];
+    if (op4.frame_end_valid) pid_next[op4.frame_end.slot] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pid_count <= '0;
+    end else if (stage_move[4]) begin
+      pid_count <= pid_next;
+    end
+  end
+
+  // ===========================================================================
+  // Operation list
+  // ===========================================================================
   logic chain_case;
 
   always_comb begin
@@ -164,7 +216,7 @@ module usk_feat_delta
     logic          [YYN_W-1:0] yyn;
     logic                      tally;
 
-    out_ops  = '0;
+    for (int i = 0; i < OP_SLOTS; i++) out_ops[i] = '0;
     out_mask = '0;
 
     // Adds, with empty tallies dropped
@@ -201,10 +253,16 @@ module usk_feat_delta
         delta.last_end      = add.x_end;
       end
       delta.poison = add.poison;
+      delta.pid = lane_pid[i];
+      delta.slot = add.slot;
       out_ops[SLOT_ADD0+i].ctl.kind = OP_ADD;
       out_ops[SLOT_ADD0+i].ctl.label = add.label;
       out_ops[SLOT_ADD0+i].ctl.fresh = add.fresh;
       out_ops[SLOT_ADD0+i].ctl.slot = add.slot;
+      out_ops[SLOT_ADD0+i].ctl.limg = !tally && slot_limg[add.slot];
+      out_ops[SLOT_ADD0+i].ctl.row = add.row;
+      out_ops[SLOT_ADD0+i].ctl.x_start = add.x_start;
+      out_ops[SLOT_ADD0+i].ctl.x_end = add.x_end;
       out_ops[SLOT_ADD0+i].delta = delta;
       out_mask[SLOT_ADD0+i]            = op4.add_valid[i] &&
           !(tally && add.q1 == '0 && add.q2 == '0 && !add.poison);
@@ -224,17 +282,21 @@ module usk_feat_delta
     out_ops[SLOT_WIN0].ctl.label = op4.merge[0].winner;
     out_ops[SLOT_WIN0].ctl.chain = 1'b1;
     out_ops[SLOT_WIN0].ctl.poison = op4.merge[0].poison;
+    out_ops[SLOT_WIN0].ctl.link = 1'b1;
     out_mask[SLOT_WIN0] = op4.merge_valid[0] && !chain_case;
 
     out_ops[SLOT_LOSER1].ctl.kind = OP_LOSER;
     out_ops[SLOT_LOSER1].ctl.label = op4.merge[1].loser;
     out_ops[SLOT_LOSER1].ctl.chain = chain_case;
+    out_ops[SLOT_LOSER1].ctl.link = chain_case && op4.merge[1].loser == op4.merge[0].winner;
     out_mask[SLOT_LOSER1] = op4.merge_valid[1];
 
     out_ops[SLOT_WIN1].ctl.kind = OP_WIN;
     out_ops[SLOT_WIN1].ctl.label = op4.merge[1].winner;
     out_ops[SLOT_WIN1].ctl.chain = 1'b1;
     out_ops[SLOT_WIN1].ctl.poison = op4.merge[1].poison || (chain_case && op4.merge[0].poison);
+    out_ops[SLOT_WIN1].ctl.link = 1'b1;
+    out_ops[SLOT_WIN1].ctl.extra_link = chain_case && op4.merge[1].loser != op4.merge[0].winner;
     out_mask[SLOT_WIN1] = op4.merge_valid[1];
 
     for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
@@ -251,11 +313,14 @@ module usk_feat_delta
       out_mask[SLOT_CLOSE0+i]          = op4.close_valid[i];
     end
 
-    out_ops[SLOT_END].ctl.kind     = OP_END;
-    out_ops[SLOT_END].ctl.slot     = op4.frame_end.slot;
-    out_ops[SLOT_END].ctl.end_info = op4.frame_end;
-    out_ops[SLOT_END].delta        = frec_identity();
-    out_mask[SLOT_END]             = op4.frame_end_valid;
+    out_ops[SLOT_END].ctl.kind      = OP_END;
+    out_ops[SLOT_END].ctl.slot      = op4.frame_end.slot;
+    out_ops[SLOT_END].ctl.end_info  = op4.frame_end;
+    out_ops[SLOT_END].ctl.limg      = slot_limg[op4.frame_end.slot];
+    out_ops[SLOT_END].ctl.row       = op4.frame_end.last_row;
+    out_ops[SLOT_END].ctl.pid_count = end_count;
+    out_ops[SLOT_END].delta         = frec_identity();
+    out_mask[SLOT_END]              = op4.frame_end_valid;
   end
 
 endmodule

@@ -21,11 +21,14 @@ package usk_feat_pkg;
   // ===========================================================================
   // Stored record
   // ===========================================================================
-  // last_end is the end column of the rightmost run on the bottom row y_max
+  // last_end is the end column of the rightmost run on the bottom row y_max.
+  // The control word keeps the frame slot and provisional ID of the label.
   typedef struct packed {
-    logic             poison;
-    logic [COL_W-1:0] last_end;
-    usk_feat_t        feat;
+    logic [SLOT_W-1:0] slot;
+    logic [PID_W-1:0]  pid;
+    logic              poison;
+    logic [COL_W-1:0]  last_end;
+    usk_feat_t         feat;
   } usk_frec_t;
 
   localparam int unsigned FREC_W = $bits(usk_frec_t);
@@ -40,19 +43,43 @@ package usk_feat_pkg;
   typedef logic [SPLITS-1:0][HIGH_W-1:0] usk_high_t;
 
   // ===========================================================================
+  // Update lanes, queues and their sizes
+  // ===========================================================================
+  // Queue and buffer depths are powers of two, because their pointers wrap
+  localparam int unsigned LANES_UPD = 2;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned VALUES = 8;
+  localparam int unsigned VALUE_W = $clog2(VALUES);
+  localparam int unsigned ROB_DEPTH = 64;
+  localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
+
+  // Cycles from issue to the RAM write. A label issued again within
+  // WRITE_DELAY cycles of a write takes the written record from the lanes
+  // rather than from its bank.
+  localparam int unsigned WRITE_DELAY = 6;
+
+  // ===========================================================================
   // Forwarding sources seen by the first update stage
   // ===========================================================================
-  // The stage just ahead, the stage after it, then the last four writes
+  // The stage just ahead in the same lane, the output stage of either lane,
+  // then the last four writes of either lane
   localparam int unsigned HISTORY = 4;
-  localparam int unsigned SOURCES_FWD = HISTORY + 2;
+  localparam int unsigned SOURCES_FWD = 1 + LANES_UPD * (HISTORY + 1);
   localparam int unsigned SRC_MID = 0;
   localparam int unsigned SRC_OUT = 1;
-  localparam int unsigned SRC_HISTORY = 2;
+  localparam int unsigned SRC_HISTORY = 1 + LANES_UPD;
 
-  typedef struct packed {
-    logic               writes;
-    logic [LABEL_W-1:0] label;
-  } usk_wtag_t;
+  // Source of a write seen d cycles after its issue by a label issued then
+  function automatic logic [SOURCES_FWD-1:0] fwd_source(input int unsigned distance,
+                                                        input int unsigned lane);
+    logic [SOURCES_FWD-1:0] select;
+    select = '0;
+    if (distance == 1) select[SRC_MID] = 1'b1;
+    else if (distance == 2) select[SRC_OUT+lane] = 1'b1;
+    else select[SRC_HISTORY+LANES_UPD*(distance-3)+lane] = 1'b1;
+    return select;
+  endfunction
 
   // ===========================================================================
   // Pipeline operations
@@ -65,21 +92,41 @@ package usk_feat_pkg;
     OP_END   = 3'd4
   } usk_fop_e;
 
-  // A chained operation takes its delta from the loser read just ahead
+  // A chained operation takes its delta from the value register that the
+  // loser before it fills. An operation with link set sends the remap entry
+  // of the loser it takes in, and extra_link also that of the loser before
+  // that one (two losers, one winner). The run geometry is used only for the
+  // label image and stays in the retirement buffer.
   typedef struct packed {
-    usk_fop_e           kind;
-    logic [LABEL_W-1:0] label;
-    logic               fresh;
-    logic               chain;
-    logic               poison;
-    logic [SLOT_W-1:0]  slot;
-    usk_frame_end_t     end_info;
+    usk_fop_e               kind;
+    logic [LABEL_W-1:0]     label;
+    logic                   fresh;
+    logic                   chain;
+    logic                   poison;
+    logic [SLOT_W-1:0]      slot;
+    logic                   limg;
+    logic                   link;
+    logic                   extra_link;
+    logic [VALUE_W-1:0]     value_in;
+    logic [VALUE_W-1:0]     value_out;
+    logic [ROB_W-1:0]       rob;
+    logic [ROW_W-1:0]       row;
+    logic [COL_W-1:0]       x_start;
+    logic [COL_W-1:0]       x_end;
+    logic [PID_COUNT_W-1:0] pid_count;
+    usk_frame_end_t         end_info;
   } usk_fop_ctl_t;
 
   typedef struct packed {
     usk_fop_ctl_t ctl;
     usk_frec_t    delta;
   } usk_fop_t;
+
+  // Remap entries of one update, sent together
+  typedef struct packed {
+    logic [1:0]       valid;
+    usk_remap_t [1:0] entry;
+  } usk_link_pair_t;
 
   // Slots of one transfer, in the order they are applied
   localparam int unsigned OP_SLOTS = 11;
@@ -99,6 +146,17 @@ package usk_feat_pkg;
     return kind == OP_CLOSE || kind == OP_END;
   endfunction
 
+  // A fresh label starts from the identity record, so it reads nothing
+  function automatic logic op_uses_old(input usk_fop_e kind, input logic fresh);
+    return kind != OP_END && !(kind == OP_ADD && fresh);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_links(input usk_fop_ctl_t ctl);
+    return ctl.link || ctl.extra_link;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Record arithmetic
   // ===========================================================================
@@ -110,6 +168,7 @@ package usk_feat_pkg;
     r.feat.gray_min = '1;
     r.feat.xpy_min  = '1;
     r.feat.xmy_min  = '1;
+    r.pid           = PID_NONE;
     return r;
   endfunction
 
@@ -143,7 +202,9 @@ package usk_feat_pkg;
     return {1'b0, a} + {1'b0, b};
   endfunction
 
-  // First update stage, all but the high halves of the sums
+  // First update stage, all but the high halves of the sums. The control word
+  // is the old record's, so the delta's goes unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic usk_frec_t frec_combine_low(input usk_frec_t old, input usk_frec_t delta,
                                                  output logic [SPLITS-1:0] carry);
     usk_frec_t           r;
@@ -152,7 +213,7 @@ package usk_feat_pkg;
     usk_feat_t           d;
     o = old.feat;
     d = delta.feat;
-    r.feat = old.feat;
+    r = old;
 
     // Counts and extremes
     r.feat.area = o.area + d.area;
@@ -197,5 +258,6 @@ package usk_feat_pkg;
     carry[5] = sum[LOW_W];
     return r;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

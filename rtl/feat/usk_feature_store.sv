@@ -1,5 +1,5 @@
 // =============================================================================
-// usk_feature_store.sv : per-label feature records and update pipeline
+// usk_feature_store.sv : per-label feature records, two updates a cycle
 // =============================================================================
 
 module usk_feature_store
@@ -10,14 +10,22 @@ module usk_feature_store
     input  logic             rst_n,
            usk_featop_if.dst featop,
            usk_done_if.src   done,
+           usk_slot_if.user  slots,
+           usk_limg_if.store limg,
     input  usk_inject_t      inject,
     output logic             ecc_corr,
     output logic             ecc_uncorr
 );
 
   localparam int unsigned DONE_DEPTH = 8;
-  localparam int unsigned CREDIT_W = $clog2(DONE_DEPTH + 1);
-  localparam int unsigned HAZARD_STAGES = 6;
+  localparam int unsigned LINK_DEPTH = 16;
+
+  // Frames that write a label image
+  logic [SLOTS-1:0] slot_limg;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_limg
+    assign slot_limg[s] = LABEL_IMAGE && slots.info[s].ctx.label_image;
+  end
 
   // ===========================================================================
   // Input skid and operation list
@@ -49,6 +57,7 @@ module usk_feature_store
       .in_valid (skid_valid),
       .in_ready (skid_ready),
       .in_data  (skid_data),
+      .slot_limg(slot_limg),
       .out_valid(list_valid),
       .out_ready(list_ready),
       .out_ops  (list_ops),
@@ -56,276 +65,317 @@ module usk_feature_store
   );
 
   // ===========================================================================
-  // Serializer
+  // Dispatch and bank queues
   // ===========================================================================
-  logic                    head_valid;
-  usk_fop_t [OP_SLOTS-1:0] head_ops;
-  logic     [OP_SLOTS-1:0] head_pending;
-  logic     [OP_SLOTS-1:0] pick_onehot;
-  usk_fop_t                pick_op;
-  logic                    head_done;
-  logic                    p0_valid;
-  logic                    p0_load;
-  logic                    p0_issue;
-  usk_fop_t                p0_op;
-
-  always_comb begin
-    pick_onehot = head_pending & (~head_pending + OP_SLOTS'(1));
-    pick_op     = '0;
-    for (int i = 0; i < OP_SLOTS; i++) begin
-      if (pick_onehot[i]) pick_op = head_ops[i];
-    end
-  end
-
-  assign p0_load    = head_valid && (!p0_valid || p0_issue);
-  assign head_done  = p0_load && head_pending == pick_onehot;
-  assign list_ready = !head_valid || head_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid   <= 1'b0;
-      head_pending <= '0;
-    end else if (list_ready) begin
-      head_valid   <= list_valid && |list_mask;
-      head_pending <= list_mask;
-    end else if (p0_load) begin
-      head_pending <= head_pending & ~pick_onehot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (list_ready && list_valid) head_ops <= list_ops;
-  end
-
-  // ===========================================================================
-  // Issue
-  // ===========================================================================
-  logic                           p1_valid;
-  usk_fop_t                       p1_op;
-  logic                           p1_adjacent;
-  logic                           p2_valid;
-  usk_fop_t                       p2_op;
-  logic                           p2_adjacent;
-  logic                           p3_valid;
-  usk_fop_t                       p3_op;
-  logic                           p3_adjacent;
-  logic         [SOURCES_FWD-1:0] p3_select;
-  logic                           mid_valid;
-  logic                           mid_forward;
-  logic                           out_valid;
-  // Later stages are compared by kind and label only
+  logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic                                             queues_empty;
+  logic                                             idle;
+  logic          [LANES_UPD-1:0]                    push_valid;
+  usk_fop_t      [LANES_UPD-1:0]                    push_op;
+  logic                                             end_valid;
+  // Only the frame-end fields of a frame end's operation are used
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_fop_ctl_t                   mid_ctl;
-  usk_fop_ctl_t                   out_ctl;
+  usk_fop_ctl_t                                     end_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
-  usk_frec_t                      out_rec;
-  // The oldest write is compared a stage earlier, as history_tag[HISTORY-2]
-  /* verilator lint_off UNUSEDSIGNAL */
-  usk_wtag_t    [    HISTORY-1:0] history_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           wr_busy;
-  logic         [     BANK_W-1:0] wr_busy_bank;
-  usk_wtag_t    [HAZARD_STAGES:1] stage_tag;
-  logic                           uses_old;
-  logic                           in_flight;
-  logic                           adjacent;
-  logic                           needs_read;
-  logic                           bank_conflict;
-  logic                           credit_block;
-  logic                           emit_issue;
-  logic         [   CREDIT_W-1:0] credits_used;
-  logic                           done_pop;
+  logic          [LANES_UPD-1:0]                    rob_alloc;
+  usk_limg_run_t [LANES_UPD-1:0]                    rob_entry;
+  logic          [    ROB_W-1:0]                    rob_tail;
+  logic          [      ROB_W:0]                    rob_free;
+  logic                                             done_pop;
+  logic          [          1:0]                    link_release;
+  logic          [   VALUES-1:0]                    value_release;
+  logic          [   VALUES-1:0]                    value_alloc;
+  logic          [   VALUES-1:0]                    value_filling;
+  logic          [    BANKS-1:0]                    bank_write;
+  logic          [    BANKS-1:0]                    bank_rd_en;
+  logic          [    BANKS-1:0][  BANK_ADDR_W-1:0] bank_rd_addr;
+  logic          [LANES_UPD-1:0]                    issue_valid;
+  usk_fop_t      [LANES_UPD-1:0]                    issue_op;
+  logic          [LANES_UPD-1:0]                    issue_read;
+  logic          [LANES_UPD-1:0][       BANK_W-1:0] issue_bank;
+  logic          [LANES_UPD-1:0][  SOURCES_FWD-1:0] issue_select;
 
-  assign stage_tag[1] = '{p1_valid && op_writes(p1_op.ctl.kind), p1_op.ctl.label};
-  assign stage_tag[2] = '{p2_valid && op_writes(p2_op.ctl.kind), p2_op.ctl.label};
-  assign stage_tag[3] = '{p3_valid && op_writes(p3_op.ctl.kind), p3_op.ctl.label};
-  assign stage_tag[4] = '{mid_valid && op_writes(mid_ctl.kind), mid_ctl.label};
-  assign stage_tag[5] = '{out_valid && op_writes(out_ctl.kind), out_ctl.label};
-  assign stage_tag[6] = history_tag[0];
+  usk_feat_dispatch #(
+      .DONE_DEPTH(DONE_DEPTH),
+      .LINK_DEPTH(LINK_DEPTH)
+  ) u_dispatch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .list_valid   (list_valid),
+      .list_ready   (list_ready),
+      .list_ops     (list_ops),
+      .list_mask    (list_mask),
+      .queue_count  (queue_count),
+      .idle         (idle),
+      .push_valid   (push_valid),
+      .push_op      (push_op),
+      .end_valid    (end_valid),
+      .end_ctl      (end_ctl),
+      .rob_alloc    (rob_alloc),
+      .rob_entry    (rob_entry),
+      .rob_tail     (rob_tail),
+      .rob_free     (rob_free),
+      .done_pop     (done_pop),
+      .link_release (link_release),
+      .value_release(value_release),
+      .value_alloc  (value_alloc)
+  );
 
-  // A fresh label starts from the identity record, so it reads nothing
-  function automatic logic op_uses_old(input usk_fop_e kind, input logic fresh);
-    return kind != OP_END && !(kind == OP_ADD && fresh);
-  endfunction
+  usk_feat_sched u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_valid),
+      .push_op      (push_op),
+      .queue_count  (queue_count),
+      .queues_empty (queues_empty),
+      .bank_write   (bank_write),
+      .value_alloc  (value_alloc),
+      .value_filling(value_filling),
+      .bank_rd_en   (bank_rd_en),
+      .bank_rd_addr (bank_rd_addr),
+      .issue_valid  (issue_valid),
+      .issue_op     (issue_op),
+      .issue_read   (issue_read),
+      .issue_bank   (issue_bank),
+      .issue_select (issue_select)
+  );
 
-  // A label with a write still in flight is not read. The update stage
-  // takes that write's record instead, so no operation waits for another.
-  always_comb begin
-    uses_old  = op_uses_old(p0_op.ctl.kind, p0_op.ctl.fresh);
-    in_flight = 1'b0;
-    for (int k = 1; k <= HAZARD_STAGES; k++) begin
-      if (stage_tag[k].writes && stage_tag[k].label == p0_op.ctl.label) in_flight = 1'b1;
-    end
-  end
-
-  assign adjacent      = p1_valid && p1_op.ctl.kind == OP_LOSER;
-  assign needs_read    = uses_old && !in_flight;
-  assign bank_conflict = needs_read && wr_busy && wr_busy_bank == p0_op.ctl.label[BANK_W-1:0];
-  assign credit_block  = op_emits(p0_op.ctl.kind) && credits_used >= CREDIT_W'(DONE_DEPTH);
-  assign p0_issue      = p0_valid && !bank_conflict && !credit_block;
-  assign emit_issue    = p0_issue && op_emits(p0_op.ctl.kind);
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+  // Each lane runs without stalls from issue to its write, so a record seen
+  // d cycles after its issue is always in the same stage.
+  logic         [LANES_UPD-1:0]                  p1_valid;
+  logic         [LANES_UPD-1:0]                  p2_valid;
+  logic         [LANES_UPD-1:0]                  p3_valid;
+  usk_fop_t     [LANES_UPD-1:0]                  p1_op;
+  usk_fop_t     [LANES_UPD-1:0]                  p2_op;
+  usk_fop_t     [LANES_UPD-1:0]                  p3_op;
+  logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p1_select;
+  logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p2_select;
+  logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p3_select;
+  logic         [LANES_UPD-1:0]                  mid_valid;
+  usk_fop_ctl_t [LANES_UPD-1:0]                  mid_ctl;
+  logic         [LANES_UPD-1:0]                  mid_forward;
+  logic         [LANES_UPD-1:0]                  out_valid;
+  usk_fop_ctl_t [LANES_UPD-1:0]                  out_ctl;
+  usk_frec_t    [LANES_UPD-1:0]                  out_rec;
+  logic         [LANES_UPD-1:0][      PID_W-1:0] out_loser_pid;
+  logic         [LANES_UPD-1:0][      PID_W-1:0] out_extra_pid;
+  usk_frec_t    [LANES_UPD-1:0][    HISTORY-1:0] history_rec;
+  usk_frec_t    [LANES_UPD-1:0]                  rd_rec;
+  logic         [LANES_UPD-1:0]                  rd_double;
+  logic         [LANES_UPD-1:0]                  wr_en;
+  logic         [LANES_UPD-1:0][    LABEL_W-1:0] wr_label;
+  usk_frec_t    [   VALUES-1:0]                  value_rec;
+  logic         [   VALUES-1:0][      PID_W-1:0] value_pid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p0_valid     <= 1'b0;
-      credits_used <= '0;
+      p1_valid <= '0;
+      p2_valid <= '0;
+      p3_valid <= '0;
     end else begin
-      if (p0_load) begin
-        p0_valid <= 1'b1;
-      end else if (p0_issue) begin
-        p0_valid <= 1'b0;
-      end
-      credits_used <= credits_used + CREDIT_W'(emit_issue) - CREDIT_W'(done_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p0_load) p0_op <= pick_op;
-  end
-
-  // ===========================================================================
-  // Read stages and forwarding choice
-  // ===========================================================================
-  // Two stages ahead of the update, the youngest write of the same label is
-  // found among the stages that will then sit from one to six places ahead.
-  usk_wtag_t [SOURCES_FWD-1:0] source_tag;
-  logic      [SOURCES_FWD-1:0] select;
-
-  assign source_tag[SRC_MID] = stage_tag[3];
-  assign source_tag[SRC_OUT] = stage_tag[4];
-  for (genvar i = 0; i < HISTORY; i++) begin : g_source
-    assign source_tag[SRC_HISTORY+i] = (i == 0) ? stage_tag[5] : history_tag[i-1];
-  end
-
-  always_comb begin
-    select = '0;
-    for (int i = SOURCES_FWD - 1; i >= 0; i--) begin
-      if (source_tag[i].writes && source_tag[i].label == p2_op.ctl.label) begin
-        select    = '0;
-        select[i] = 1'b1;
-      end
-    end
-    if (!op_uses_old(p2_op.ctl.kind, p2_op.ctl.fresh)) select = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p2_valid <= 1'b0;
-      p3_valid <= 1'b0;
-    end else begin
-      p1_valid <= p0_issue;
+      p1_valid <= issue_valid;
       p2_valid <= p1_valid;
       p3_valid <= p2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p0_issue) begin
-      p1_op       <= p0_op;
-      p1_adjacent <= adjacent;
-    end
-    if (p1_valid) begin
-      p2_op       <= p1_op;
-      p2_adjacent <= p1_adjacent;
-    end
-    if (p2_valid) begin
-      p3_op       <= p2_op;
-      p3_adjacent <= p2_adjacent;
-      p3_select   <= select;
-    end
+    p1_op     <= issue_op;
+    p1_select <= issue_select;
+    p2_op     <= p1_op;
+    p2_select <= p1_select;
+    p3_op     <= p2_op;
+    p3_select <= p2_select;
   end
 
-  // ===========================================================================
-  // Banks and update
-  // ===========================================================================
-  usk_frec_t rd_rec;
-  logic      rd_double;
-  logic      wr_en;
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_lane
+    usk_feat_apply u_apply (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (p3_valid[l]),
+        .in_ctl       (p3_op[l].ctl),
+        .in_select    (p3_select[l]),
+        .in_delta     (p3_op[l].delta),
+        .ram_rec      (rd_rec[l]),
+        .ram_double   (rd_double[l]),
+        .value_rec    (value_rec[p3_op[l].ctl.value_in]),
+        .value_pid    (value_pid[p3_op[l].ctl.value_in]),
+        .lane_out_rec (out_rec),
+        .lane_history (history_rec),
+        .mid_valid    (mid_valid[l]),
+        .mid_ctl      (mid_ctl[l]),
+        .mid_forward  (mid_forward[l]),
+        .out_valid    (out_valid[l]),
+        .out_ctl      (out_ctl[l]),
+        .out_rec      (out_rec[l]),
+        .out_loser_pid(out_loser_pid[l]),
+        .out_extra_pid(out_extra_pid[l]),
+        .history_rec  (history_rec[l])
+    );
 
-  // The write of a label whose successor took it from the stage just ahead is
-  // dropped, because the successor writes the combined record a cycle later.
-  assign wr_en = stage_tag[5].writes && !(stage_tag[4].writes && mid_forward);
+    // The write of a label whose successor took the record from this lane's
+    // last two stages is dropped, because the successor writes the combined
+    // record later. A stream of updates to one label then leaves its bank
+    // free for the reads queued behind it.
+    logic taken_from_out;
+
+    always_comb begin
+      taken_from_out = 1'b0;
+      for (int j = 0; j < LANES_UPD; j++) begin
+        if (p3_valid[j] && op_writes(p3_op[j].ctl.kind) && p3_select[j][SRC_OUT+l]) begin
+          taken_from_out = 1'b1;
+        end
+      end
+    end
+
+    assign wr_en[l] = out_valid[l] && op_writes(
+        out_ctl[l].kind
+    ) && !(mid_valid[l] && op_writes(
+        mid_ctl[l].kind
+    ) && mid_forward[l]) && !taken_from_out;
+    assign wr_label[l] = out_ctl[l].label;
+  end
 
   usk_feat_banks u_banks (
       .clk         (clk),
       .rst_n       (rst_n),
       .inject      (inject),
-      .rd_en       (p0_issue && needs_read),
-      .rd_label    (p0_op.ctl.label),
+      .bank_rd_en  (bank_rd_en),
+      .bank_rd_addr(bank_rd_addr),
+      .lane_rd_en  (issue_valid & issue_read),
+      .lane_rd_bank(issue_bank),
       .rd_rec      (rd_rec),
       .rd_double   (rd_double),
       .wr_en       (wr_en),
-      .wr_label    (out_ctl.label),
+      .wr_label    (wr_label),
       .wr_rec      (out_rec),
-      .wr_busy     (wr_busy),
-      .wr_busy_bank(wr_busy_bank),
+      .bank_write  (bank_write),
       .ecc_corr    (ecc_corr),
       .ecc_uncorr  (ecc_uncorr)
   );
 
-  usk_feat_apply u_apply (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (p3_valid),
-      .in_ctl     (p3_op.ctl),
-      .in_select  (p3_select),
-      .in_adjacent(p3_adjacent),
-      .in_delta   (p3_op.delta),
-      .ram_rec    (rd_rec),
-      .ram_double (rd_double),
-      .mid_valid  (mid_valid),
-      .mid_ctl    (mid_ctl),
-      .mid_forward(mid_forward),
-      .out_valid  (out_valid),
-      .out_ctl    (out_ctl),
-      .out_rec    (out_rec),
-      .history_tag(history_tag)
-  );
+  assign idle = queues_empty && p1_valid == '0 && p2_valid == '0 && p3_valid == '0 &&
+      mid_valid == '0 && out_valid == '0;
 
   // ===========================================================================
-  // Done queue
+  // Value registers between a loser and its chained operation
   // ===========================================================================
-  usk_done_t                done_entry;
-  logic                     done_push;
-  // Issue holds a credit for every entry, so the queue is never full when
-  // pushed. Its ready and count are left to the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     done_push_ready;
-  logic      [CREDIT_W-1:0] done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
-    done_entry = '0;
-    if (out_ctl.kind == OP_END) begin
-      done_entry.frame_end = 1'b1;
-      done_entry.slot      = out_ctl.end_info.slot;
-      done_entry.end_info  = out_ctl.end_info;
-    end else begin
-      done_entry.label    = out_ctl.label;
-      done_entry.slot     = out_ctl.slot;
-      done_entry.poison   = out_rec.poison;
-      done_entry.feat     = out_rec.feat;
-      done_entry.last_end = out_rec.last_end;
+    value_filling = '0;
+    value_release = '0;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (p2_valid[l] && p2_op[l].ctl.kind == OP_LOSER) begin
+        value_filling[p2_op[l].ctl.value_out] = 1'b1;
+      end
+      if (p3_valid[l] && p3_op[l].ctl.chain) value_release[p3_op[l].ctl.value_in] = 1'b1;
     end
   end
 
-  assign done_push = out_valid && op_emits(out_ctl.kind);
-  assign done_pop  = done.valid && done.ready;
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (out_valid[l] && out_ctl[l].kind == OP_LOSER) begin
+        value_rec[out_ctl[l].value_out] <= out_rec[l];
+        value_pid[out_ctl[l].value_out] <= out_loser_pid[l];
+      end
+    end
+  end
 
-  usk_fifo #(
-      .WIDTH($bits(usk_done_t)),
-      .DEPTH(DONE_DEPTH)
-  ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_push),
-      .in_ready (done_push_ready),
-      .in_data  (done_entry),
-      .out_valid(done.valid),
-      .out_ready(done.ready),
-      .out_data (done.data),
-      .count    (done_count)
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  // At most one close and one linking operation leave the lanes per cycle,
+  // and a frame end is placed only when the lanes are empty.
+  logic                                      done_push;
+  usk_done_t                                 done_entry;
+  logic                                      link_push;
+  logic                                      link_cancel;
+  logic                                      link_pop;
+  usk_link_pair_t                            link_entry;
+  logic           [LANES_UPD-1:0]            rob_fill;
+  logic           [LANES_UPD-1:0][ROB_W-1:0] rob_fill_index;
+  logic           [LANES_UPD-1:0][PID_W-1:0] rob_fill_pid;
+  // Waiting links only matter to the retirement stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      link_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic loser_sent;
+    logic extra_sent;
+    done_push   = end_valid;
+    done_entry  = '0;
+    link_push   = 1'b0;
+    link_cancel = 1'b0;
+    link_entry  = '0;
+    if (end_valid) begin
+      done_entry.frame_end = 1'b1;
+      done_entry.slot      = end_ctl.end_info.slot;
+      done_entry.end_info  = end_ctl.end_info;
+      done_entry.pid_count = end_ctl.pid_count;
+    end
+    for (int l = 0; l < LANES_UPD; l++) begin
+      rob_fill[l]       = out_valid[l] && out_ctl[l].limg;
+      rob_fill_index[l] = out_ctl[l].rob;
+      rob_fill_pid[l]   = out_rec[l].pid;
+
+      if (out_valid[l] && out_ctl[l].kind == OP_CLOSE) begin
+        done_push           = 1'b1;
+        done_entry.label    = out_ctl[l].label;
+        done_entry.slot     = out_ctl[l].slot;
+        done_entry.poison   = out_rec[l].poison;
+        done_entry.feat     = out_rec[l].feat;
+        done_entry.last_end = out_rec[l].last_end;
+        done_entry.pid      = out_rec[l].pid;
+      end
+
+      // Links of the losers an update took in, to the winner's ID. A loser or
+      // winner without an ID, or a frame without a label image, sends nothing.
+      loser_sent = out_ctl[l].link && slot_limg[out_rec[l].slot] && out_rec[l].pid != PID_NONE &&
+          out_loser_pid[l] != PID_NONE;
+      extra_sent = out_ctl[l].extra_link && slot_limg[out_rec[l].slot] &&
+          out_rec[l].pid != PID_NONE && out_extra_pid[l] != PID_NONE;
+      if (LABEL_IMAGE && out_valid[l] && op_links(out_ctl[l])) begin
+        link_push   = loser_sent || extra_sent;
+        link_cancel = !(loser_sent || extra_sent);
+        for (int i = 0; i < 2; i++) begin
+          link_entry.entry[i].slot  = out_rec[l].slot;
+          link_entry.entry[i].kind  = REMAP_ID;
+          link_entry.entry[i].value = out_rec[l].pid;
+        end
+        link_entry.entry[0].pid = loser_sent ? out_loser_pid[l] : out_extra_pid[l];
+        link_entry.entry[1].pid = out_extra_pid[l];
+        link_entry.valid        = {loser_sent && extra_sent, loser_sent || extra_sent};
+      end
+    end
+  end
+
+  assign link_release = 2'(link_pop) + 2'(link_cancel);
+
+  usk_feat_retire #(
+      .DONE_DEPTH(DONE_DEPTH),
+      .LINK_DEPTH(LINK_DEPTH)
+  ) u_retire (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rob_alloc     (rob_alloc),
+      .rob_entry     (rob_entry),
+      .rob_tail      (rob_tail),
+      .rob_free      (rob_free),
+      .rob_fill      (rob_fill),
+      .rob_fill_index(rob_fill_index),
+      .rob_fill_pid  (rob_fill_pid),
+      .done_push     (done_push),
+      .done_entry    (done_entry),
+      .done_pop      (done_pop),
+      .link_push     (link_push),
+      .link_entry    (link_entry),
+      .link_pop      (link_pop),
+      .link_pending  (link_pending),
+      .done          (done),
+      .limg          (limg)
   );
 
 endmodule

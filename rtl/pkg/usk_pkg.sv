@@ -441,7 +441,8 @@ package usk_pkg;
   } usk_frame_status_t;
 
   typedef struct packed {
-    logic [242:0]   reserved;
+    logic [225:0]   reserved;
+    logic [16:0]    ids;
     logic [15:0]    ecc_uncorrected;
     logic [15:0]    ecc_corrected;
     logic [26:0]    unlabeled;
@@ -474,20 +475,6 @@ package usk_pkg;
     logic [SEQ_W-1:0]    seq;
     logic [REC_BITS-1:0] data;
   } usk_rec_entry_t;
-
-  // ===========================================================================
-  // In-flight frame slots
-  // ===========================================================================
-  // Each unit indexes this array with the slot carried by a row or record
-  typedef struct packed {
-    logic              busy;
-    usk_tag_t          tag;
-    usk_ctx_t          ctx;
-    logic              cut;
-    logic [ROW_W-1:0]  cut_row;
-    logic [COL_W-1:0]  cut_col;
-    usk_frame_status_t status;
-  } usk_slot_t;
 
   // ===========================================================================
   // Errors, ECC and injection
@@ -596,6 +583,23 @@ package usk_pkg;
     logic              drop;
     logic              halt;
   } usk_cam_stat_t;
+
+  // ===========================================================================
+  // In-flight frame slots
+  // ===========================================================================
+  // Each unit indexes this array with the slot carried by a row or record
+  typedef struct packed {
+    logic                  busy;
+    usk_tag_t              tag;
+    usk_ctx_t              ctx;
+    logic                  cut;
+    logic [ROW_W-1:0]      cut_row;
+    logic [COL_W-1:0]      cut_col;
+    usk_frame_status_t     status;
+    logic [AXI_ADDR_W-1:0] limg_base;
+    logic [STRIDE_W-1:0]   limg_stride;
+    logic [AXI_ADDR_W-1:0] remap_base;
+  } usk_slot_t;
 
   // ===========================================================================
   // APB register map (byte addresses)

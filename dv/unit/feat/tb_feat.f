@@ -1,10 +1,11 @@
-+define+USK_GRAY_STAGE=0+USK_MORPH=0+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0
 rtl/pkg/usk_pkg.sv
 rtl/if/usk_featop_if.sv
 rtl/if/usk_done_if.sv
 rtl/if/usk_rec_if.sv
 rtl/if/usk_free_if.sv
 rtl/if/usk_slot_if.sv
+rtl/if/usk_limg_if.sv
+rtl/if/usk_err_if.sv
 -f rtl/prim.f
 -f rtl/feat.f
 rtl/chk/usk_fifo_chk.sv

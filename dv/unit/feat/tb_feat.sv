@@ -36,6 +36,15 @@ module tb_feat;
       .rst_n(rst_n)
   );
 
+  usk_limg_if limg_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if err_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   usk_inject_t inject;
   logic        ecc_corr;
   logic        ecc_uncorr;
@@ -49,6 +58,8 @@ module tb_feat;
       .rst_n     (rst_n),
       .featop    (featop_if.dst),
       .done      (done_if.src),
+      .slots     (slot_if.user),
+      .limg      (limg_if.store),
       .inject    (inject),
       .ecc_corr  (ecc_corr),
       .ecc_uncorr(ecc_uncorr)
@@ -65,6 +76,8 @@ module tb_feat;
       .slots     (slot_if.user),
       .rec       (rec_if.src),
       .free      (free_if.src),
+      .limg      (limg_if.comp),
+      .err       (err_if.src),
       .hist_valid(1'b0),
       .hist_ready(),
       .hist_entry('0)
@@ -98,6 +111,8 @@ module tb_feat;
     longint last_end;
     bit     poison;
     bit     garbage;
+    int     pid;
+    int     slot;
   } ref_rec_t;
 
   typedef struct {
@@ -106,52 +121,93 @@ module tb_feat;
     int             slot;
     ref_rec_t       rec;
     usk_frame_end_t end_info;
+    int             pid_count;
+    int             link_mark;
   } exp_done_t;
 
-  ref_rec_t       model                    [int];
-  exp_done_t      exp_done                 [    $];
-  usk_rec_entry_t exp_rec                  [    $];
-  bit             pending_free             [int];
-  int             pool                     [    $];
-  bit             slot_free                [SLOTS];
-  int             frame_count              [SLOTS];
-  int             frame_filtered           [SLOTS];
-  longint         frame_area               [SLOTS];
-  int             corr_tally = 0;
-  int             uncorr_tally = 0;
+  // Expected label image events
+  usk_limg_run_t   exp_runs                 [    $];
+  usk_remap_t      exp_links                [int];
+  int              link_owner               [int];
+  usk_remap_done_t exp_limg_done            [    $];
+  int              link_seq = 0;
+  int              pid_next                 [SLOTS];
+  int              runs_seen = 0;
+  int              links_seen = 0;
+  int              limg_dones_seen = 0;
+  int              limg_full_expected = 0;
+  int              limg_full_seen = 0;
 
-  longint         cycle = 0;
-  longint         close_time               [int];
-  longint         rec_push_time            [    $];
-  longint         close_latency = 1 << 30;
-  longint         record_latency = 1 << 30;
-  int             errors = 0;
-  int             dones_seen = 0;
-  int             recs_seen = 0;
-  int             frees_seen = 0;
-  int             corr_seen = 0;
-  int             uncorr_seen = 0;
-  int             singles_armed = 0;
-  int             doubles_armed = 0;
-  longint         valid_cycles = 0;
-  longint         queue_full_cycles = 0;
-  bit             measure_issue = 0;
-  longint         issue_cycles = 0;
-  longint         issue_ops = 0;
-  longint         issue_hazard = 0;
-  longint         issue_bank = 0;
-  longint         issue_credit = 0;
-  longint         issue_held = 0;
-  longint         stall_cycles = 0;
-  bit             measure = 0;
-  int             rec_ready_pct = 70;
-  int             table_ecc_permille = 10;
-  int             free_ready_pct = 80;
-  int             done_ready_pct = 100;
-  int             seq_next = 0;
+  ref_rec_t        model                    [int];
+  exp_done_t       exp_done                 [    $];
+  usk_rec_entry_t  exp_rec                  [    $];
+  bit              pending_free             [int];
+  int              pool                     [    $];
+  bit              slot_free                [SLOTS];
+  int              frame_count              [SLOTS];
+  int              frame_filtered           [SLOTS];
+  longint          frame_area               [SLOTS];
+  bit              frame_poisoned           [SLOTS];
+  int              corr_tally = 0;
+  int              uncorr_tally = 0;
+
+  longint          cycle = 0;
+  longint          close_time               [int];
+  longint          rec_push_time            [    $];
+  longint          close_latency = 1 << 30;
+  longint          record_latency = 1 << 30;
+  int              errors = 0;
+  int              dones_seen = 0;
+  int              recs_seen = 0;
+  int              frees_seen = 0;
+  int              corr_seen = 0;
+  int              uncorr_seen = 0;
+  int              singles_armed = 0;
+  int              doubles_armed = 0;
+  longint          valid_cycles = 0;
+  longint          queue_full_cycles = 0;
+  bit              measure_issue = 0;
+  longint          issue_cycles = 0;
+  longint          issue_ops = 0;
+  longint          issue_hazard = 0;
+  longint          issue_bank = 0;
+  longint          issue_credit = 0;
+  longint          issue_held = 0;
+  longint          stall_cycles = 0;
+  bit              measure = 0;
+  int              rec_ready_pct = 70;
+  int              table_ecc_permille = 10;
+  int              free_ready_pct = 80;
+  int              done_ready_pct = 100;
+  int              limg_ready_pct = 70;
+  bit              rate_measure = 0;
+  longint          rate_ops = 0;
+  longint          rate_first = 0;
+  longint          rate_last = 0;
+  real             rate_worst = 2.0;
+  int              seq_next = 0;
 
   function automatic longint sq_sum(longint n);
     return n * (n + 1) * (2 * n + 1) / 6;
+  endfunction
+
+  function automatic bit limg_on(int slot);
+    return LABEL_IMAGE && slot_if.info[slot].ctx.label_image;
+  endfunction
+
+  // A close and a frame end as the store must report them
+  function automatic void expect_close(int label, int slot);
+    exp_done.push_back('{0, label, slot, model[label], '0, 0, link_seq});
+    model.delete(label);
+  endfunction
+
+  function automatic void expect_end(int slot, usk_frame_end_t info);
+    exp_done.push_back('{1, 0, slot, '{default: 0}, info, pid_next[slot], link_seq});
+    if (limg_on(slot)) begin
+      exp_runs.push_back('{1'b1, SLOT_W'(slot), info.last_row, '0, '0, '0});
+      if (pid_next[slot] > int'(PID_NONE)) limg_full_expected++;
+    end
+    pid_next[slot] = 0;
   endfunction
 
   // Add one run or tally to the reference
@@ -170,6 +226,12 @@ module tb_feat;
       r.xpy_min  = 1 << 30;
       r.xmy_min  = 1 << 30;
       r.y_max    = -1;
+      r.slot     = a.slot;
+      r.pid      = PID_NONE;
+      if (limg_on(a.slot)) begin
+        if (pid_next[a.slot] < int'(PID_NONE)) r.pid = pid_next[a.slot];
+        if (pid_next[a.slot] < REMAP_ENTRIES) pid_next[a.slot]++;
+      end
     end else begin
       r = model[label];
     end
@@ -179,6 +241,9 @@ module tb_feat;
       r.q2 += a.q2;
       model[label] = r;
       return;
+    end
+    if (limg_on(a.slot)) begin
+      exp_runs.push_back('{1'b0, SLOT_W'(a.slot), a.row, a.x_start, a.x_end, PID_W'(r.pid)});
     end
     xs = a.x_start;
     xe = a.x_end;
@@ -214,6 +279,15 @@ module tb_feat;
     ref_rec_t l;
     w = model[winner];
     l = model[loser];
+    // A link must be offered before the done of the label its winner ends in
+    foreach (link_owner[seq]) begin
+      if (link_owner[seq] == loser) link_owner[seq] = winner;
+    end
+    if (limg_on(w.slot) && l.pid != int'(PID_NONE)) begin
+      exp_links[link_seq]  = '{SLOT_W'(w.slot), PID_W'(l.pid), REMAP_ID, PID_W'(w.pid)};
+      link_owner[link_seq] = winner;
+      link_seq++;
+    end
     if (l.y_max > w.y_max) w.last_end = l.last_end;
     else if (l.y_max == w.y_max && l.last_end > w.last_end) w.last_end = l.last_end;
     w.area += l.area;
@@ -379,8 +453,33 @@ module tb_feat;
         $error("done with nothing expected: label %0d", got.label);
         errors++;
       end else begin
-        want = exp_done.pop_front();
-        s    = slot_if.info[want.slot];
+        // Components may finish in any order, a frame end only after every
+        // close taken before it
+        int at;
+        at = 0;
+        if (!got.frame_end) begin
+          at = -1;
+          foreach (exp_done[i]) begin
+            if (exp_done[i].frame_end) break;
+            if (exp_done[i].label == int'(got.label)) begin
+              at = i;
+              break;
+            end
+          end
+          if (at < 0) at = 0;
+        end
+        want = exp_done[at];
+        exp_done.delete(at);
+        s = slot_if.info[want.slot];
+        // Every link of a merge into this component has been offered by now
+        foreach (exp_links[seq]) begin
+          if (seq < want.link_mark && link_owner[seq] == int'(got.label) && !got.frame_end ||
+              got.frame_end && seq < want.link_mark) begin
+            $error("done of label %0d before the link of merge %0d", got.label, seq);
+            errors++;
+            break;
+          end
+        end
         if (got.frame_end != want.frame_end || got.slot != want.slot) begin
           $error("done kind or slot: got end %0b slot %0d, want end %0b slot %0d", got.frame_end,
                  got.slot, want.frame_end, want.slot);
@@ -388,6 +487,10 @@ module tb_feat;
         end else if (want.frame_end) begin
           if (got.end_info != want.end_info) begin
             $error("frame end info mismatch on slot %0d", want.slot);
+            errors++;
+          end
+          if (int'(got.pid_count) != want.pid_count) begin
+            $error("frame end ID count %0d, want %0d", got.pid_count, want.pid_count);
             errors++;
           end
           end_rec                 = '0;
@@ -408,18 +511,30 @@ module tb_feat;
           end_rec.unlabeled       = want.end_info.unlabeled;
           end_rec.ecc_corrected   = 16'(corr_tally);
           end_rec.ecc_uncorrected = 16'(uncorr_tally);
+          if (limg_on(want.slot)) begin
+            end_rec.ids = 17'(want.pid_count > 65535 ? 65535 : want.pid_count);
+            end_rec.status[7] = want.pid_count <= 65535 && !end_rec.status[1] &&
+                !frame_poisoned[want.slot];
+            exp_limg_done.push_back('{1'b1, '{SLOT_W'(want.slot), '0, REMAP_ID, '0},
+                                    PID_COUNT_W'(want.pid_count)});
+          end
           if (corr_tally == 65535 || uncorr_tally == 65535) cover_hits[COVER_ECC_SATURATED]++;
           rec_push_time.push_back(cycle);
           exp_rec.push_back('{ENTRY_FRAME_END, SLOT_W'(want.slot), s.tag.cam, s.tag.seq, end_rec});
           frame_count[want.slot]    = 0;
           frame_filtered[want.slot] = 0;
           frame_area[want.slot]     = 0;
+          frame_poisoned[want.slot] = 1'b0;
         end else begin
           usk_feat_t f;
           longint    last_end;
           if (got.label != want.label || got.poison != want.rec.poison) begin
             $error("done label %0d poison %0b, want label %0d poison %0b", got.label, got.poison,
                    want.label, want.rec.poison);
+            errors++;
+          end
+          if (!want.rec.garbage && int'(got.pid) != want.rec.pid) begin
+            $error("done label %0d ID %0d, want %0d", got.label, got.pid, want.rec.pid);
             errors++;
           end
           if (want.rec.garbage) begin
@@ -441,8 +556,26 @@ module tb_feat;
           end
           drop = ref_format(f, last_end, want.rec.poison, s, rec);
           count_cover(f, last_end, s, rec, drop);
+          if (limg_on(want.slot) && got.pid != PID_NONE) begin
+            exp_limg_done.push_back('{1'b0,
+                                    '{
+                                        SLOT_W'(want.slot),
+                                        got.pid,
+                                        REMAP_RECORD,
+                                        drop
+                                        ?
+                                        PID_NONE
+                                        :
+                                        PID_W
+                                        '(
+                                        frame_count[want.slot] - frame_filtered[want.slot]
+                                        )
+                                    },
+                                    '0});
+          end
           frame_count[want.slot]++;
           frame_filtered[want.slot] += drop;
+          if (want.rec.poison) frame_poisoned[want.slot] = 1'b1;
           frame_area[want.slot] += f.area;
           if (!drop) begin
             rec_push_time.push_back(cycle);
@@ -475,6 +608,77 @@ module tb_feat;
         corr_tally   = corr_tally + corr_step > 65535 ? 65535 : corr_tally + corr_step;
         uncorr_tally = uncorr_tally + uncorr_step > 65535 ? 65535 : uncorr_tally + uncorr_step;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Label image monitors
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst_n && limg_if.run_ready) begin
+      if (limg_if.run_valid[1] && !limg_if.run_valid[0]) begin
+        $error("label image run on lane 1 alone");
+        errors++;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (limg_if.run_valid[i]) begin
+          runs_seen++;
+          if (exp_runs.size() == 0) begin
+            $error("label image run with nothing expected: %p", limg_if.run[i]);
+            errors++;
+          end else begin
+            usk_limg_run_t want;
+            want = exp_runs.pop_front();
+            if (limg_if.run[i] != want) begin
+              $error("label image run %0d:\n got  %p\n want %p", runs_seen, limg_if.run[i], want);
+              errors++;
+            end
+          end
+        end
+      end
+    end
+    if (rst_n && limg_if.link_ready) begin
+      for (int i = 0; i < 2; i++) begin
+        if (limg_if.link_valid[i]) begin
+          int found;
+          links_seen++;
+          found = -1;
+          foreach (exp_links[seq]) begin
+            if (exp_links[seq] == limg_if.link[i]) begin
+              found = seq;
+              break;
+            end
+          end
+          if (found < 0) begin
+            $error("unexpected link %p", limg_if.link[i]);
+            errors++;
+          end else begin
+            exp_links.delete(found);
+            link_owner.delete(found);
+          end
+        end
+      end
+    end
+    if (rst_n && limg_if.done_valid && limg_if.done_ready) begin
+      limg_dones_seen++;
+      if (exp_limg_done.size() == 0) begin
+        $error("label image done with nothing expected: %p", limg_if.done);
+        errors++;
+      end else begin
+        usk_remap_done_t want;
+        want = exp_limg_done.pop_front();
+        if (limg_if.done != want) begin
+          $error("label image done:\n got  %p\n want %p", limg_if.done, want);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && err_if.valid) begin
+      if (err_if.err.code != ERR_LIMG_FULL) begin
+        $error("unexpected error code %0d", err_if.err.code);
+        errors++;
+      end
+      limg_full_seen++;
     end
   end
 
@@ -518,14 +722,23 @@ module tb_feat;
     if (rst_n && u_comp.push_valid && !u_comp.push_ready) queue_full_cycles++;
     if (measure_issue && rst_n) begin
       issue_cycles++;
-      if (u_store.p0_valid && u_store.p0_issue) issue_ops++;
-      if (u_store.p0_issue && u_store.uses_old && u_store.in_flight) issue_hazard++;
-      if (u_store.p0_valid && u_store.bank_conflict) issue_bank++;
-      if (u_store.p0_valid && u_store.credit_block) issue_credit++;
+      for (int l = 0; l < 2; l++) begin
+        if (u_store.issue_valid[l]) issue_ops++;
+        if (u_store.issue_valid[l] && u_store.issue_select[l] != 0) issue_hazard++;
+      end
+      if (u_store.u_dispatch.head_valid && u_store.u_dispatch.go == 0) issue_bank++;
+      if (u_store.u_dispatch.head_valid && u_store.u_dispatch.go == 1 &&
+          u_store.u_dispatch.present[1])
+        issue_credit++;
       if (featop_if.valid && !featop_if.ready) issue_held++;
     end
     if (rst_n && ecc_corr) corr_seen++;
     if (rst_n && ecc_uncorr) uncorr_seen++;
+    if (rate_measure && featop_if.valid && featop_if.ready) begin
+      if (rate_ops == 0) rate_first = cycle;
+      rate_last = cycle;
+      for (int i = 0; i < FEAT_ADD_LANES; i++) rate_ops += featop_if.data.add_valid[i];
+    end
     if (measure && featop_if.valid) begin
       valid_cycles++;
       if (!featop_if.ready) stall_cycles++;
@@ -545,10 +758,13 @@ module tb_feat;
 
 
   always @(posedge clk) begin
-    rec_if.ready     <= ($urandom % 100) < rec_ready_pct;
-    table_ecc_corr   <= ($urandom % 1000) < table_ecc_permille;
-    table_ecc_uncorr <= ($urandom % 1000) < table_ecc_permille;
-    free_if.ready    <= ($urandom % 100) < free_ready_pct;
+    rec_if.ready       <= ($urandom % 100) < rec_ready_pct;
+    table_ecc_corr     <= ($urandom % 1000) < table_ecc_permille;
+    table_ecc_uncorr   <= ($urandom % 1000) < table_ecc_permille;
+    free_if.ready      <= ($urandom % 100) < free_ready_pct;
+    limg_if.run_ready  <= ($urandom % 100) < limg_ready_pct;
+    limg_if.link_ready <= ($urandom % 100) < limg_ready_pct;
+    limg_if.done_ready <= ($urandom % 100) < limg_ready_pct;
   end
 
   // ===========================================================================
@@ -699,8 +915,7 @@ module tb_feat;
       t.close_valid[lane] = 1'b1;
       t.close[lane].label = LABEL_W'(label);
       t.close[lane].slot  = SLOT_W'(slot);
-      exp_done.push_back('{0, label, slot, model[label], '0});
-      model.delete(label);
+      expect_close(label, slot);
     end
 
     if (end_frame && live.size() == 0) begin
@@ -710,7 +925,7 @@ module tb_feat;
       t.frame_end.overflowed = $urandom % 8 == 0;
       t.frame_end.last_row   = ROW_W'(height - 1);
       t.frame_end.unlabeled  = AREA_W'($urandom % 50);
-      exp_done.push_back('{1, 0, slot, '{default: 0}, t.frame_end});
+      expect_end(slot, t.frame_end);
     end
 
     foreach (losers[i]) pool.push_back(losers[i]);
@@ -763,6 +978,7 @@ module tb_feat;
     s.cut_col           = COL_W'($urandom % 3 == 0 ? 0 : $urandom % width);
     s.status.overflowed = $urandom % 8 == 0;
     s.status.short_line = cut;
+    s.ctx.label_image   = $urandom % 2;
     slot_if.info[slot]  = s;
   endtask
 
@@ -782,18 +998,25 @@ module tb_feat;
   task automatic wait_drained(input int limit);
     int cycles;
     cycles = 0;
-    while ((exp_done.size() > 0 || exp_rec.size() > 0 || pending_free.size() > 0) &&
+    while ((exp_done.size() > 0 || exp_rec.size() > 0 || pending_free.size() > 0 ||
+            exp_runs.size() > 0 || exp_links.size() > 0 || exp_limg_done.size() > 0) &&
            cycles < limit) begin
       @(posedge clk);
       cycles++;
     end
     // Adds leave no trace outside, so also wait for the operation list to empty
-    while (send_queue.size() > 0 || featop_if.valid || u_store.skid_valid || u_store.head_valid || u_store.p0_valid || u_store.u_delta.stage_valid != 0)
+    while (send_queue.size() > 0 || featop_if.valid || u_store.skid_valid ||
+           u_store.u_dispatch.head_valid || !u_store.idle || u_store.u_delta.stage_valid != 0)
       @(posedge clk);
     repeat (20) @(posedge clk);
     if (exp_done.size() > 0 || exp_rec.size() > 0 || pending_free.size() > 0) begin
       $error("not drained after %0d cycles: %0d dones, %0d records, %0d frees outstanding", limit,
              exp_done.size(), exp_rec.size(), pending_free.size());
+      errors++;
+    end
+    if (exp_runs.size() > 0 || exp_links.size() > 0 || exp_limg_done.size() > 0) begin
+      $error("label image not drained: %0d runs, %0d links, %0d dones outstanding",
+             exp_runs.size(), exp_links.size(), exp_limg_done.size());
       errors++;
     end
   endtask
@@ -884,14 +1107,13 @@ module tb_feat;
       t.close_valid[i%2] = 1'b1;
       t.close[i%2].label = LABEL_W'(labels[i]);
       t.close[i%2].slot  = SLOT_W'(slot);
-      exp_done.push_back('{0, labels[i], slot, model[labels[i]], '0});
-      model.delete(labels[i]);
+      expect_close(labels[i], slot);
     end
     t.frame_end_valid     = 1'b1;
     t.frame_end.slot      = SLOT_W'(slot);
     t.frame_end.truncated = 1'b1;
     t.frame_end.last_row  = ROW_W'(7);
-    exp_done.push_back('{1, 0, slot, '{default: 0}, t.frame_end});
+    expect_end(slot, t.frame_end);
     send(t);
   endtask
 
@@ -902,6 +1124,7 @@ module tb_feat;
     int            label;
     for (int kind = 0; kind < 6; kind++) begin
       open_slot(slot, width, 8, 1'b0);
+      slot_if.info[slot].ctx.label_image   = 1'b1;
       slot_if.info[slot].ctx.area_min      = '0;
       slot_if.info[slot].ctx.area_max      = '0;
       slot_if.info[slot].ctx.border_remove = 1'b0;
@@ -922,10 +1145,10 @@ module tb_feat;
           if (kind >= 3) begin
             model[label].poison  = 1'b1;
             model[label].garbage = 1'b1;
+            model[label].pid     = PID_NONE;
           end
           drop_live(label);
-          exp_done.push_back('{0, label, slot, model[label], '0});
-          model.delete(label);
+          expect_close(label, slot);
         end
         1: begin
           t.add_valid[0] = 1'b1;
@@ -934,11 +1157,12 @@ module tb_feat;
           run.slot       = SLOT_W'(slot);
           run            = make_run(run, width, 2);
           t.add[0]       = run;
-          ref_add(label, run);
           if (kind >= 3) begin
             model[label].poison  = 1'b1;
             model[label].garbage = 1'b1;
+            model[label].pid     = PID_NONE;
           end
+          ref_add(label, run);
         end
         default: begin
           int winner;
@@ -950,6 +1174,7 @@ module tb_feat;
           if (kind >= 3) begin
             model[label].poison  = 1'b1;
             model[label].garbage = 1'b1;
+            model[label].pid     = PID_NONE;
           end
           ref_merge(winner, label, 1'b0);
           drop_live(label);
@@ -966,6 +1191,188 @@ module tb_feat;
   endtask
 
   // ===========================================================================
+  // Update rate
+  // ===========================================================================
+  // Rows of 4,096 runs or tallies, two per transfer on distinct labels, with
+  // the source never idle. The labels come from a 13-bit LFSR, so their banks
+  // follow no pattern.
+
+  task automatic rate_row(input string name, input int slot, input int labels[$], input int row,
+                          input bit fresh, input bit tally);
+    usk_featop_t t;
+    real         rate;
+    rate_ops     = 0;
+    rate_measure = 1'b1;
+    for (int k = 0; k < labels.size(); k += 2) begin
+      t = '0;
+      for (int i = 0; i < 2; i++) begin
+        usk_run_feat_t a;
+        a       = fixed_run(labels[k+i], slot, row, 2 * (k + i), 2 * (k + i));
+        a.fresh = fresh;
+        if (tally) begin
+          a.area     = '0;
+          a.x_start  = '0;
+          a.x_end    = '0;
+          a.sum_x    = '0;
+          a.sum_x2   = '0;
+          a.gray_sum = '0;
+          a.q1       = RUN_QUAD_W'(1);
+          a.q2       = RUN_QUAD_W'(1);
+          a.q3       = '0;
+          a.qd       = '0;
+        end
+        t.add_valid[i] = 1'b1;
+        t.add[i]       = a;
+        ref_add(labels[k+i], a);
+      end
+      send(t);
+    end
+    while (send_queue.size() > 0 || featop_if.valid) @(posedge clk);
+    rate_measure = 1'b0;
+    rate         = real'(rate_ops) / real'(rate_last - rate_first + 1);
+    if (rate < rate_worst) rate_worst = rate;
+    $display("rate %s: %0d operations accepted in %0d cycles, %0.3f per cycle", name, rate_ops,
+             rate_last - rate_first + 1, rate);
+  endtask
+
+  // Merges of distinct losers into one sink, as under a bar joining a comb.
+  // Only reported, because the labeler sets how many arrive per transfer.
+  task automatic merge_row(input string name, input int sink, input int losers[$],
+                           input int per_transfer);
+    usk_featop_t t;
+    longint      start;
+    start = cycle;
+    for (int k = 0; k < losers.size(); k += per_transfer) begin
+      t = '0;
+      for (int i = 0; i < per_transfer && k + i < losers.size(); i++) begin
+        t.merge_valid[i]  = 1'b1;
+        t.merge[i].winner = LABEL_W'(sink);
+        t.merge[i].loser  = LABEL_W'(losers[k+i]);
+        ref_merge(sink, losers[k+i], 1'b0);
+      end
+      send(t);
+    end
+    while (send_queue.size() > 0 || featop_if.valid) @(posedge clk);
+    $display("rate %s: %0d merges accepted in %0d cycles, %0.3f per cycle", name, losers.size(),
+             cycle - start, real'(losers.size()) / real'(cycle - start));
+  endtask
+
+  task automatic rate_phase(input int slot);
+    int                 half  [$];
+    int                 labels[$];
+    int                 dust  [$];
+    logic        [12:0] lfsr;
+    usk_featop_t        t;
+    open_slot(slot, 8192, 4, 1'b0);
+    slot_if.info[slot].ctx.label_image   = 1'b1;
+    slot_if.info[slot].ctx.area_min      = '0;
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+
+    // Labels outside the random pool
+    lfsr                                 = 13'h1;
+    while (labels.size() + dust.size() < 8192) begin
+      bit in_pool;
+      lfsr    = {lfsr[11:0], lfsr[12] ^ lfsr[3] ^ lfsr[2] ^ lfsr[0]};
+      in_pool = 1'b0;
+      foreach (pool[i]) if (pool[i] == int'(lfsr)) in_pool = 1'b1;
+      if (lfsr == 0 || in_pool) continue;
+      if (labels.size() < 4096) labels.push_back(int'(lfsr));
+      else dust.push_back(int'(lfsr));
+      if (labels.size() + dust.size() + pool.size() >= LABELS - 1) break;
+    end
+    while (dust.size() % 2 != 0) void'(dust.pop_back());
+
+    rate_row("comb first row", slot, labels, 0, 1'b1, 1'b0);
+    rate_row("comb row", slot, labels, 1, 1'b0, 1'b0);
+    half = labels[1:2047];
+    merge_row("bar, one merge per transfer", labels[0], half, 1);
+    half = labels[2048:4095];
+    merge_row("bar, two merges per transfer", labels[0], half, 2);
+    labels = labels[0:0];
+    rate_row("dust row", slot, dust, 2, 1'b1, 1'b0);
+    rate_row("dust tallies", slot, dust, 3, 1'b0, 1'b1);
+
+    // Every label closes, then the frame ends
+    for (int k = 0; k < labels.size() + dust.size(); k += 2) begin
+      t = '0;
+      for (int i = 0; i < 2 && k + i < labels.size() + dust.size(); i++) begin
+        int label;
+        label            = (k + i < labels.size()) ? labels[k+i] : dust[k+i-labels.size()];
+        t.close_valid[i] = 1'b1;
+        t.close[i].label = LABEL_W'(label);
+        t.close[i].slot  = SLOT_W'(slot);
+        expect_close(label, slot);
+      end
+      send(t);
+    end
+    t                    = '0;
+    t.frame_end_valid    = 1'b1;
+    t.frame_end.slot     = SLOT_W'(slot);
+    t.frame_end.last_row = ROW_W'(3);
+    expect_end(slot, t.frame_end);
+    send(t);
+  endtask
+
+  // ===========================================================================
+  // Provisional ID overflow
+  // ===========================================================================
+  // A frame takes every ID the label image holds, and with extra set asks
+  // for more. Each transfer adds two fresh labels and merges both into one
+  // sink, so few labels live.
+  task automatic pid_full_phase(input int slot, input int extra);
+    longint        start;
+    usk_featop_t   t;
+    usk_run_feat_t run;
+    int            sink;
+    int            fresh [2];
+    open_slot(slot, 64, 4, 1'b0);
+    slot_if.info[slot].ctx.label_image   = 1'b1;
+    slot_if.info[slot].ctx.area_min      = '0;
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+    slot_if.info[slot].status            = '0;
+    sink                                 = pool.pop_front();
+    t                                    = '0;
+    run                                  = fixed_run(sink, slot, 0, 0, 0);
+    t.add_valid[0]                       = 1'b1;
+    t.add[0]                             = run;
+    ref_add(sink, run);
+    send(t);
+    start = cycle;
+    for (int k = 0; k < (REMAP_ENTRIES - 2) / 2 + extra; k++) begin
+      t = '0;
+      for (int i = 0; i < 2; i++) begin
+        fresh[i]       = pool.pop_front();
+        run            = fixed_run(fresh[i], slot, 1, 2 + 2 * i, 2 + 2 * i);
+        t.add_valid[i] = 1'b1;
+        t.add[i]       = run;
+        ref_add(fresh[i], run);
+      end
+      for (int i = 0; i < 2; i++) begin
+        t.merge_valid[i]  = 1'b1;
+        t.merge[i].winner = LABEL_W'(sink);
+        t.merge[i].loser  = LABEL_W'(fresh[i]);
+        ref_merge(sink, fresh[i], 1'b0);
+      end
+      send(t);
+      for (int i = 0; i < 2; i++) pool.push_back(fresh[i]);
+    end
+    t                = '0;
+    t.close_valid[0] = 1'b1;
+    t.close[0].label = LABEL_W'(sink);
+    t.close[0].slot  = SLOT_W'(slot);
+    expect_close(sink, slot);
+    t.frame_end_valid    = 1'b1;
+    t.frame_end.slot     = SLOT_W'(slot);
+    t.frame_end.last_row = ROW_W'(3);
+    expect_end(slot, t.frame_end);
+    send(t);
+    $display("ID overflow frame: %0d merges in %0d cycles", 2 * ((REMAP_ENTRIES - 2) / 2 + extra),
+             cycle - start);
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
   int seed_frames = 24;
@@ -976,7 +1383,7 @@ module tb_feat;
 
   task automatic report_issue(input string name);
     $display(
-        "%s: %0d cycles, %0d operations issued, %0d forwarded, stalls %0d bank, %0d credit, input held %0d",
+        "%s: %0d cycles, %0d operations issued, %0d forwarded, dispatch held %0d, single %0d, input held %0d",
         name, issue_cycles, issue_ops, issue_hazard, issue_bank, issue_credit, issue_held);
     issue_cycles = 0;
     issue_ops    = 0;
@@ -994,12 +1401,18 @@ module tb_feat;
     pending_free.delete();
     pool.delete();
     live.delete();
+    exp_runs.delete();
+    exp_links.delete();
+    link_owner.delete();
+    exp_limg_done.delete();
+    for (int s = 0; s < SLOTS; s++) pid_next[s] = 0;
     for (int i = 1; i < 97; i++) pool.push_back(i * 37 % (LABELS - 1) + 1);
     for (int s = 0; s < SLOTS; s++) begin
       slot_free[s]      = 1'b1;
       frame_count[s]    = 0;
       frame_filtered[s] = 0;
       frame_area[s]     = 0;
+      frame_poisoned[s] = 1'b0;
     end
   endtask
 
@@ -1019,6 +1432,43 @@ module tb_feat;
     reset_model();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    if ($test$plusargs("pid_full")) begin
+      p_gap          = 0;
+      rec_ready_pct  = 100;
+      free_ready_pct = 100;
+      limg_ready_pct = 90;
+      pid_full_phase(0, 0);
+      wait_drained(100000);
+      pid_full_phase(1, 5);
+      wait_drained(100000);
+      if (limg_full_seen != limg_full_expected || limg_full_expected != 1) begin
+        $error("LIMG_FULL logged %0d times, expected %0d and one", limg_full_seen,
+               limg_full_expected);
+        errors++;
+      end
+      $display("label image: %0d runs, %0d links, %0d dones, %0d ID overflows", runs_seen,
+               links_seen, limg_dones_seen, limg_full_seen);
+      if (errors == 0) $display("PASS tb_feat ID overflow");
+      else $error("FAIL tb_feat ID overflow: %0d errors", errors);
+      $finish;
+    end
+
+    if ($test$plusargs("rate_only")) begin
+      p_gap          = 0;
+      rec_ready_pct  = 100;
+      free_ready_pct = 100;
+      limg_ready_pct = 100;
+      rate_phase(0);
+      wait_drained(100000);
+      if (rate_worst < 1.95) begin
+        $error("update rate %0.3f per cycle, below 1.95", rate_worst);
+        errors++;
+      end
+      if (errors == 0) $display("PASS tb_feat rate");
+      else $error("FAIL tb_feat rate: %0d errors", errors);
+      $finish;
+    end
 
     // Random frames with record and free backpressure
     $display("phase: random frames");
@@ -1113,6 +1563,24 @@ module tb_feat;
     wait_drained(20000);
 
     // Injected errors: directed single and double, then singles under traffic
+    // Update rate with every output side ready
+    $display("phase: update rate");
+    p_gap          = 0;
+    rec_ready_pct  = 100;
+    free_ready_pct = 100;
+    limg_ready_pct = 100;
+    rate_phase(slot_next);
+    slot_next = (slot_next + 1) % SLOTS;
+    wait_drained(100000);
+    if (rate_worst < 1.95) begin
+      $error("update rate %0.3f per cycle, below 1.95", rate_worst);
+      errors++;
+    end
+    p_gap          = 20;
+    rec_ready_pct  = 70;
+    free_ready_pct = 80;
+    limg_ready_pct = 70;
+
     $display("phase: cut point");
     directed_cut(slot_next);
     slot_next = (slot_next + 1) % SLOTS;
@@ -1187,6 +1655,16 @@ module tb_feat;
     end
     $display("dones %0d, records %0d, frees %0d, ecc corrected %0d, uncorrected %0d", dones_seen,
              recs_seen, frees_seen, corr_seen, uncorr_seen);
+    $display("label image: %0d runs, %0d links, %0d dones, %0d ID overflows", runs_seen,
+             links_seen, limg_dones_seen, limg_full_seen);
+    if (limg_full_seen != limg_full_expected) begin
+      $error("LIMG_FULL logged %0d times, expected %0d", limg_full_seen, limg_full_expected);
+      errors++;
+    end
+    if (LABEL_IMAGE && (runs_seen == 0 || links_seen == 0 || limg_dones_seen == 0)) begin
+      $error("label image events never seen");
+      errors++;
+    end
     $display("cycles with the record queue full: %0d", queue_full_cycles);
     $display("shortest latency: close to done %0d cycles, done to record %0d cycles",
              close_latency, record_latency);

@@ -1,0 +1,166 @@
+// =============================================================================
+// usk_feat_retire.sv : in-order label image runs, links and dones
+// =============================================================================
+
+module usk_feat_retire
+  import usk_pkg::*;
+  import usk_feat_pkg::*;
+#(
+    parameter int unsigned DONE_DEPTH = 8,
+    parameter int unsigned LINK_DEPTH = 8
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic             [LANES_UPD-1:0]            rob_alloc,
+    input  usk_limg_run_t    [LANES_UPD-1:0]            rob_entry,
+    output logic             [    ROB_W-1:0]            rob_tail,
+    output logic             [      ROB_W:0]            rob_free,
+    input  logic             [LANES_UPD-1:0]            rob_fill,
+    input  logic             [LANES_UPD-1:0][ROB_W-1:0] rob_fill_index,
+    input  logic             [LANES_UPD-1:0][PID_W-1:0] rob_fill_pid,
+    input  logic                                        done_push,
+    input  usk_done_t                                   done_entry,
+    output logic                                        done_pop,
+    input  logic                                        link_push,
+    input  usk_link_pair_t                              link_entry,
+    output logic                                        link_pop,
+    output logic                                        link_pending,
+           usk_done_if.src                              done,
+           usk_limg_if.store                            limg
+);
+
+  localparam int unsigned DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+  localparam int unsigned LINK_COUNT_W = $clog2(LINK_DEPTH + 1);
+
+  // ===========================================================================
+  // Run retirement
+  // ===========================================================================
+  // Runs leave in operation order, two a cycle, once their ID is known. A
+  // frame end is known when it is placed. The pair offered stays as it is
+  // until taken.
+  usk_limg_run_t [ROB_DEPTH-1:0] rob;
+  logic          [ROB_DEPTH-1:0] filled;
+  logic          [    ROB_W-1:0] rob_head;
+  logic          [      ROB_W:0] rob_used;
+  logic          [LANES_UPD-1:0] ready_pair;
+  logic          [LANES_UPD-1:0] offered;
+  logic          [LANES_UPD-1:0] run_valid;
+  logic          [      ROB_W:0] allocated;
+  logic          [      ROB_W:0] retired;
+
+  always_comb begin
+    ready_pair[0] = rob_used != '0 && filled[rob_head];
+    ready_pair[1] = ready_pair[0] && rob_used > (ROB_W + 1)'(1) && filled[rob_head+ROB_W'(1)];
+    run_valid     = (offered != '0) ? offered : ready_pair;
+  end
+
+  assign allocated = (ROB_W + 1)'(rob_alloc[0]) + (ROB_W + 1)'(rob_alloc[1]);
+  assign retired   = limg.run_ready ? (ROB_W + 1)'(run_valid[0]) + (ROB_W + 1)'(run_valid[1]) : '0;
+  assign rob_free  = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_head <= '0;
+      rob_tail <= '0;
+      rob_used <= '0;
+      offered  <= '0;
+      filled   <= '0;
+    end else begin
+      rob_head <= rob_head + ROB_W'(retired);
+      rob_tail <= rob_tail + ROB_W'(allocated);
+      rob_used <= rob_used + allocated - retired;
+      offered  <= limg.run_ready ? '0 : run_valid;
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (limg.run_ready && run_valid[l]) filled[rob_head+ROB_W'(l)] <= 1'b0;
+      end
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (rob_fill[l]) filled[rob_fill_index[l]] <= 1'b1;
+      end
+      if (rob_alloc[0]) filled[rob_tail] <= rob_entry[0].frame_end;
+      if (rob_alloc[1]) filled[rob_tail+ROB_W'(rob_alloc[0])] <= rob_entry[1].frame_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rob_alloc[0]) rob[rob_tail] <= rob_entry[0];
+    if (rob_alloc[1]) rob[rob_tail+ROB_W'(rob_alloc[0])] <= rob_entry[1];
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (rob_fill[l]) rob[rob_fill_index[l]].pid <= rob_fill_pid[l];
+    end
+  end
+
+  assign limg.run_valid = run_valid;
+  assign limg.run[0]    = rob[rob_head];
+  assign limg.run[1]    = rob[rob_head+ROB_W'(1)];
+
+  // ===========================================================================
+  // Links
+  // ===========================================================================
+  // Dispatch holds a credit for every entry, so neither queue is ever full
+  // when pushed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              link_push_ready;
+  logic           [LINK_COUNT_W-1:0] link_count;
+  logic                              done_push_ready;
+  logic           [DONE_COUNT_W-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              link_out_valid;
+  usk_link_pair_t                    link_out;
+
+  usk_fifo #(
+      .WIDTH($bits(usk_link_pair_t)),
+      .DEPTH(LINK_DEPTH)
+  ) u_link_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (link_push),
+      .in_ready (link_push_ready),
+      .in_data  (link_entry),
+      .out_valid(link_out_valid),
+      .out_ready(limg.link_ready),
+      .out_data (link_out),
+      .count    (link_count)
+  );
+
+  assign limg.link_valid = link_out_valid ? link_out.valid : '0;
+  assign limg.link       = link_out.entry;
+  assign link_pop        = link_out_valid && limg.link_ready;
+  assign link_pending    = link_out_valid;
+
+  // ===========================================================================
+  // Dones
+  // ===========================================================================
+  // A done is first offered only when every link before it has been taken,
+  // and then held until taken
+  logic done_out_valid;
+  logic done_out_ready;
+  logic done_offered;
+
+  usk_fifo #(
+      .WIDTH($bits(usk_done_t)),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_push),
+      .in_ready (done_push_ready),
+      .in_data  (done_entry),
+      .out_valid(done_out_valid),
+      .out_ready(done_out_ready),
+      .out_data (done.data),
+      .count    (done_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_offered <= 1'b0;
+    end else if (done.valid) begin
+      done_offered <= !done.ready;
+    end
+  end
+
+  assign done.valid     = done_out_valid && (done_offered || !link_out_valid);
+  assign done_out_ready = done.ready && (done_offered || !link_out_valid);
+  assign done_pop       = done.valid && done.ready;
+
+endmodule
