@@ -9,10 +9,11 @@ JOBS        ?= $(shell nproc)
 TOP         := usk_top
 
 # Shipped builds and their options
-# The default build has every option on. Until the label image is built, the
-# build "stats" stands in for it with every other option on, and the build
-# "stages" keeps the gray stage and the morphology without the histogram.
-BUILDS       := minimal stages stats
+# The default build has every option on and the minimal build has none. The
+# builds "stages" (gray stage and morphology only) and "stats" (every option
+# but the label image) are checked as well, because each option can be left
+# out on its own.
+BUILDS       := default minimal stages stats
 DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
 DEFS_stages  := USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
 DEFS_stats   := USK_LABEL_IMAGE=0

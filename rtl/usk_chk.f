@@ -8,6 +8,7 @@ rtl/chk/usk_fifo_chk.sv
 rtl/chk/usk_ingress_chk.sv
 rtl/chk/usk_labeler_chk.sv
 rtl/chk/usk_record_dma_chk.sv
+rtl/chk/usk_label_image_chk.sv
 rtl/chk/usk_regs_chk.sv
 rtl/chk/usk_run_encoder_chk.sv
 rtl/chk/usk_skid_chk.sv
@@ -22,6 +23,7 @@ rtl/chk/usk_label_bind.sv
 rtl/chk/usk_pixel_bind.sv
 rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_record_dma_bind.sv
+rtl/chk/usk_label_image_bind.sv
 rtl/chk/usk_regs_bind.sv
 rtl/chk/usk_gray_morph_bind.sv
 rtl/chk/usk_hist_bind.sv

@@ -154,6 +154,20 @@
 #define USK_RING_INDEX_MASK           0x00FFFFFFu
 #define USK_RING_SLOT_BYTES           64u
 
+// LIMG_BASE_LO, LIMG_BASE_HI, LIMG_STRIDE, REMAP_BASE_LO, REMAP_BASE_HI
+#define USK_LIMG_BASE_LO_MASK         0xFFFFFFC0u
+#define USK_LIMG_BASE_HI_MASK         0xFFu
+#define USK_LIMG_STRIDE_MASK          0x00FFFFC0u
+#define USK_REMAP_BASE_LO_MASK        0xFFFFFFC0u
+#define USK_REMAP_BASE_HI_MASK        0xFFu
+
+// Label image pixels and remap table entries are 16-bit little-endian
+// halfwords. The table is written in 64-byte blocks.
+#define USK_LIMG_PIXEL_BYTES          2u
+#define USK_LIMG_NONE                 0xFFFFu
+#define USK_LIMG_MAX_IDS              65535u
+#define USK_REMAP_BLOCK_BYTES         64u
+
 // CAM_STATUS
 #define USK_CAM_STATUS_HALTED         (1u << 0)
 
@@ -345,6 +359,8 @@
 #define USK_END_ECC_CORR_WIDTH        16u
 #define USK_END_ECC_UNCORR_LSB        253u
 #define USK_END_ECC_UNCORR_WIDTH      16u
+#define USK_END_IDS_LSB               269u
+#define USK_END_IDS_WIDTH             17u
 
 // Frame-end status bits
 #define USK_END_TRUNCATED             (1u << 0)

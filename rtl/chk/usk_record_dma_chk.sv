@@ -41,24 +41,49 @@ module usk_record_dma_chk
   // ===========================================================================
   // Burst bookkeeping
   // ===========================================================================
-  localparam int unsigned BURST_BEATS = REC_BITS / AXI_DATA_W;
+  // Burst lengths are kept in address order, because the data follows it.
+  localparam int unsigned MAX_BEATS = 16;
+  localparam int unsigned LEN_QUEUE = 32;
+  localparam int unsigned LEN_PTR_W = $clog2(LEN_QUEUE);
+  localparam int unsigned PAGE_BYTES = 4096;
 
-  logic              aw_fire;
-  logic              w_fire;
-  logic        [1:0] beat;
-  logic signed [7:0] bursts_open;
+  logic                                aw_fire;
+  logic                                w_fire;
+  logic        [             7:0]      beat;
+  logic signed [             7:0]      bursts_open;
+  logic        [   LEN_QUEUE-1:0][7:0] len_queue;
+  logic        [   LEN_PTR_W-1:0]      len_write;
+  logic        [   LEN_PTR_W-1:0]      len_read;
+  logic        [             7:0]      data_len;
+  logic        [AXI_STRB_W/2-1:0]      pair_low;
+  logic        [AXI_STRB_W/2-1:0]      pair_high;
 
-  assign aw_fire = awvalid && awready;
-  assign w_fire  = wvalid && wready;
+  assign aw_fire  = awvalid && awready;
+  assign w_fire   = wvalid && wready;
+
+  // A burst whose address is still on the bus takes its length from there
+  assign data_len = (bursts_open > 0) ? len_queue[len_read] : awlen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat        <= '0;
       bursts_open <= '0;
+      len_write   <= '0;
+      len_read    <= '0;
     end else begin
       if (w_fire) beat <= wlast ? '0 : beat + 1'b1;
       bursts_open <= bursts_open + 8'(aw_fire) - 8'(w_fire && wlast);
+      if (aw_fire) begin
+        len_queue[len_write] <= awlen;
+        len_write            <= len_write + 1'b1;
+      end
+      if (w_fire && wlast) len_read <= len_read + 1'b1;
     end
+  end
+
+  for (genvar k = 0; k < AXI_STRB_W / 2; k++) begin : g_pair
+    assign pair_low[k]  = wstrb[2*k];
+    assign pair_high[k] = wstrb[2*k+1];
   end
 
   // ===========================================================================
@@ -77,9 +102,13 @@ module usk_record_dma_chk
 
   a_aw_fields :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
-      awlen == 8'(BURST_BEATS - 1) && awsize == 3'd4 && awburst == 2'b01 &&
-      awcache == 4'b0011 && awprot == 3'b000 && awaddr[5:0] == 6'd0 &&
+      awlen < 8'(MAX_BEATS) && awsize == 3'd4 && awburst == 2'b01 &&
+      awcache == 4'b0011 && awprot == 3'b000 && awaddr[3:0] == 4'd0 &&
       awid < AXI_ID_W'(CAMERAS));
+
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+      int'(awaddr[11:0]) + 16 * (int'(awlen) + 1) <= PAGE_BYTES);
 
   // ===========================================================================
   // Write data channel
@@ -89,12 +118,14 @@ module usk_record_dma_chk
       {wdata, wstrb, wlast}
   ));
 
+  // Every write is of whole 16-bit pixels or entries, and records have all
+  // strobes set
   a_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
+      wstrb != '0 && pair_low == pair_high);
 
-  a_w_last_fourth :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |->
-      wlast == (beat == 2'(BURST_BEATS - 1)));
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wlast == (beat == data_len));
 
   // Data never runs ahead of an address that has at least been presented
   a_w_announced :

@@ -14,7 +14,8 @@ module usk_context
     input logic                           overflow_valid,
     input logic             [  CAM_W-1:0] overflow_cam,
     input logic             [  SEQ_W-1:0] overflow_seq,
-    input logic                           hist_free
+    input logic                           hist_free,
+    input logic                           remap_free = 1'b1
 );
 
   // ===========================================================================
@@ -147,17 +148,21 @@ module usk_context
     C_ACK
   } commit_e;
 
-  commit_e              commit_state;
-  logic    [SLOT_W-1:0] free_slot;
-  logic                 free_any;
+  commit_e               commit_state;
+  logic    [ SLOT_W-1:0] free_slot;
+  logic                  free_any;
+  logic    [ENTRIES-1:0] limg_on;
+  logic                  remap_wait;
 
   // The commit owns the read port in its read cycle. A register read waits.
-  // A commit also waits for a free histogram buffer.
-  assign commit_read = (commit_state == C_IDLE) && commit.req && free_any && hist_free;
-  assign csr_write   = csr.req && !csr_busy && csr.write && csr_hit;
-  assign csr_read    = csr.req && !csr_busy && !csr.write && csr_hit && !commit_read;
+  // A commit also waits for a free histogram buffer, and a frame with the
+  // label image on for a free remap buffer.
+  assign remap_wait  = LABEL_IMAGE && limg_on[{commit.cam, cam_cfg[commit.cam].select}] && !remap_free;
+  assign commit_read = (commit_state == C_IDLE) && commit.req && free_any && hist_free && !remap_wait;
+  assign csr_write = csr.req && !csr_busy && csr.write && csr_hit;
+  assign csr_read = csr.req && !csr_busy && !csr.write && csr_hit && !commit_read;
 
-  assign read_entry  = commit_read ? {commit.cam, cam_cfg[commit.cam].select} : {csr_cam, csr_set};
+  assign read_entry = commit_read ? {commit.cam, cam_cfg[commit.cam].select} : {csr_cam, csr_set};
 
   // ===========================================================================
   // Set storage
@@ -192,6 +197,16 @@ module usk_context
     end
   end
 
+  // The label image bit of every set is also kept in flops, because the
+  // commit must know it before the set is read. The slot takes it from here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limg_on <= '0;
+    end else if (csr_write && csr_reg == REG_W'(IDX_OPTIONS)) begin
+      limg_on[{csr_cam, csr_set}] <= csr.wdata[1];
+    end
+  end
+
   // ===========================================================================
   // Register bus response
   // ===========================================================================
@@ -222,10 +237,14 @@ module usk_context
   // ===========================================================================
   // Commit
   // ===========================================================================
-  logic     [CAMERAS-1:0][SEQ_W-1:0] seq;
-  logic     [  CAM_W-1:0]            commit_cam;
-  logic     [  SET_W-1:0]            commit_set;
-  usk_ctx_t                          ctx;
+  logic     [   CAMERAS-1:0][SEQ_W-1:0] seq;
+  logic     [     CAM_W-1:0]            commit_cam;
+  logic     [     SET_W-1:0]            commit_set;
+  logic     [AXI_ADDR_W-1:0]            commit_limg_base;
+  logic     [  STRIDE_W-1:0]            commit_limg_stride;
+  logic     [AXI_ADDR_W-1:0]            commit_remap_base;
+  logic                                 commit_limg;
+  usk_ctx_t                             ctx;
 
   always_comb begin
     free_any  = 1'b0;
@@ -257,6 +276,16 @@ module usk_context
     end
   end
 
+  // Label image addresses are sampled with the selector
+  always_ff @(posedge clk) begin
+    if (commit_read) begin
+      commit_limg_base   <= cam_cfg[commit.cam].limg_base;
+      commit_limg_stride <= cam_cfg[commit.cam].limg_stride;
+      commit_remap_base  <= cam_cfg[commit.cam].remap_base;
+      commit_limg        <= LABEL_IMAGE && limg_on[{commit.cam, cam_cfg[commit.cam].select}];
+    end
+  end
+
   assign commit.ack  = (commit_state == C_ACK);
   assign commit.slot = free_slot;
 
@@ -282,7 +311,7 @@ module usk_context
     ctx.area_min      = stored[IDX_AREA_MIN][AREA_W-1:0];
     ctx.area_max      = stored[IDX_AREA_MAX][AREA_W-1:0];
     ctx.border_remove = stored[IDX_OPTIONS][0];
-    ctx.label_image   = stored[IDX_OPTIONS][1];
+    ctx.label_image   = commit_limg;
     for (int i = 0; i < ROIS; i++) begin
       ctx.roi[i].x0 = stored[ROI_FIRST+2*i][COL_W-1:0];
       ctx.roi[i].x1 = stored[ROI_FIRST+2*i][HI+:COL_W];
@@ -334,9 +363,12 @@ module usk_context
 
     for (int s = 0; s < SLOTS; s++) begin
       if (commit_state == C_ACK && free_slot == SLOT_W'(s)) begin
-        slots.info[s].ctx     <= ctx;
-        slots.info[s].cut_row <= '0;
-        slots.info[s].cut_col <= '0;
+        slots.info[s].ctx         <= ctx;
+        slots.info[s].cut_row     <= '0;
+        slots.info[s].cut_col     <= '0;
+        slots.info[s].limg_base   <= commit_limg_base;
+        slots.info[s].limg_stride <= commit_limg_stride;
+        slots.info[s].remap_base  <= commit_remap_base;
       end else if (commit.upd_valid && commit.upd_slot == SLOT_W'(s) && commit.upd_cut &&
                    !slots.info[s].cut) begin
         slots.info[s].cut_row <= commit.upd_cut_row;

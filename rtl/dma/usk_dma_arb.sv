@@ -20,6 +20,7 @@ module usk_dma_arb
     input  logic [WRITERS-1:0]                 w_valid,
     output logic [WRITERS-1:0]                 w_ready,
     input  logic [WRITERS-1:0][AXI_DATA_W-1:0] w_data,
+    input  logic [WRITERS-1:0][AXI_STRB_W-1:0] w_strb,
     input  logic [WRITERS-1:0]                 w_last,
 
     output logic                  awvalid,
@@ -52,13 +53,13 @@ module usk_dma_arb
   assign awburst = BURST_INCR;
   assign awcache = CACHE_MOD;
   assign awprot  = 3'b000;
-  assign wstrb   = '1;
 
   // ===========================================================================
   // Address grant
   // ===========================================================================
-  // Writer 0 (records) always wins. The grant order is kept so that the data
-  // bursts follow their addresses, as AXI4 has no write data ID.
+  // The lowest writer wins, so writer 0 (records) always does. The grant order
+  // is kept so that the data bursts follow their addresses, as AXI4 has no
+  // write data ID.
   logic                awvalid_q;
   logic                aw_load;
   logic                aw_pick_valid;
@@ -152,16 +153,19 @@ module usk_dma_arb
   logic                  head_valid;
   logic                  head_last;
   logic [AXI_DATA_W-1:0] head_data;
+  logic [AXI_STRB_W-1:0] head_strb;
 
   always_comb begin
     head_valid = 1'b0;
     head_last  = 1'b0;
     head_data  = '0;
+    head_strb  = '0;
     for (int i = 0; i < WRITERS; i++) begin
       if (order_writer == WRITER_W'(i)) begin
         head_valid = w_valid[i];
         head_last  = w_last[i];
         head_data  = w_data[i];
+        head_strb  = w_strb[i];
       end
     end
   end
@@ -187,6 +191,7 @@ module usk_dma_arb
   always_ff @(posedge clk) begin
     if (w_load) begin
       wdata <= head_data;
+      wstrb <= head_strb;
       wlast <= head_last;
     end
   end

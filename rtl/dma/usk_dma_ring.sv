@@ -35,6 +35,10 @@ module usk_dma_ring
     input logic [SLOT_W-1:0] done_slot,
     input logic [       1:0] done_resp,
 
+    input logic              limg_issue_valid,
+    input logic [SLOT_W-1:0] limg_issue_slot,
+    input logic [ SLOTS-1:0] limg_done,
+
     input  logic                 full_busy,
     output logic                 full_event_valid,
     output usk_err_t             full_event,
@@ -61,7 +65,6 @@ module usk_dma_ring
   logic [CAMERAS-1:0][RING_W-1:0] write_ptr;
   logic [CAMERAS-1:0][RING_W-1:0] write_next;
   logic [CAMERAS-1:0][RING_W-1:0] head;
-  logic [CAMERAS-1:0][RING_W-1:0] restart_ptr;
   logic [CAMERAS-1:0][RING_W-1:0] tail;
   logic [CAMERAS-1:0][RING_W-1:0] size_last;
   logic [CAMERAS-1:0]             size_small;
@@ -82,6 +85,7 @@ module usk_dma_ring
   logic [  SLOTS-1:0]             failed;
   logic [  SLOTS-1:0]             count_drop;
   logic [  SLOTS-1:0]             truncated;
+  logic [  SLOTS-1:0]             limg_clear;
 
   // ===========================================================================
   // Ring limits
@@ -235,12 +239,45 @@ module usk_dma_ring
   assign queue_valid = order_count != '0;
   assign queue_slot  = order[order_head];
 
-  assign retire      = queue_valid && pending[queue_slot] == '0;
-  assign retire_cam  = frame_cam[queue_slot];
+  // A frame with a label image also waits until its image and remap table
+  // bursts have all been issued, so that its pending count is complete.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_limg_clear
+    assign limg_clear[s] = !(LABEL_IMAGE && slot_info[s].ctx.label_image) || limg_done[s];
+  end
+
+  assign retire     = queue_valid && pending[queue_slot] == '0 && limg_clear[queue_slot];
+  assign retire_cam = frame_cam[queue_slot];
 
   always_comb begin
     retire_mask = '0;
     if (retire) retire_mask[queue_slot] = 1'b1;
+  end
+
+  // A label image burst can be issued after the records of the camera's next
+  // frame, so that frame can be complete when the error of an earlier one
+  // comes back. Every frame of the halted camera from the first one not
+  // complete on is failed, and a restart resumes after the last frame still
+  // to be published, or at the head.
+  logic [  SLOTS-1:0]             fail_queued;
+  logic [CAMERAS-1:0][RING_W-1:0] resume_ptr;
+
+  always_comb begin
+    logic              failing;
+    logic [SLOT_W-1:0] slot;
+    failing     = 1'b0;
+    fail_queued = '0;
+    resume_ptr  = head;
+    for (int k = 0; k < SLOTS; k++) begin
+      slot = order[ORDER_W'(order_head+ORDER_W'(k))];
+      if (LEVEL_W'(k) < order_count) begin
+        if (frame_cam[slot] == mark_cam &&
+            (failing || failed[slot] || pending[slot] != '0 || !limg_clear[slot])) begin
+          failing           = 1'b1;
+          fail_queued[slot] = 1'b1;
+        end
+        if (publishable[slot]) resume_ptr[frame_cam[slot]] = frame_end[slot];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -283,7 +320,6 @@ module usk_dma_ring
     if (!rst_n) begin
       write_ptr     <= '0;
       head          <= '0;
-      restart_ptr   <= '0;
       settle        <= '0;
       halted        <= '0;
       dropped_since <= '0;
@@ -310,14 +346,13 @@ module usk_dma_ring
       // The halted frame is lost, which the next frame end reports
       if (halt_now) begin
         halted[done_cam]        <= 1'b1;
-        restart_ptr[done_cam]   <= frame_start[done_slot];
         dropped_since[done_cam] <= 1'b1;
       end
 
       for (int c = 0; c < CAMERAS; c++) begin
         if (restart_now[c]) begin
           halted[c]    <= 1'b0;
-          write_ptr[c] <= restart_ptr[c];
+          write_ptr[c] <= resume_ptr[c];
           settle[c]    <= SETTLE_CYCLES;
         end
       end
@@ -346,6 +381,7 @@ module usk_dma_ring
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         pending[s] <= pending[s] + PEND_W'(take_write && entry_slot == SLOT_W'(s))
+            + PEND_W'(limg_issue_valid && limg_issue_slot == SLOT_W'(s))
             - PEND_W'(done_valid && done_slot == SLOT_W'(s));
       end
 
@@ -375,7 +411,8 @@ module usk_dma_ring
       // halt so that writes admitted in the halt cycle are counted.
       if (mark_valid) begin
         for (int s = 0; s < SLOTS; s++) begin
-          if (frame_open[s] && frame_cam[s] == mark_cam && (pending[s] != '0 || !end_seen[s])) begin
+          if (frame_open[s] && frame_cam[s] == mark_cam &&
+              (pending[s] != '0 || !end_seen[s] || !limg_clear[s] || fail_queued[s])) begin
             failed[s] <= 1'b1;
           end
         end

@@ -6,7 +6,8 @@ module usk_record_dma
   import usk_pkg::*;
 #(
     parameter int unsigned OUTSTANDING = 16,
-    parameter int unsigned QUEUE_DEPTH = 4
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned LIMG_PORTS  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,15 +20,30 @@ module usk_record_dma
     output logic          [CAMERAS-1:0] cam_trunc_pub,
 
     usk_slot_if.dma slots,
-    usk_err_if.src  err
+    usk_err_if.src  err,
+
+    // Label image and remap table bursts, each with all its beats ready
+    input  logic [LIMG_PORTS-1:0]                 limg_aw_valid = '0,
+    output logic [LIMG_PORTS-1:0]                 limg_aw_ready,
+    input  logic [LIMG_PORTS-1:0][  AXI_ID_W-1:0] limg_aw_id = '0,
+    input  logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] limg_aw_addr = '0,
+    input  logic [LIMG_PORTS-1:0][           7:0] limg_aw_len = '0,
+    input  logic [LIMG_PORTS-1:0][    SLOT_W-1:0] limg_aw_slot = '0,
+    input  logic [LIMG_PORTS-1:0]                 limg_w_valid = '0,
+    output logic [LIMG_PORTS-1:0]                 limg_w_ready,
+    input  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data = '0,
+    input  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb = '0,
+    input  logic [LIMG_PORTS-1:0]                 limg_w_last = '0,
+    input  logic [     SLOTS-1:0]                 limg_done = '0
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
   localparam int unsigned PEND_W = $clog2(OUTSTANDING + QUEUE_DEPTH + 4) + 1;
-  localparam int unsigned WRITERS = 1;
+  localparam int unsigned WRITERS = 1 + LIMG_PORTS;
   localparam int unsigned REC_WRITER = 0;
+  localparam int unsigned LIMG_WRITER = 1;
   localparam logic [7:0] REC_LEN = 8'(REC_BITS / AXI_DATA_W - 1);
 
   // ===========================================================================
@@ -52,6 +68,8 @@ module usk_record_dma
   usk_err_t                bus_event;
   logic     [   SLOTS-1:0] restart_valid;
   usk_err_t [   SLOTS-1:0] restart_event;
+  logic                    limg_issue_valid;
+  logic     [  SLOT_W-1:0] limg_issue_slot;
 
   // Nothing is taken while rst_n is low
   assign rec.ready = rec_ready && rst_n;
@@ -81,6 +99,9 @@ module usk_record_dma
       .done_cam           (done_cam),
       .done_slot          (done_slot),
       .done_resp          (done_resp),
+      .limg_issue_valid   (limg_issue_valid),
+      .limg_issue_slot    (limg_issue_slot),
+      .limg_done          (limg_done),
       .full_busy          (full_busy),
       .full_event_valid   (full_valid),
       .full_event         (full_event),
@@ -132,8 +153,8 @@ module usk_record_dma
   // ===========================================================================
   // Write channel arbiter
   // ===========================================================================
-  // Writer 0 carries the records and has priority. The label image, remap
-  // table and histogram writers are to take the following writer ports.
+  // Writer 0 carries the records and has priority over the label image and
+  // remap table writers that follow it.
   logic [WRITERS-1:0]                 arb_aw_valid;
   logic [WRITERS-1:0]                 arb_aw_ready;
   logic [WRITERS-1:0][  AXI_ID_W-1:0] arb_aw_id;
@@ -142,6 +163,7 @@ module usk_record_dma
   logic [WRITERS-1:0]                 arb_w_valid;
   logic [WRITERS-1:0]                 arb_w_ready;
   logic [WRITERS-1:0][AXI_DATA_W-1:0] arb_w_data;
+  logic [WRITERS-1:0][AXI_STRB_W-1:0] arb_w_strb;
   logic [WRITERS-1:0]                 arb_w_last;
 
   assign arb_aw_valid[REC_WRITER] = rec_aw_valid;
@@ -150,9 +172,47 @@ module usk_record_dma
   assign arb_aw_len[REC_WRITER]   = REC_LEN;
   assign arb_w_valid[REC_WRITER]  = rec_w_valid;
   assign arb_w_data[REC_WRITER]   = rec_w_data;
+  assign arb_w_strb[REC_WRITER]   = '1;
   assign arb_w_last[REC_WRITER]   = rec_w_last;
   assign rec_aw_ready             = arb_aw_ready[REC_WRITER];
   assign rec_w_ready              = arb_w_ready[REC_WRITER];
+
+  // Like the records, a label image burst waits for room in the response
+  // tracker before its address is taken.
+  for (genvar p = 0; p < LIMG_PORTS; p++) begin : g_limg_writer
+    assign arb_aw_valid[LIMG_WRITER+p] = limg_aw_valid[p] && track_room;
+    assign arb_aw_id[LIMG_WRITER+p]    = limg_aw_id[p];
+    assign arb_aw_addr[LIMG_WRITER+p]  = limg_aw_addr[p];
+    assign arb_aw_len[LIMG_WRITER+p]   = limg_aw_len[p];
+    assign arb_w_valid[LIMG_WRITER+p]  = limg_w_valid[p];
+    assign arb_w_data[LIMG_WRITER+p]   = limg_w_data[p];
+    assign arb_w_strb[LIMG_WRITER+p]   = limg_w_strb[p];
+    assign arb_w_last[LIMG_WRITER+p]   = limg_w_last[p];
+    assign limg_aw_ready[p]            = arb_aw_ready[LIMG_WRITER+p];
+    assign limg_w_ready[p]             = arb_w_ready[LIMG_WRITER+p];
+  end
+
+  // At most one writer is granted per cycle. Its burst is tracked from then.
+  logic              track_valid;
+  logic [ CAM_W-1:0] track_cam;
+  logic [SLOT_W-1:0] track_slot;
+
+  always_comb begin
+    track_valid      = rec_aw_valid && rec_aw_ready;
+    track_cam        = CAM_W'(rec_aw_id);
+    track_slot       = rec_aw_slot;
+    limg_issue_valid = 1'b0;
+    limg_issue_slot  = '0;
+    for (int p = 0; p < LIMG_PORTS; p++) begin
+      if (arb_aw_valid[LIMG_WRITER+p] && arb_aw_ready[LIMG_WRITER+p]) begin
+        track_valid      = 1'b1;
+        track_cam        = CAM_W'(limg_aw_id[p]);
+        track_slot       = limg_aw_slot[p];
+        limg_issue_valid = 1'b1;
+        limg_issue_slot  = limg_aw_slot[p];
+      end
+    end
+  end
 
   usk_dma_arb #(
       .WRITERS(WRITERS)
@@ -167,6 +227,7 @@ module usk_record_dma
       .w_valid (arb_w_valid),
       .w_ready (arb_w_ready),
       .w_data  (arb_w_data),
+      .w_strb  (arb_w_strb),
       .w_last  (arb_w_last),
       .awvalid (axi.awvalid),
       .awready (axi.awready),
@@ -196,9 +257,9 @@ module usk_record_dma
   ) u_resp (
       .clk        (clk),
       .rst_n      (rst_n),
-      .track_valid(rec_aw_valid && rec_aw_ready),
-      .track_cam  (CAM_W'(rec_aw_id)),
-      .track_slot (rec_aw_slot),
+      .track_valid(track_valid),
+      .track_cam  (track_cam),
+      .track_slot (track_slot),
       .track_room (track_room),
       .bid        (axi.bid),
       .bresp      (axi.bresp),

@@ -29,6 +29,7 @@ module usk_regs_cam
   // ===========================================================================
   localparam int unsigned BASE_LO_LSB = 6;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
+  localparam int unsigned STRIDE_LSB = 6;
   localparam int unsigned IRQ_BITS = 4;
   localparam int unsigned IRQ_FRAME = 0;
   localparam int unsigned IRQ_DROP = 1;
@@ -200,11 +201,11 @@ module usk_regs_cam
   // ===========================================================================
   // Label image registers
   // ===========================================================================
-  logic [         31:0] limg_base_lo;
-  logic [BASE_HI_W-1:0] limg_base_hi;
-  logic [ STRIDE_W-1:0] limg_stride;
-  logic [         31:0] remap_base_lo;
-  logic [BASE_HI_W-1:0] remap_base_hi;
+  logic [     31-BASE_LO_LSB:0] limg_base_lo;
+  logic [        BASE_HI_W-1:0] limg_base_hi;
+  logic [STRIDE_W-1:STRIDE_LSB] limg_stride;
+  logic [     31-BASE_LO_LSB:0] remap_base_lo;
+  logic [        BASE_HI_W-1:0] remap_base_hi;
 
   if (LABEL_IMAGE) begin : g_limg
     always_ff @(posedge clk) begin
@@ -216,16 +217,16 @@ module usk_regs_cam
         remap_base_hi <= '0;
       end else if (write_enable) begin
         if (reg_offset == CAM_LIMG_BASE_LO) begin
-          limg_base_lo <= wdata;
+          limg_base_lo <= wdata[31:BASE_LO_LSB];
         end
         if (reg_offset == CAM_LIMG_BASE_HI) begin
           limg_base_hi <= wdata[BASE_HI_W-1:0];
         end
         if (reg_offset == CAM_LIMG_STRIDE) begin
-          limg_stride <= wdata[STRIDE_W-1:0];
+          limg_stride <= wdata[STRIDE_W-1:STRIDE_LSB];
         end
         if (reg_offset == CAM_REMAP_BASE_LO) begin
-          remap_base_lo <= wdata;
+          remap_base_lo <= wdata[31:BASE_LO_LSB];
         end
         if (reg_offset == CAM_REMAP_BASE_HI) begin
           remap_base_hi <= wdata[BASE_HI_W-1:0];
@@ -251,9 +252,9 @@ module usk_regs_cam
     cfg.ring_size   = ring_size;
     cfg.ring_tail   = ring_tail;
     cfg.restart     = restart;
-    cfg.limg_base   = {limg_base_hi, limg_base_lo};
-    cfg.limg_stride = limg_stride;
-    cfg.remap_base  = {remap_base_hi, remap_base_lo};
+    cfg.limg_base   = {limg_base_hi, limg_base_lo, BASE_LO_LSB'(0)};
+    cfg.limg_stride = {limg_stride, STRIDE_LSB'(0)};
+    cfg.remap_base  = {remap_base_hi, remap_base_lo, BASE_LO_LSB'(0)};
   end
 
   // ===========================================================================
@@ -275,10 +276,10 @@ module usk_regs_cam
       CAM_FRAMES:        rdata = frames;
       CAM_DROPS:         rdata = drops;
       CAM_TRUNCS:        rdata = truncs;
-      CAM_LIMG_BASE_LO:  rdata = limg_base_lo;
+      CAM_LIMG_BASE_LO:  rdata[31:BASE_LO_LSB] = limg_base_lo;
       CAM_LIMG_BASE_HI:  rdata[BASE_HI_W-1:0] = limg_base_hi;
-      CAM_LIMG_STRIDE:   rdata[STRIDE_W-1:0] = limg_stride;
-      CAM_REMAP_BASE_LO: rdata = remap_base_lo;
+      CAM_LIMG_STRIDE:   rdata[STRIDE_W-1:STRIDE_LSB] = limg_stride;
+      CAM_REMAP_BASE_LO: rdata[31:BASE_LO_LSB] = remap_base_lo;
       CAM_REMAP_BASE_HI: rdata[BASE_HI_W-1:0] = remap_base_hi;
       CAM_SEQ:           rdata[SEQ_W-1:0] = next_seq;
       default:           rdata = '0;

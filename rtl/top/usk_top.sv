@@ -49,15 +49,6 @@ module usk_top
 );
 
   // ===========================================================================
-  // Build options
-  // ===========================================================================
-  // The label image is not built yet. The option set stops elaboration here,
-  // so that no build can leave out a stage it claims to have.
-  if (LABEL_IMAGE) begin : g_no_label_image
-    $error("USK_LABEL_IMAGE=1 selects the label image output, which is not built");
-  end
-
-  // ===========================================================================
   // Connections between units
   // ===========================================================================
   usk_commit_if commit (
@@ -163,6 +154,7 @@ module usk_top
   logic                         hist_ready;
   // verilator lint_on UNUSEDSIGNAL
   usk_rec_entry_t               hist_entry;
+  logic                         remap_free;
 
   // ===========================================================================
   // Ingress and contexts
@@ -194,7 +186,8 @@ module usk_top
       .overflow_valid(labeler_err.valid && labeler_err.err.code == ERR_EXHAUSTED),
       .overflow_cam  (labeler_err.err.cam),
       .overflow_seq  (labeler_err.err.seq),
-      .hist_free     (hist_free)
+      .hist_free     (hist_free),
+      .remap_free    (remap_free)
   );
 
   // ===========================================================================
@@ -313,11 +306,18 @@ module usk_top
       .ecc_uncorr(table_ecc_uncorr)
   );
 
+  usk_limg_if limg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   usk_feature_store u_feature_store (
       .clk       (clk),
       .rst_n     (rst_n),
       .featop    (featop),
       .done      (done),
+      .slots     (slots),
+      .limg      (limg),
       .inject    (inject),
       .ecc_corr  (store_ecc_corr),
       .ecc_uncorr(store_ecc_uncorr)
@@ -338,10 +338,79 @@ module usk_top
       .slots     (slots),
       .rec       (rec),
       .free      (free),
+      .limg      (limg),
+      .err       (completion_err),
       .hist_valid(hist_valid),
       .hist_ready(hist_ready),
       .hist_entry(hist_entry)
   );
+
+  // Label image and remap table, written beside the records. The ready
+  // outputs and the halt flags are left open when the label image is not built.
+  localparam int unsigned LIMG_PORTS = usk_limg_pkg::LIMG_PORTS;
+
+  logic [LIMG_PORTS-1:0]                 limg_aw_valid;
+  logic [LIMG_PORTS-1:0][  AXI_ID_W-1:0] limg_aw_id;
+  logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] limg_aw_addr;
+  logic [LIMG_PORTS-1:0][           7:0] limg_aw_len;
+  logic [LIMG_PORTS-1:0][    SLOT_W-1:0] limg_aw_slot;
+  logic [LIMG_PORTS-1:0]                 limg_w_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LIMG_PORTS-1:0]                 limg_aw_ready;
+  logic [LIMG_PORTS-1:0]                 limg_w_ready;
+  logic [   CAMERAS-1:0]                 cam_halted;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data;
+  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb;
+  logic [LIMG_PORTS-1:0]                 limg_w_last;
+  logic [     SLOTS-1:0]                 limg_done;
+
+  for (genvar c = 0; c < CAMERAS; c++) begin : g_cam_halted
+    assign cam_halted[c] = cam_stat[c].halted;
+  end
+
+  if (LABEL_IMAGE) begin : g_label_image
+    usk_label_image u_label_image (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .limg         (limg),
+        .slots        (slots),
+        .commit_valid (commit.ack),
+        .commit_slot  (commit.slot),
+        .release_valid(slots.release_valid),
+        .release_slot (slots.release_slot),
+        .remap_free   (remap_free),
+        .cam_halted   (cam_halted),
+        .aw_valid     (limg_aw_valid),
+        .aw_ready     (limg_aw_ready),
+        .aw_id        (limg_aw_id),
+        .aw_addr      (limg_aw_addr),
+        .aw_len       (limg_aw_len),
+        .aw_slot      (limg_aw_slot),
+        .w_valid      (limg_w_valid),
+        .w_ready      (limg_w_ready),
+        .w_data       (limg_w_data),
+        .w_strb       (limg_w_strb),
+        .w_last       (limg_w_last),
+        .done         (limg_done)
+    );
+  end else begin : g_no_label_image
+    // The store and the completion send nothing without the label image
+    assign limg.run_ready  = 1'b1;
+    assign limg.link_ready = 1'b1;
+    assign limg.done_ready = 1'b1;
+    assign remap_free      = 1'b1;
+    assign limg_aw_valid   = '0;
+    assign limg_aw_id      = '0;
+    assign limg_aw_addr    = '0;
+    assign limg_aw_len     = '0;
+    assign limg_aw_slot    = '0;
+    assign limg_w_valid    = '0;
+    assign limg_w_data     = '0;
+    assign limg_w_strb     = '0;
+    assign limg_w_last     = '0;
+    assign limg_done       = '0;
+  end
 
   usk_record_dma u_record_dma (
       .clk          (clk),
@@ -352,7 +421,19 @@ module usk_top
       .cam_stat     (cam_stat),
       .cam_trunc_pub(cam_trunc_pub),
       .slots        (slots),
-      .err          (dma_err)
+      .err          (dma_err),
+      .limg_aw_valid(limg_aw_valid),
+      .limg_aw_ready(limg_aw_ready),
+      .limg_aw_id   (limg_aw_id),
+      .limg_aw_addr (limg_aw_addr),
+      .limg_aw_len  (limg_aw_len),
+      .limg_aw_slot (limg_aw_slot),
+      .limg_w_valid (limg_w_valid),
+      .limg_w_ready (limg_w_ready),
+      .limg_w_data  (limg_w_data),
+      .limg_w_strb  (limg_w_strb),
+      .limg_w_last  (limg_w_last),
+      .limg_done    (limg_done)
   );
 
   assign m_axi_awid    = axi.awid;
@@ -411,12 +492,8 @@ module usk_top
     end
   end
 
-  assign ecc_err.valid        = ecc_valid;
-  assign ecc_err.err          = ecc_entry;
-
-  // The completion unit has no error events of its own
-  assign completion_err.valid = 1'b0;
-  assign completion_err.err   = '0;
+  assign ecc_err.valid = ecc_valid;
+  assign ecc_err.err   = ecc_entry;
 
   // ===========================================================================
   // Registers and error log

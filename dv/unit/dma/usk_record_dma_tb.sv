@@ -47,6 +47,21 @@ module usk_record_dma_tb;
   usk_cam_stat_t [CAMERAS-1:0] cam_stat;
   logic          [CAMERAS-1:0] cam_trunc_pub;
 
+  localparam int unsigned LIMG_PORTS = 2;
+
+  logic [LIMG_PORTS-1:0]                 limg_aw_valid;
+  logic [LIMG_PORTS-1:0]                 limg_aw_ready;
+  logic [LIMG_PORTS-1:0][  AXI_ID_W-1:0] limg_aw_id;
+  logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] limg_aw_addr;
+  logic [LIMG_PORTS-1:0][           7:0] limg_aw_len;
+  logic [LIMG_PORTS-1:0][    SLOT_W-1:0] limg_aw_slot;
+  logic [LIMG_PORTS-1:0]                 limg_w_valid;
+  logic [LIMG_PORTS-1:0]                 limg_w_ready;
+  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data;
+  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb;
+  logic [LIMG_PORTS-1:0]                 limg_w_last;
+  logic [     SLOTS-1:0]                 limg_done;
+
   usk_record_dma dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -56,7 +71,19 @@ module usk_record_dma_tb;
       .cam_stat     (cam_stat),
       .cam_trunc_pub(cam_trunc_pub),
       .slots        (slots),
-      .err          (err)
+      .err          (err),
+      .limg_aw_valid(limg_aw_valid),
+      .limg_aw_ready(limg_aw_ready),
+      .limg_aw_id   (limg_aw_id),
+      .limg_aw_addr (limg_aw_addr),
+      .limg_aw_len  (limg_aw_len),
+      .limg_aw_slot (limg_aw_slot),
+      .limg_w_valid (limg_w_valid),
+      .limg_w_ready (limg_w_ready),
+      .limg_w_data  (limg_w_data),
+      .limg_w_strb  (limg_w_strb),
+      .limg_w_last  (limg_w_last),
+      .limg_done    (limg_done)
   );
 
   // ===========================================================================
@@ -75,45 +102,50 @@ module usk_record_dma_tb;
   // ===========================================================================
   // Knobs
   // ===========================================================================
-  int                  aw_stall = 0;
-  int                  w_stall = 0;
-  int                  b_stall = 0;
-  int                  lat_min = 1;
-  int                  lat_max = 1;
-  int                  src_gap = 0;
-  int                  read_delay = 4;
-  bit   [ CAMERAS-1:0] reader_hold = '0;
-  logic [         1:0] bad_addr            [logic        [AXI_ADDR_W-1:0]];
-  int                  stray_id = -1;
-  bit                  verbose = 1'b0;
+  int                    aw_stall = 0;
+  int                    w_stall = 0;
+  int                    b_stall = 0;
+  int                    lat_min = 1;
+  int                    lat_max = 1;
+  int                    src_gap = 0;
+  int                    read_delay = 4;
+  bit     [ CAMERAS-1:0] reader_hold = '0;
+  logic   [         1:0] bad_addr            [logic        [AXI_ADDR_W-1:0]];
+  int                    stray_id = -1;
+  bit                    verbose = 1'b0;
 
   // ===========================================================================
   // Frames
   // ===========================================================================
-  int                  f_count = 0;
-  int                  f_cam               [MAX_FRAMES];
-  int                  f_seq               [MAX_FRAMES];
-  int                  f_slot              [MAX_FRAMES];
-  int                  f_nrec              [MAX_FRAMES];
-  bit                  f_trunc             [MAX_FRAMES];
-  bit                  f_end_taken         [MAX_FRAMES];
-  bit                  f_released          [MAX_FRAMES];
-  bit                  f_published         [MAX_FRAMES];
-  bit                  f_logged_drop       [MAX_FRAMES];
-  int                  f_open_bursts       [MAX_FRAMES];
-  logic [REC_BITS-1:0] f_data              [MAX_FRAMES]                    [$];
+  int                    f_count = 0;
+  int                    f_cam               [MAX_FRAMES];
+  int                    f_seq               [MAX_FRAMES];
+  int                    f_slot              [MAX_FRAMES];
+  int                    f_nrec              [MAX_FRAMES];
+  bit                    f_trunc             [MAX_FRAMES];
+  bit                    f_end_taken         [MAX_FRAMES];
+  bit                    f_released          [MAX_FRAMES];
+  bit                    f_published         [MAX_FRAMES];
+  bit                    f_logged_drop       [MAX_FRAMES];
+  int                    f_open_bursts       [MAX_FRAMES];
+  bit                    f_limg              [MAX_FRAMES];
+  int                    f_limg_total        [MAX_FRAMES];
+  int                    f_limg_taken        [MAX_FRAMES];
+  int                    f_limg_written      [MAX_FRAMES];
+  longint                f_limg_done_at      [MAX_FRAMES];
+  logic   [REC_BITS-1:0] f_data              [MAX_FRAMES]                    [$];
 
-  int                  cam_seq_next        [   CAMERAS];
-  int                  slot_frame          [     SLOTS];
-  int                  last_pub_seq        [   CAMERAS];
-  int                  last_end_written_seq[   CAMERAS];
-  int                  halts_seen          [   CAMERAS];
-  int                  drops_seen          [   CAMERAS];
-  int                  dones_seen          [   CAMERAS];
-  int                  truncs_seen         [   CAMERAS];
-  int                  published           [   CAMERAS];
-  bit                  halt_window         [   CAMERAS];
-  bit                  restarted           [   CAMERAS];
+  int                    cam_seq_next        [   CAMERAS];
+  int                    slot_frame          [     SLOTS];
+  int                    last_pub_seq        [   CAMERAS];
+  int                    last_end_written_seq[   CAMERAS];
+  int                    halts_seen          [   CAMERAS];
+  int                    drops_seen          [   CAMERAS];
+  int                    dones_seen          [   CAMERAS];
+  int                    truncs_seen         [   CAMERAS];
+  int                    published           [   CAMERAS];
+  bit                    halt_window         [   CAMERAS];
+  bit                    restarted           [   CAMERAS];
 
   function automatic int find_frame(input int cam, input int seq);
     for (int i = f_count - 1; i >= 0; i--) begin
@@ -148,6 +180,11 @@ module usk_record_dma_tb;
   end
 
   // Commit a frame into a free slot, waiting while all are taken
+  // Label image of the next committed frame, and the frame ends taken while
+  // their label image was still being written
+  bit next_limg = 1'b0;
+  int limg_early = 0;
+
   task automatic commit_frame(input int cam, output int f);
     int s;
     s = -1;
@@ -163,11 +200,17 @@ module usk_record_dma_tb;
     f_slot[f]         = s;
     cam_seq_next[cam] = (cam_seq_next[cam] + 1) % 65536;
     slot_frame[s]     = f;
-    info[s].busy     <= 1'b1;
-    info[s].tag.cam  <= CAM_W'(cam);
-    info[s].tag.set  <= '0;
-    info[s].tag.slot <= SLOT_W'(s);
-    info[s].tag.seq  <= SEQ_W'(f_seq[f]);
+    info[s].busy            <= 1'b1;
+    info[s].tag.cam         <= CAM_W'(cam);
+    info[s].tag.set         <= '0;
+    info[s].tag.slot        <= SLOT_W'(s);
+    info[s].tag.seq         <= SEQ_W'(f_seq[f]);
+    info[s].ctx.label_image <= LABEL_IMAGE && next_limg;
+    f_limg[f]         = LABEL_IMAGE && next_limg;
+    f_limg_total[f]   = 0;
+    f_limg_taken[f]   = 0;
+    f_limg_written[f] = 0;
+    f_limg_done_at[f] = -1;
   endtask
 
   // ===========================================================================
@@ -231,13 +274,142 @@ module usk_record_dma_tb;
       end
     end else begin
       if (rec.valid && rec.ready) begin
-        if (rec.data.kind == ENTRY_FRAME_END) f_end_taken[rec_frame] = 1'b1;
+        if (rec.data.kind == ENTRY_FRAME_END) begin
+          f_end_taken[rec_frame] = 1'b1;
+          if (f_limg[rec_frame] && f_limg_written[rec_frame] < f_limg_total[rec_frame]) begin
+            limg_early++;
+          end
+        end
         rec.valid <= 1'b0;
       end
       if ((!rec.valid || rec.ready) && src_q.size() != 0 && $urandom_range(99) >= src_gap) begin
         rec.data  <= src_q.pop_front();
         rec_frame <= src_frame_q.pop_front();
         rec.valid <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Label image source
+  // ===========================================================================
+  // Stands in for the label-image unit. Each port sends whole bursts, address
+  // first, and a frame's done bit rises some cycles after its last burst is
+  // taken. A halted camera's bursts are dropped, as the unit does.
+  localparam logic [AXI_ADDR_W-1:0] LIMG_REGION = 40'h40_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] LIMG_SPAN = 40'h00_0010_0000;
+
+  typedef struct {
+    int                    frame;
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    len;
+    longint                start;
+  } lburst_t;
+
+  lburst_t limg_q              [LIMG_PORTS] [$];
+  lburst_t limg_data_q         [LIMG_PORTS] [$];
+  int      limg_beat           [LIMG_PORTS];
+  int      limg_lat_min = 0;
+  int      limg_lat_max = 0;
+  int      limg_done_delay = 0;
+
+  function automatic logic [AXI_DATA_W-1:0] limg_pattern(input logic [AXI_ADDR_W-1:0] addr);
+    return {4{addr[31:0] ^ 32'h5A5A_0000}};
+  endfunction
+
+  function automatic logic [AXI_STRB_W-1:0] limg_strobes(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_STRB_W-1:0] strb;
+    for (int j = 0; j < AXI_STRB_W / 2; j++) strb[2*j+:2] = {2{addr[4+j%4] ^ j[0]}};
+    if (strb == '0) strb = '1;
+    return strb;
+  endfunction
+
+  // Queues a frame's label image bursts, each held back until a random time
+  task automatic queue_limg(input int f, input int bursts);
+    logic [AXI_ADDR_W-1:0] addr;
+    addr = LIMG_REGION + LIMG_SPAN * f;
+    for (int i = 0; i < bursts; i++) begin
+      lburst_t b;
+      int      room;
+      room    = 16 - int'(addr[7:4]);
+      b.frame = f;
+      b.addr  = addr;
+      b.len   = $urandom_range(room - 1);
+      b.start = cycle + $urandom_range(limg_lat_max, limg_lat_min);
+      addr    = addr + 16 * (b.len + 1);
+      limg_q[$urandom_range(LIMG_PORTS-1)].push_back(b);
+      f_limg_total[f]++;
+    end
+    f_limg_done_at[f] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limg_aw_valid <= '0;
+      limg_w_valid  <= '0;
+      limg_done     <= '0;
+      for (int p = 0; p < LIMG_PORTS; p++) begin
+        limg_q[p].delete();
+        limg_data_q[p].delete();
+        limg_beat[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < LIMG_PORTS; p++) begin
+        // Address
+        if (limg_aw_valid[p] && limg_aw_ready[p]) begin
+          lburst_t b;
+          b = limg_q[p].pop_front();
+          limg_data_q[p].push_back(b);
+          f_limg_taken[b.frame]++;
+          limg_aw_valid[p] <= 1'b0;
+        end else if (!limg_aw_valid[p] && limg_q[p].size() != 0 &&
+                     limg_q[p][0].start <= cycle) begin
+          lburst_t b;
+          int      f;
+          b = limg_q[p][0];
+          f = b.frame;
+          if (cam_stat[f_cam[f]].halted) begin
+            void'(limg_q[p].pop_front());
+            f_limg_taken[f]++;
+          end else begin
+            limg_aw_valid[p] <= 1'b1;
+            limg_aw_id[p]    <= AXI_ID_W'(f_cam[f]);
+            limg_aw_addr[p]  <= b.addr;
+            limg_aw_len[p]   <= 8'(b.len);
+            limg_aw_slot[p]  <= SLOT_W'(f_slot[f]);
+          end
+        end
+        // Data, after the address
+        if (limg_w_valid[p] && limg_w_ready[p]) begin
+          if (limg_w_last[p]) begin
+            void'(limg_data_q[p].pop_front());
+            limg_beat[p] = 0;
+          end else begin
+            limg_beat[p]++;
+          end
+        end
+        if (!limg_w_valid[p] || limg_w_ready[p]) limg_w_valid[p] <= 1'b0;
+        if ((!limg_w_valid[p] || limg_w_ready[p]) && limg_data_q[p].size() != 0) begin
+          lburst_t                  b;
+          logic    [AXI_ADDR_W-1:0] a;
+          b = limg_data_q[p][0];
+          a = b.addr + 16 * limg_beat[p];
+          limg_w_valid[p] <= 1'b1;
+          limg_w_data[p]  <= limg_pattern(a);
+          limg_w_strb[p]  <= limg_strobes(a);
+          limg_w_last[p]  <= limg_beat[p] == b.len;
+        end
+      end
+      // Done bits, cleared by the next commit of the slot
+      for (int s = 0; s < SLOTS; s++) begin
+        int f;
+        f = slot_frame[s];
+        if (f >= 0 && info[s].busy && f_limg[f] && !limg_done[s] &&
+            f_limg_taken[f] == f_limg_total[f] && f_limg_total[f] > 0) begin
+          if (f_limg_done_at[f] < 0) f_limg_done_at[f] = cycle + limg_done_delay;
+          if (cycle >= f_limg_done_at[f]) limg_done[s] <= 1'b1;
+        end
+        if (!info[s].busy) limg_done[s] <= 1'b0;
       end
     end
   end
@@ -286,6 +458,7 @@ module usk_record_dma_tb;
 
   typedef struct {
     logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
     logic                  last;
   } wbeat_t;
 
@@ -323,6 +496,28 @@ module usk_record_dma_tb;
     int                   slot;
     resp_t                r;
     aw = aw_q.pop_front();
+    if (aw.addr >= LIMG_REGION) begin
+      f = int'((aw.addr - LIMG_REGION) / LIMG_SPAN);
+      for (int k = 0; k <= aw.len; k++) begin
+        wbeat_t b;
+        b = w_q.pop_front();
+        if (b.last != (k == aw.len)) fail("WLAST misplaced");
+        if (b.data != limg_pattern(aw.addr + 16 * k) || b.strb != limg_strobes(aw.addr + 16 * k))
+          fail($sformatf("label image beat at %h differs", aw.addr + 16 * k));
+      end
+      if (f >= f_count || !f_limg[f] || f_cam[f] != aw.id) begin
+        fail($sformatf("label image burst at %h on ID %0d", aw.addr, aw.id));
+        return;
+      end
+      if (f_released[f]) fail($sformatf("label image of frame %0d after its slot release", f));
+      f_limg_written[f]++;
+      f_open_bursts[f]++;
+      r.ready_at = cycle + $urandom_range(lat_max, lat_min);
+      r.resp     = bad_addr.exists(aw.addr) ? bad_addr[aw.addr] : RESP_OKAY;
+      r.frame    = f;
+      resp_q[aw.id].push_back(r);
+      return;
+    end
     for (int k = 0; k <= aw.len; k++) begin
       wbeat_t b;
       b = w_q.pop_front();
@@ -405,6 +600,7 @@ module usk_record_dma_tb;
       if (axi.wvalid && axi.wready) begin
         wbeat_t b;
         b.data = axi.wdata;
+        b.strb = axi.wstrb;
         b.last = axi.wlast;
         w_q.push_back(b);
         if (first_w < 0) first_w = cycle;
@@ -484,6 +680,16 @@ module usk_record_dma_tb;
         fail($sformatf("ring %0d frame %0d slot %0d differs", cam, f, slot));
     end
     if (f_published[f]) fail($sformatf("frame %0d published twice", f));
+    if (f_limg[f] && (f_open_bursts[f] != 0 || f_limg_written[f] != f_limg_total[f] ||
+                      !limg_done[f_slot[f]])) begin
+      fail($sformatf(
+           "frame %0d published with %0d of %0d label image bursts, %0d open",
+           f,
+           f_limg_written[f],
+           f_limg_total[f],
+           f_open_bursts[f]
+           ));
+    end
     for (int g = 0; g < f; g++) begin
       if (f_cam[g] == cam && !f_published[g] && f_seq[g] > last_pub_seq[cam]) begin
         if (!f_logged_drop[g] && halts_seen[cam] == 0)
@@ -611,6 +817,9 @@ module usk_record_dma_tb;
       @(posedge clk);
       still++;
       if (src_q.size() != 0 || rec.valid || axi.awvalid || axi.wvalid || axi.bvalid) still = 0;
+      for (int p = 0; p < LIMG_PORTS; p++) begin
+        if (limg_q[p].size() != 0 || limg_data_q[p].size() != 0) still = 0;
+      end
       for (int s = 0; s < SLOTS; s++) if (info[s].busy) still = 0;
     end
   endtask
@@ -915,6 +1124,141 @@ module usk_record_dma_tb;
       if (!f_published[f]) fail("throughput: frame not published");
   endtask
 
+  // Label image bursts start after the frame-end record has been taken, and
+  // the frame is published only once every one of them has its response and
+  // the label-image unit has said it is done
+  task automatic test_limg_wait();
+    int first;
+    int early;
+    $display("test limg_wait: publication waits for label image responses");
+    aw_stall        = 20;
+    w_stall         = 20;
+    b_stall         = 20;
+    lat_min         = 1;
+    lat_max         = 60;
+    src_gap         = 10;
+    limg_lat_min    = 0;
+    limg_lat_max    = 400;
+    limg_done_delay = 40;
+    reset_all(64);
+    first      = f_count;
+    limg_early = 0;
+    for (int i = 0; i < 40; i++) begin
+      int f;
+      next_limg = $urandom_range(3) != 0;
+      open_frame($urandom_range(CAMERAS - 1), $urandom_range(8), $urandom_range(3) == 0, f);
+      push_entry(f, f_nrec[f]);
+      if (f_limg[f]) queue_limg(f, 1 + $urandom_range(6));
+    end
+    next_limg = 1'b0;
+    wait_idle();
+    early = limg_early;
+    for (int f = first; f < f_count; f++) begin
+      if (!f_published[f]) fail($sformatf("limg_wait: frame %0d not published", f));
+    end
+    if (early == 0) fail("limg_wait: no frame end was taken ahead of its label image");
+    if (err_q.size() != 0) fail("limg_wait: unexpected error logged");
+    $display("limg_wait: %0d frames, %0d with the frame end ahead of the label image",
+             f_count - first, early);
+  endtask
+
+  // A frame dropped for a full ring still writes its label image, and its
+  // slot waits for those writes
+  task automatic test_limg_drop();
+    int f_keep;
+    int f_drop;
+    int f_next;
+    $display("test limg_drop: frame dropped for a full ring still writes its label image");
+    aw_stall        = 20;
+    w_stall         = 20;
+    b_stall         = 20;
+    lat_min         = 1;
+    lat_max         = 30;
+    src_gap         = 10;
+    limg_lat_min    = 0;
+    limg_lat_max    = 200;
+    limg_done_delay = 10;
+    reset_all(16);
+    reader_hold[0] = 1'b1;
+    next_limg      = 1'b1;
+    open_frame(0, 8, 1'b0, f_keep);
+    push_entry(f_keep, f_nrec[f_keep]);
+    queue_limg(f_keep, 3);
+    open_frame(0, 10, 1'b0, f_drop);
+    push_entry(f_drop, f_nrec[f_drop]);
+    queue_limg(f_drop, 5);
+    while (!f_released[f_drop]) @(posedge clk);
+    if (f_published[f_drop]) fail("limg_drop: dropped frame published");
+    if (f_limg_written[f_drop] != f_limg_total[f_drop])
+      fail($sformatf(
+           "limg_drop: %0d of %0d label image bursts of the dropped frame written",
+           f_limg_written[f_drop],
+           f_limg_total[f_drop]
+           ));
+    if (count_errors(ERR_RING_FULL, 0) != 1) fail("limg_drop: RING_FULL not logged once");
+    reader_hold[0] = 1'b0;
+    open_frame(0, 2, 1'b0, f_next);
+    push_entry(f_next, f_nrec[f_next]);
+    queue_limg(f_next, 2);
+    wait_idle();
+    next_limg = 1'b0;
+    if (!f_published[f_keep] || !f_published[f_next]) fail("limg_drop: frame not published");
+  endtask
+
+  // An SLVERR on a label image burst halts the ring like one on a record
+  task automatic test_limg_slverr();
+    int f_ok;
+    int f_bad;
+    int f_after;
+    int f_other;
+    int f_restart;
+    $display("test limg_slverr: SLVERR on a label image burst halts the ring");
+    aw_stall        = 10;
+    w_stall         = 10;
+    b_stall         = 10;
+    lat_min         = 20;
+    lat_max         = 40;
+    src_gap         = 10;
+    limg_lat_min    = 0;
+    limg_lat_max    = 50;
+    limg_done_delay = 5;
+    reset_all(64);
+    next_limg = 1'b1;
+    open_frame(1, 3, 1'b0, f_ok);
+    push_entry(f_ok, f_nrec[f_ok]);
+    queue_limg(f_ok, 2);
+    while (!f_published[f_ok]) @(posedge clk);
+    open_frame(1, 4, 1'b0, f_bad);
+    queue_limg(f_bad, 3);
+    bad_addr[LIMG_REGION+LIMG_SPAN*f_bad] = RESP_SLVERR;
+    push_entry(f_bad, f_nrec[f_bad]);
+    open_frame(1, 2, 1'b0, f_after);
+    queue_limg(f_after, 2);
+    push_entry(f_after, f_nrec[f_after]);
+    open_frame(2, 3, 1'b0, f_other);
+    queue_limg(f_other, 3);
+    push_entry(f_other, f_nrec[f_other]);
+    while (!cam_stat[1].halted) @(posedge clk);
+    wait_idle();
+    if (count_errors(ERR_SLVERR, 1) != 1) fail("limg_slverr: SLVERR not logged once");
+    foreach (err_q[i]) begin
+      if (err_q[i].code == ERR_SLVERR && err_q[i].seq != SEQ_W'(f_seq[f_bad]))
+        fail("limg_slverr: SLVERR logged with the wrong sequence number");
+    end
+    if (f_published[f_bad]) fail("limg_slverr: failed frame published");
+    if (f_published[f_after]) fail("limg_slverr: frame after the halt published");
+    if (!f_published[f_other]) fail("limg_slverr: other ring's frame not published");
+    bad_addr.delete();
+    restart(1);
+    repeat (4) @(posedge clk);
+    open_frame(1, 2, 1'b0, f_restart);
+    queue_limg(f_restart, 2);
+    push_entry(f_restart, f_nrec[f_restart]);
+    wait_idle();
+    next_limg = 1'b0;
+    if (!f_published[f_restart]) fail("limg_slverr: frame after the restart not published");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -934,6 +1278,9 @@ module usk_record_dma_tb;
     if (name == "all" || name == "queued") test_queued();
     if (name == "all" || name == "aw_hold") test_aw_hold();
     if (name == "all" || name == "throughput") test_throughput();
+    if (LABEL_IMAGE && (name == "all" || name == "limg_wait")) test_limg_wait();
+    if (LABEL_IMAGE && (name == "all" || name == "limg_slverr")) test_limg_slverr();
+    if (LABEL_IMAGE && (name == "all" || name == "limg_drop")) test_limg_drop();
     if (errors == 0) $display("PASS usk_record_dma_tb %s", name);
     else $display("FAIL usk_record_dma_tb %s: %0d errors", name, errors);
     $finish;

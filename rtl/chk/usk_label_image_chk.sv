@@ -1,0 +1,117 @@
+// =============================================================================
+// usk_label_image_chk.sv : label image and remap buffer assertions
+// =============================================================================
+
+module usk_label_image_chk
+  import usk_pkg::*;
+  import usk_limg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic          [1:0] run_valid,
+    input usk_limg_run_t [1:0] run,
+    input logic                run_ready,
+
+    input logic       [1:0] link_valid,
+    input usk_remap_t [1:0] link,
+    input logic             link_ready,
+
+    input logic            done_valid,
+    // The pid count of a frame end is not watched
+    /* verilator lint_off UNUSEDSIGNAL */
+    input usk_remap_done_t done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            done_ready,
+
+    input usk_slot_t [  SLOTS-1:0] slot_info,
+    input logic      [  SLOTS-1:0] slot_owns,
+    input logic      [BUFFERS-1:0] held,
+    input logic                    take_buffer,
+
+    input logic                pass_active,
+    input logic [BUFFER_W-1:0] pass_buffer,
+    input logic [ BUFFERS-1:0] buffer_idle,
+
+    input logic [LIMG_PORTS-1:0]                 aw_valid,
+    input logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] aw_addr,
+    input logic [LIMG_PORTS-1:0][           7:0] aw_len,
+    input logic [LIMG_PORTS-1:0]                 beat_valid,
+    input logic [LIMG_PORTS-1:0]                 desc_valid,
+    input logic [LIMG_PORTS-1:0]                 space
+);
+
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !run_ready && !link_ready && !done_ready && aw_valid == '0);
+
+  // ===========================================================================
+  // Inputs
+  // ===========================================================================
+  function automatic logic [DIM_W-1:0] width_of(input logic [DIM_W-1:0] width);
+    if (width == '0) return DIM_W'(1);
+    if (width > DIM_W'(MAX_WIDTH)) return DIM_W'(MAX_WIDTH);
+    return width;
+  endfunction
+
+  // Only frames with a buffer send, every run lies inside its frame, and a
+  // link always names a lower ID
+  for (genvar k = 0; k < 2; k++) begin : g_lane
+    a_run_frame :
+    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] |->
+        slot_info[run[k].slot].busy && slot_info[run[k].slot].ctx.label_image);
+
+    a_run_inside :
+    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] && !run[k].frame_end |->
+        run[k].x_start <= run[k].x_end &&
+        DIM_W'(run[k].x_end) < width_of(
+        slot_info[run[k].slot].ctx.width
+    ));
+
+    a_link_lower :
+    assert property (@(posedge clk) disable iff (!rst_n) link_valid[k] |->
+        link[k].kind == REMAP_ID && link[k].value < link[k].pid);
+
+    a_link_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) link_valid[k] |-> slot_owns[link[k].slot]);
+  end
+
+  a_run_order :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid == 2'b11 && !run[0].frame_end |->
+      run[1].frame_end || run[1].row > run[0].row ||
+      (run[1].row == run[0].row && run[1].x_start > run[0].x_end));
+
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |->
+      slot_owns[done.entry.slot] && (done.frame_end || done.entry.kind == REMAP_RECORD));
+
+  // ===========================================================================
+  // Buffers
+  // ===========================================================================
+  a_buffer_free_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take_buffer |-> held != '1);
+
+  // Nothing of a frame is still queued once its pass runs
+  a_pass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_active |-> buffer_idle[pass_buffer]);
+
+  // ===========================================================================
+  // Bursts
+  // ===========================================================================
+  for (genvar p = 0; p < LIMG_PORTS; p++) begin : g_port
+    a_beat_room :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] || desc_valid[p] |->
+        space[p]);
+
+    a_burst_shape :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_valid[p] |->
+        aw_addr[p][3:0] == 4'd0 && aw_len[p] < 8'(BURST_BEATS) &&
+        int'(aw_addr[p][11:0]) + 16 * (int'(aw_len[p]) + 1) <= PAGE_BYTES);
+  end
+
+endmodule
