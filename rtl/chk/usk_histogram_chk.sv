@@ -16,7 +16,6 @@ module usk_histogram_chk
     input logic           [ SLOT_W-1:0]             release_slot,
     input logic           [BUFFERS-1:0]             held,
     input logic           [BUFFERS-1:0][SLOT_W-1:0] owner,
-    input logic                                     swept,
     input logic                                     end_seen,
     input logic           [  BUF_W-1:0]             end_buffer,
     input logic                                     waiting,
@@ -24,6 +23,10 @@ module usk_histogram_chk
     input logic                                     summing,
     input logic           [  BUF_W-1:0]             sum_buffer,
     input logic                                     sum_read,
+    input logic                                     sum_finish,
+    input logic           [BUFFERS-1:0][ LANES-1:0] all_written,
+    input logic           [  LANES-1:0]             fresh_count,
+    input logic           [  LANES-1:0]             fresh_sum,
     input logic           [BUFFERS-1:0]             count_access,
     input logic           [  LANES-1:0]             forward_near,
     input logic           [  LANES-1:0]             forward_far,
@@ -36,10 +39,10 @@ module usk_histogram_chk
   // Buffer ownership
   // ===========================================================================
   commit_has_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> swept && !(&held));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !(&held));
 
-  free_after_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_free |-> swept);
+  commit_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(!rst_n) && commit_valid);
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     // A buffer is given back only after its sum and records are done
@@ -84,6 +87,19 @@ module usk_histogram_chk
   cover property (@(posedge clk) disable iff (!rst_n) sum_read && (|count_access));
 
   // ===========================================================================
+  // Bin flags
+  // ===========================================================================
+  // Every bin of a summed buffer has been written
+  summed_all_written :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_finish |-> &all_written[sum_buffer]);
+
+  fresh_bin_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) |fresh_count);
+
+  fresh_bin_summed :
+  cover property (@(posedge clk) disable iff (!rst_n) |fresh_sum);
+
+  // ===========================================================================
   // Output
   // ===========================================================================
   rec_hold :
@@ -96,7 +112,10 @@ module usk_histogram_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_valid |-> rec_entry.kind == ENTRY_HISTOGRAM);
 
+  reset_no_buffer :
+  assert property (@(posedge clk) !rst_n |-> !buffer_free);
+
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !rec_valid && !buffer_free);
+  assert property (@(posedge clk) !rst_n |=> !rec_valid);
 
 endmodule

@@ -45,33 +45,22 @@ module usk_histogram
   // Buffer ownership
   // ===========================================================================
   // A buffer is taken at commit and given back when its slot is released.
-  // After reset both buffers are swept to zero first, so commits wait 256
-  // cycles.
+  // buffer_free is gated by rst_n itself, not by a flag set after reset, so
+  // a commit can be taken in the first cycle after reset.
   logic [BUFFERS-1:0]             held;
   logic [BUFFERS-1:0][SLOT_W-1:0] owner;
   buf_t [  SLOTS-1:0]             slot_buffer;
-  logic                           swept;
-  logic                           sweep_we;
-  bin_t                           sweep_addr;
   buf_t                           take_buffer;
 
   assign take_buffer = held[0] ? buf_t'(1) : buf_t'(0);
-  assign buffer_free = swept && !(&held);
-  assign sweep_we    = !swept;
+  assign buffer_free = rst_n && !(&held);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held        <= '0;
       owner       <= '0;
       slot_buffer <= '0;
-      swept       <= 1'b0;
-      sweep_addr  <= '0;
     end else begin
-      if (!swept) begin
-        sweep_addr <= sweep_addr + 1'b1;
-        if (sweep_addr == '1) swept <= 1'b1;
-      end
-
       for (int b = 0; b < BUFFERS; b++) begin
         if (release_valid && held[b] && owner[b] == release_slot) held[b] <= 1'b0;
       end
@@ -99,6 +88,7 @@ module usk_histogram
   buf_t                            d_buffer;
   logic   [  LANES-1:0]            d_count;
   bin_t   [  LANES-1:0]            d_bin;
+  logic   [  LANES-1:0]            d_written;
 
   logic                            e_end;
   buf_t                            e_buffer;
@@ -120,6 +110,7 @@ module usk_histogram
   buf_t                            end_buffer;
 
   count_t [BUFFERS-1:0][LANES-1:0] ram_rdata;
+  logic   [BUFFERS-1:0][LANES-1:0] count_written;
 
   // Checker view of the buffers the count pipeline touches
   // verilator lint_off UNUSEDSIGNAL
@@ -158,11 +149,12 @@ module usk_histogram
 
     d_buffer <= p0_buffer;
     d_bin    <= p0_bin;
+    for (int l = 0; l < LANES; l++) d_written[l] <= count_written[p0_buffer][l];
 
     e_buffer <= d_buffer;
     e_bin    <= d_bin;
     for (int l = 0; l < LANES; l++) begin
-      e_read[l] <= ram_rdata[d_buffer][l];
+      e_read[l] <= d_written[l] ? ram_rdata[d_buffer][l] : '0;
       e_near[l] <= e_count[l] && e_buffer == d_buffer && e_bin[l] == d_bin[l];
       e_far[l]  <= near_valid[l] && near_buffer == d_buffer && near_bin[l] == d_bin[l];
     end
@@ -287,9 +279,11 @@ module usk_histogram
   logic   [  PART_W-1:0]                 r_part;
   logic   [  PART_W-1:0]                 s1_part;
   logic   [  PART_W-1:0]                 s2_part;
+  logic   [   LANES-1:0]                 r_written;
   count_t [   LANES-1:0]                 s1_lane;
   logic   [ LANES/2-1:0][     SUM_W-2:0] s2_pair;
   logic   [REC_BINS-1:0][HIST_BIN_W-1:0] totals;
+  logic   [ BUFFERS-1:0][     LANES-1:0] sum_written;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,7 +307,10 @@ module usk_histogram
     r_part  <= part;
     s1_part <= r_part;
     s2_part <= s1_part;
-    for (int l = 0; l < LANES; l++) s1_lane[l] <= ram_rdata[sum_buffer][l];
+    for (int l = 0; l < LANES; l++) begin
+      r_written[l] <= sum_written[sum_buffer][l];
+      s1_lane[l]   <= r_written[l] ? ram_rdata[sum_buffer][l] : '0;
+    end
     for (int k = 0; k < LANES / 2; k++) begin
       s2_pair[k] <= (SUM_W - 1)'(s1_lane[2*k]) + (SUM_W - 1)'(s1_lane[2*k+1]);
     end
@@ -351,6 +348,15 @@ module usk_histogram
   // ===========================================================================
   // Lane copies
   // ===========================================================================
+  // Reset does not clear the RAM words. Each lane copy keeps a flag per bin
+  // that reset clears and every write sets, and a bin with its flag clear
+  // reads as zero, so the first commit after reset needs no clearing pass.
+  // The flag is read in the RAM read cycle, so a write that the read misses
+  // is forwarded like its data.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [BUFFERS-1:0][LANES-1:0] all_written;
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     logic counting_read;
     logic counting_write;
@@ -362,6 +368,23 @@ module usk_histogram
     assign count_access[b] = (|p0_count && counting_read) || (|e_count && counting_write);
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
+      logic                 count_we;
+      logic [HIST_BINS-1:0] written;
+
+      assign count_we            = e_count[l] && counting_write;
+      assign count_written[b][l] = written[p0_bin[l]];
+      assign sum_written[b][l]   = written[sum_addr];
+      assign all_written[b][l]   = &written;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          written <= '0;
+        end else begin
+          if (count_we) written[e_bin[l]] <= 1'b1;
+          if (summed) written[sum_addr] <= 1'b1;
+        end
+      end
+
       usk_ram_1r1w #(
           .WIDTH(LANE_COUNT_W),
           .DEPTH(HIST_BINS)
@@ -370,9 +393,9 @@ module usk_histogram
           .re   ((p0_count[l] && counting_read) || summed),
           .raddr(summed ? sum_addr : p0_bin[l]),
           .rdata(ram_rdata[b][l]),
-          .we   ((e_count[l] && counting_write) || summed || sweep_we),
-          .waddr(summed ? sum_addr : (sweep_we ? sweep_addr : e_bin[l])),
-          .wdata((summed || sweep_we) ? '0 : e_next[l])
+          .we   (count_we || summed),
+          .waddr(summed ? sum_addr : e_bin[l]),
+          .wdata(summed ? '0 : e_next[l])
       );
     end
   end

@@ -4,6 +4,8 @@ rtl/if/usk_done_if.sv
 rtl/if/usk_rec_if.sv
 rtl/if/usk_free_if.sv
 rtl/if/usk_slot_if.sv
+rtl/if/usk_limg_if.sv
+rtl/if/usk_err_if.sv
 -f rtl/prim.f
 -f rtl/hist.f
 -f rtl/feat.f

@@ -13,12 +13,15 @@ module usk_histogram_tb;
   localparam int unsigned MAX_COLS = 48;
   localparam int unsigned MAX_ROWS = 7;
   localparam int unsigned RESET_CYCLES = 4;
-  localparam int unsigned SWEEP_CYCLES = 256;
   localparam longint unsigned WATCHDOG = 20000;
 
   int unsigned frames_total = 60;
   int unsigned reset_frame = 23;
   int unsigned hold_frame = 41;
+
+  // With +first_commit, the first frame after every reset is committed in
+  // the first cycle after that reset
+  bit          first_commit = 1'b0;
 
   typedef int unsigned hist_t[HIST_BINS];
 
@@ -34,6 +37,7 @@ module usk_histogram_tb;
     int unsigned components;
     int unsigned slot;
     int unsigned seq;
+    bit          at_reset;
     hist_t       expected;
   } frame_t;
 
@@ -58,6 +62,14 @@ module usk_histogram_tb;
       .rst_n(rst_n)
   );
   usk_free_if free (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_limg_if limg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if completion_err (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -101,6 +113,8 @@ module usk_histogram_tb;
       .slots     (slots.user),
       .rec       (rec.src),
       .free      (free.src),
+      .limg      (limg.comp),
+      .err       (completion_err.src),
       .hist_valid(hist_valid),
       .hist_ready(hist_ready),
       .hist_entry(hist_entry)
@@ -112,7 +126,6 @@ module usk_histogram_tb;
   int unsigned     errors = 0;
   longint unsigned cycle = 0;
   longint unsigned last_progress = 0;
-  longint unsigned reset_at = 0;
   int unsigned     frames_made = 0;
   int unsigned     frames_checked = 0;
   int unsigned     frames_lost = 0;
@@ -120,6 +133,8 @@ module usk_histogram_tb;
   int unsigned     held_max = 0;
   int unsigned     stall_left = 0;
   int unsigned     overlap_cycles = 0;
+  int unsigned     first_commits = 0;
+  int unsigned     first_checked = 0;
 
   frame_t          to_send            [      $];
   frame_t          to_finish          [      $];
@@ -287,6 +302,42 @@ module usk_histogram_tb;
     for (int s = 0; s < SLOTS; s++) slot_busy[s] = 1'b0;
   endfunction
 
+  function automatic void queue_frame();
+    if (to_send.size() == 0 && frames_made < frames_total) begin
+      to_send.push_back(make_frame());
+      frames_made++;
+    end
+  endfunction
+
+  task automatic commit_frame(bit at_reset);
+    current          = to_send.pop_front();
+    current.slot     = free_slot();
+    current.seq      = next_seq[current.cam];
+    current.at_reset = at_reset;
+    next_seq[current.cam]++;
+    commit_valid                        <= 1'b1;
+    commit_slot                         <= SLOT_W'(current.slot);
+    slots.info[current.slot].busy       <= 1'b1;
+    slots.info[current.slot].tag.cam    <= CAM_W'(current.cam);
+    slots.info[current.slot].tag.seq    <= SEQ_W'(current.seq);
+    slots.info[current.slot].tag.slot   <= SLOT_W'(current.slot);
+    slots.info[current.slot].ctx.width  <= DIM_W'(current.width);
+    slots.info[current.slot].ctx.height <= HEIGHT_W'(current.height);
+    make_beats(current);
+    frame_beats = beats.size();
+    send_state  = S_COMMIT;
+  endtask
+
+  // Commit offered together with the rising reset, so the unit samples it
+  // at its first clock edge out of reset
+  task automatic commit_at_reset();
+    if (!first_commit) return;
+    queue_frame();
+    if (to_send.size() == 0) return;
+    commit_frame(1'b1);
+    first_commits++;
+  endtask
+
   // ===========================================================================
   // Release model of the record DMA
   // ===========================================================================
@@ -302,6 +353,7 @@ module usk_histogram_tb;
 
   initial begin
     void'($value$plusargs("frames=%d", frames_total));
+    first_commit        = $test$plusargs("first_commit");
     pixel_valid         = 1'b0;
     pixel               = '0;
     commit_valid        = 1'b0;
@@ -318,18 +370,20 @@ module usk_histogram_tb;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
+    commit_at_reset();
 
     while (frames_checked + frames_lost < frames_total) begin
       @(posedge clk);
       cycle++;
 
-      // Buffer availability against the held frames
+      // Buffer availability against the held frames, from the first cycle
+      // after reset on
       if (rst_n) begin
         if (buffer_free && held_frames >= 2) fail("buffer free while both buffers are held");
-        if (cycle - reset_at > SWEEP_CYCLES + 8 && !buffer_free && held_frames < 2) begin
+        if (!buffer_free && held_frames < 2) begin
           fail($sformatf("no buffer free with %0d frames held", held_frames));
         end
-        if (cycle - reset_at < SWEEP_CYCLES && buffer_free) fail("buffer free during the sweep");
+        if (commit_valid && !buffer_free) fail("commit offered with no buffer free");
       end
 
       // A sum that runs while the next frame is counted
@@ -349,7 +403,7 @@ module usk_histogram_tb;
         cycle += RESET_CYCLES;
         for (int s = 0; s < SLOTS; s++) slots.info[s].busy <= 1'b0;
         rst_n <= 1'b1;
-        reset_at = cycle;
+        commit_at_reset();
         release_wait.delete();
         release_slot.delete();
         reset_frame = 0;
@@ -379,27 +433,10 @@ module usk_histogram_tb;
       // Next frame: a commit needs a free slot and a free buffer
       case (send_state)
         S_IDLE: begin
-          if (to_send.size() == 0 && frames_made < frames_total) begin
-            to_send.push_back(make_frame());
-            frames_made++;
-          end
+          queue_frame();
           if (to_send.size() > 0) begin
             if (free_slot() >= 0 && buffer_free) begin
-              current      = to_send.pop_front();
-              current.slot = free_slot();
-              current.seq  = next_seq[current.cam];
-              next_seq[current.cam]++;
-              commit_valid                        <= 1'b1;
-              commit_slot                         <= SLOT_W'(current.slot);
-              slots.info[current.slot].busy       <= 1'b1;
-              slots.info[current.slot].tag.cam    <= CAM_W'(current.cam);
-              slots.info[current.slot].tag.seq    <= SEQ_W'(current.seq);
-              slots.info[current.slot].tag.slot   <= SLOT_W'(current.slot);
-              slots.info[current.slot].ctx.width  <= DIM_W'(current.width);
-              slots.info[current.slot].ctx.height <= HEIGHT_W'(current.height);
-              make_beats(current);
-              frame_beats = beats.size();
-              send_state  = S_COMMIT;
+              commit_frame(1'b0);
             end else if (free_slot() >= 0 && held_frames >= 2) begin
               blocked_cycles++;
             end
@@ -484,6 +521,7 @@ module usk_histogram_tb;
               end
               if (!end_rec.status[6]) fail("frame end without status bit 6");
               frames_checked++;
+              if (f.at_reset) first_checked++;
               hist_seen = 0;
               comp_seen = 0;
               void'(to_finish.pop_front());
@@ -533,6 +571,12 @@ module usk_histogram_tb;
     if (held_max < 2) fail("both buffers were never held at once");
     if (blocked_cycles == 0) fail("no commit ever waited for a buffer");
     if (frames_lost == 0) fail("the reset never hit a frame");
+    if (first_commit) begin
+      $display("[%0d] %0d frames committed in the first cycle after reset, %0d checked", cycle,
+               first_commits, first_checked);
+      if (first_commits < 2) fail("fewer than two commits in the first cycle after reset");
+      if (first_checked != first_commits) fail("a frame committed at reset was not checked");
+    end
     if (errors == 0) $display("PASS histogram");
     else $display("FAIL histogram: %0d errors", errors);
     $finish;
