@@ -461,7 +461,10 @@ Set ``s`` of camera ``c`` is at ``0x1000 + 0x400*c + 0x80*s`` plus the
 offset in the table below. Every set register can be read back. Reserved
 offsets read as zero and ignore writes. The sets are held in RAM and are not
 reset, so firmware writes every set before it selects it. A width or height
-of 0 is taken as 1, and one above the build's maximum as that maximum.
+of 0 is taken as 1, and one above the build's maximum as that maximum. The
+ROI coordinate fields are given for the largest build. A build with a smaller
+MAX_WIDTH or MAX_HEIGHT keeps only log2 of it in bits of each x or y field,
+and the bits above read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -805,9 +808,10 @@ camera can delay another camera's publication.
 7.3 Bus Errors
 --------------
 
-An SLVERR or DECERR response halts that camera's ring. The frame in progress
-is not published, later records of that camera are discarded, CAM_STATUS.HALTED
-and CAM_IRQ.HALT are set, and the error is logged once. Further error
+An SLVERR or DECERR response halts that camera's ring. Neither the frame in
+progress nor any later frame of the camera still waiting for publication is
+published. Later records of that camera are discarded, CAM_STATUS.HALTED and
+CAM_IRQ.HALT are set, and the error is logged once. Further error
 responses on a halted ring are not logged. The other cameras continue.
 Frames discarded while the ring is halted are not counted in CAM_DROPS, and
 the next frame-end record written to the ring has status bit 8 set.
@@ -881,21 +885,26 @@ label image and the remap table hold back the labeler, and in the end the
 input, rather than drop data. The frame is published only after every write
 of the frame, its label image and remap table included, has returned OKAY.
 An error response on any of them halts the ring as in section 7.3, and a
-halted camera writes no further label image or remap data. A frame dropped
+halted camera writes no further label image or remap data, apart from
+bursts already queued at the bus interface when the response arrived. A frame dropped
 for a full ring still writes its label image and remap table, because they
 lie outside the ring, but it is never published.
 
 The frame-end record tells the outcome. Its ids field counts the IDs given,
 and its status bit 7 is set when the label image and the remap table were
-written and every foreground pixel got an ID. A frame that needs more than 65,535 IDs gives no ID past 65,534, its later pixels hold
-0xFFFF, status bit 7 is clear and LIMG_FULL is logged once. A frame that ran
-out of labels also has status bit 7 clear.
+written and every foreground pixel got an ID. A frame with no foreground
+writes its label image and no table, and has status bit 7 set. In a frame
+that needs more than 65,535 IDs, labels taken after ID 65,534 get no ID, the
+pixels of runs that carry such a label hold 0xFFFF, status bit 7 is clear and
+LIMG_FULL is logged once. A frame that ran out of labels also has status
+bit 7 clear.
 
-The remap table is collected on chip in two buffers of 65,536 entries, one
-taken per frame at commit and released when the frame's frame-end record
-has passed the DMA and every write of the frame has its response. A commit
-waits while both buffers are held, so a camera can see TREADY fall when two
-frames with label images are still being written.
+The remap table is collected on chip in two buffers of 65,536 entries. A
+frame whose context set has the label image on takes one at commit and
+releases it when its frame-end record has passed the DMA and every write of
+the frame has its response. Such a commit waits while both buffers are
+held, so a camera can see TREADY fall when two frames with label images are
+still being written. Frames without the label image take no buffer.
 
 8 Interrupts
 ============
@@ -994,10 +1003,9 @@ wvalid, bready and the interrupts are low from the first clock edge at which
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. An APB access offered in the first cycle
 after ``rst_n`` rises is served as usual, and a stream beat offered then is
-accepted one cycle later (section 3.1). When GRAY_STATS is built, the histogram buffers are
-cleared during the first 256 cycles after reset, and a frame's commit waits
-for them, so a camera that starts a frame at once can see TREADY fall for
-that long.
+accepted one cycle later (section 3.1). When GRAY_STATS is built, both
+histogram buffers are empty from the first cycle after reset, so the commit
+of a frame that starts at once does not wait for them.
 
 11 Requests That Meet
 =====================

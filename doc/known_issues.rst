@@ -23,11 +23,6 @@ own.
        ECC_DOUBLE log entries from the labeler carry a row instead of the
        memory number. The 100% correction and detection targets are
        therefore measured only in the unit tests.
-   * - mutant ``M004`` and mutant ``M012``
-     - Two drawn RTL faults survive their tests. Each is argued equivalent
-       in its row of the mutant table (a reset-time load that the next
-       cycle overwrites, and a credit count that cannot reach all ones),
-       but neither argument has been proved by an equivalence tool yet.
    * - Labeler rate
      - The sweep takes one run per clock, not two. Dense rows at width 8,192
        need about twice the line time: the labeling-core throughput tests
@@ -94,10 +89,6 @@ own.
        the gray stage and morphology tests fail under Verilator, and the
        histogram is not measured, so the target fails. No cover points are
        written yet.
-   * - First commit after reset
-     - With GRAY_STATS built, the histogram buffers are cleared for 256
-       cycles after reset, so the first frame's commit waits and TREADY can
-       fall on a camera that sends at once.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel minimal build unit by unit,
        because the whole top is about 372,000 cells. Record DMA, registers,
@@ -119,6 +110,7 @@ own.
      - ``rtl/label/usk_label_sweep.sv`` holds about 890 lines and should be
        split into smaller modules.
    * - Formal twins repeat their models
-     - Each property module in ``formal/`` and its concurrent twin carry
-       the same tracking logic in two copies, which should become one shared
-       module.
+     - The record DMA, feature store and labeling property modules in
+       ``formal/`` and their concurrent twins still carry the same tracking
+       logic in two copies. The FIFO, error log and context proofs share one
+       tracking module with their twins.
