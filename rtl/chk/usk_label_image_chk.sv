@@ -28,6 +28,11 @@ module usk_label_image_chk
     input logic      [  SLOTS-1:0] slot_owns,
     input logic      [BUFFERS-1:0] held,
     input logic                    take_buffer,
+    input logic                    order_in_ready,
+
+    input logic             writer_emit,
+    input logic [ROW_W-1:0] writer_row,
+    input logic [ROW_W-1:0] writer_end_row,
 
     input logic                pass_active,
     input logic [BUFFER_W-1:0] pass_buffer,
@@ -81,10 +86,24 @@ module usk_label_image_chk
     assert property (@(posedge clk) disable iff (!rst_n) link_valid[k] |-> slot_owns[link[k].slot]);
   end
 
+  // The next frame's first row can come before this frame's end entry
   a_run_order :
   assert property (@(posedge clk) disable iff (!rst_n) run_valid == 2'b11 && !run[0].frame_end |->
-      run[1].frame_end || run[1].row > run[0].row ||
+      run[1].frame_end || run[1].slot != run[0].slot || run[1].row > run[0].row ||
       (run[1].row == run[0].row && run[1].x_start > run[0].x_end));
+
+  // A frame's end entry names the last row its slot records, which the
+  // writer uses when another frame's run ends the frame instead
+  for (genvar k = 0; k < 2; k++) begin : g_end
+    a_end_row :
+    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] && run[k].frame_end |->
+        run[k].row == slot_last_row(
+        slot_info[run[k].slot].ctx.height,
+        slot_info[run[k].slot].cut,
+        slot_info[run[k].slot].cut_row,
+        slot_info[run[k].slot].cut_col
+    ));
+  end
 
   a_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |->
@@ -96,9 +115,19 @@ module usk_label_image_chk
   a_buffer_free_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) take_buffer |-> held != '1);
 
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take_buffer |-> order_in_ready);
+
   // Nothing of a frame is still queued once its pass runs
   a_pass_alone :
   assert property (@(posedge clk) disable iff (!rst_n) pass_active |-> buffer_idle[pass_buffer]);
+
+  // ===========================================================================
+  // Image rows
+  // ===========================================================================
+  a_row_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_emit |->
+      writer_row <= writer_end_row);
 
   // ===========================================================================
   // Bursts

@@ -217,22 +217,51 @@ module usk_label_image
   // ===========================================================================
   // Image rows
   // ===========================================================================
-  logic run_ready;
+  // Frames with the label image are written in commit order. Each holds a
+  // remap buffer until the writer is done with it, so the order queue needs
+  // no more entries than there are buffers.
+  logic                         run_ready;
+  logic                         order_valid;
+  logic [           SLOT_W-1:0] order_slot;
+  logic                         order_pop;
+  // Room is implied by the buffers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         order_in_ready;
+  logic [$clog2(BUFFERS+1)-1:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign limg.run_ready = run_ready && rst_n;
 
+  usk_fifo_flop #(
+      .WIDTH(SLOT_W),
+      .DEPTH(BUFFERS)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take_buffer),
+      .in_ready (order_in_ready),
+      .in_data  (commit_slot_q),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order_slot),
+      .count    (order_count)
+  );
+
   usk_limg_writer u_writer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run_valid (limg.run_valid),
-      .run       (limg.run),
-      .run_ready (run_ready),
-      .slot_info (slots.info),
-      .beat_valid(beat_valid[IMAGE_PORT]),
-      .beat      (beat[IMAGE_PORT]),
-      .desc_valid(desc_valid[IMAGE_PORT]),
-      .desc      (desc[IMAGE_PORT]),
-      .space     (space[IMAGE_PORT])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run_valid  (limg.run_valid),
+      .run        (limg.run),
+      .run_ready  (run_ready),
+      .slot_info  (slots.info),
+      .order_valid(order_valid),
+      .order_slot (order_slot),
+      .order_pop  (order_pop),
+      .beat_valid (beat_valid[IMAGE_PORT]),
+      .beat       (beat[IMAGE_PORT]),
+      .desc_valid (desc_valid[IMAGE_PORT]),
+      .desc       (desc[IMAGE_PORT]),
+      .space      (space[IMAGE_PORT])
   );
 
   // ===========================================================================

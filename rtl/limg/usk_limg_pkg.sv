@@ -4,6 +4,7 @@
 
 package usk_limg_pkg;
   import usk_pkg::*;
+  import usk_ingress_pkg::last_row_of;
 
   // ===========================================================================
   // Sizes
@@ -76,5 +77,21 @@ package usk_limg_pkg;
     logic [PID_COUNT_W-1:0] count;
     logic [AXI_ADDR_W-1:0]  base;
   } usk_remap_pass_t;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+  // Last row that the ingress sends for a frame, from its height and cut point
+  function automatic logic [ROW_W-1:0] slot_last_row(
+      input logic [HEIGHT_W-1:0] height, input logic cut, input logic [ROW_W-1:0] cut_row,
+      input logic [COL_W-1:0] cut_col);
+    logic [ROW_W-1:0] last;
+    last = last_row_of(height);
+    if (cut) begin
+      if (cut_col != '0 && cut_row < last) last = cut_row + 1'b1;
+      else last = cut_row;
+    end
+    return last;
+  endfunction
 
 endpackage

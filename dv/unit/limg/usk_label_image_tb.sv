@@ -148,6 +148,7 @@ module usk_label_image_tb;
   int                     run_gap = 0;
   int                     link_gap = 0;
   int                     done_gap = 0;
+  int                     late_pct = 0;
   int                     watchdog = 2000000;
 
   // ===========================================================================
@@ -198,9 +199,10 @@ module usk_label_image_tb;
     usk_remap_done_t done;
   } done_item_t;
 
-  run_item_t  run_q [$];
-  link_item_t link_q[$];
-  done_item_t done_q[$];
+  run_item_t  run_q   [$];
+  link_item_t link_q  [$];
+  done_item_t done_q  [$];
+  run_item_t  late_end[$];
 
   function automatic int frame_of(input longint unsigned addr);
     if (addr < IMAGE_REGION) return -1;
@@ -253,6 +255,23 @@ module usk_label_image_tb;
     f_committed[f] = 1'b1;
   endtask
 
+  // The labeler ends a frame only when it sweeps the row after the frame's
+  // last row. When the next frame is committed at once, that row is the next
+  // frame's first row, and its runs come ahead of the end entry. When the
+  // commit has to wait, an injected row delivers the end entry first.
+  function automatic bit commit_room();
+    bit slot_free;
+    slot_free = 1'b0;
+    for (int s = 0; s < SLOTS; s++) if (!info[s].busy) slot_free = 1'b1;
+    return slot_free && remap_free;
+  endfunction
+
+  int late_count = 0;
+
+  function automatic void send_late_ends();
+    while (late_end.size() != 0) run_q.push_back(late_end.pop_front());
+  endfunction
+
   // ===========================================================================
   // Frame generator and reference
   // ===========================================================================
@@ -262,13 +281,14 @@ module usk_label_image_tb;
   task automatic make_frame(input int cam, input int width, input int height, input int ids,
                             input int link_pct, input int drop_pct, input int density,
                             input bit with_limg, output int f, input int pid_count = -1);
-    logic       [15:0] kind_id [];
-    logic       [15:0] value   [];
-    logic       [15:0] resolved[];
+    logic       [15:0] kind_id         [];
+    logic       [15:0] value           [];
+    logic       [15:0] resolved        [];
     int                records;
     int                slack;
-    link_item_t        links   [$ ];
-    done_item_t        dones   [$ ];
+    bit                after_first_row;
+    link_item_t        links           [$ ];
+    done_item_t        dones           [$ ];
 
     f                   = f_count++;
     f_cam[f]            = cam;
@@ -293,6 +313,8 @@ module usk_label_image_tb;
     f_table_bytes[f]    = 0;
     f_image[f]          = new[width * height];
     for (int i = 0; i < f_image[f].size(); i++) f_image[f][i] = PID_NONE;
+    after_first_row = with_limg && commit_room();
+    if (!after_first_row) send_late_ends();
     if (!with_limg) return;
 
     // Remap entries
@@ -389,6 +411,10 @@ module usk_label_image_tb;
         end
         x += len + 1 + $urandom_range(5);
       end
+      if (y == 0 && after_first_row) begin
+        late_count += late_end.size();
+        send_late_ends();
+      end
     end
     begin
       run_item_t item;
@@ -396,7 +422,8 @@ module usk_label_image_tb;
       item.run           = '0;
       item.run.frame_end = 1'b1;
       item.run.row       = ROW_W'(height - 1);
-      run_q.push_back(item);
+      if ($urandom_range(99) < late_pct) late_end.push_back(item);
+      else run_q.push_back(item);
     end
   endtask
 
@@ -858,6 +885,7 @@ module usk_label_image_tb;
     run_q.delete();
     link_q.delete();
     done_q.delete();
+    late_end.delete();
     rec_q.delete();
     rec_frame_q.delete();
     for (int s = 0; s < SLOTS; s++) begin
@@ -898,6 +926,12 @@ module usk_label_image_tb;
     end
   endtask
 
+  // Waits a while for a free slot and remap buffer, so that the next frame's
+  // first row can overtake the end entry of the frame before it
+  task automatic room_wait(input int cycles);
+    for (int i = 0; i < cycles && !commit_room(); i++) @(posedge clk);
+  endtask
+
   task automatic expect_all(input string name, input int first);
     int     published;
     longint image_bytes;
@@ -934,8 +968,10 @@ module usk_label_image_tb;
     run_gap  = 20;
     link_gap = 30;
     done_gap = 30;
+    late_pct = 50;
     reset_all();
     first              = f_count;
+    late_count         = 0;
     both_held          = 0;
     pass_beside_writes = 0;
     for (int i = 0; i < frames; i++) begin
@@ -957,10 +993,13 @@ module usk_label_image_tb;
                  $urandom_range(30), $urandom_range(100), $urandom_range(5) != 0, f);
       commit(f);
     end
+    send_late_ends();
     wait_idle();
     expect_all("random", first);
     $display("random: both buffers held %0d cycles, %0d entries written beside a pass", both_held,
              pass_beside_writes);
+    $display("random: %0d end entries behind the next frame's first row", late_count);
+    if (late_count == 0) fail("random: no end entry came behind the next frame");
     if (both_held == 0 || pass_beside_writes == 0) fail("random: the two buffers never overlapped");
   endtask
 
@@ -980,6 +1019,7 @@ module usk_label_image_tb;
     run_gap  = 0;
     link_gap = 0;
     done_gap = 0;
+    late_pct = 0;
     reset_all();
     f                   = f_count++;
     f_cam[f]            = 2;
@@ -1058,6 +1098,70 @@ module usk_label_image_tb;
     expect_all("chains", f);
   endtask
 
+  // Knobs for frames whose end entries come behind the next frame's first row
+  task automatic late_setup();
+    aw_stall = 10;
+    w_stall  = 10;
+    b_stall  = 10;
+    lat_min  = 1;
+    lat_max  = 20;
+    run_gap  = 0;
+    link_gap = 0;
+    done_gap = 0;
+    late_pct = 100;
+    watchdog = int'(cycle) + 200000;
+    reset_all();
+    late_count = 0;
+  endtask
+
+  task automatic late_frame(input int cam, input int width, input int height, input int ids,
+                            input int density);
+    int f;
+    room_wait(2000);
+    make_frame(cam, width, height, ids, 30, 20, density, 1'b1, f);
+    commit(f);
+  endtask
+
+  task automatic late_check(input string name, input int first, input int expected);
+    send_late_ends();
+    wait_idle();
+    expect_all(name, first);
+    $display("%s: %0d end entries behind the next frame's first row", name, late_count);
+    if (late_count != expected)
+      fail($sformatf(
+           "%s: %0d of %0d end entries came behind the next frame", name, late_count, expected));
+    watchdog = 2000000;
+  endtask
+
+  // Runs of the next frame's first row come ahead of the end entry of a frame
+  // that ends on the row before, so they must not be taken as its own
+  task automatic test_late_end();
+    int first;
+    $display("test late_end: the next frame's first row ahead of a frame's end entry");
+    late_setup();
+    first = f_count;
+    late_frame(0, 8, 1, 4, 100);
+    late_frame(1, 32, 2, 6, 100);
+    late_frame(3, 80, 1, 10, 100);
+    late_frame(2, 24, 2, 8, 80);
+    late_check("late_end", first, 3);
+  endtask
+
+  // A frame without runs is known only from its end entry, which comes behind
+  // the next frame's first row
+  task automatic test_empty_end();
+    int first;
+    $display("test empty_end: a frame without runs ended behind the next frame's first row");
+    late_setup();
+    first = f_count;
+    late_frame(2, 8, 1, 0, 0);
+    late_frame(3, 80, 1, 10, 100);
+    late_frame(0, 8, 2, 0, 0);
+    late_frame(1, 16, 3, 0, 0);
+    late_frame(2, 24, 2, 8, 80);
+    late_check("empty_end", first, 4);
+  endtask
+
   // A row of 4,096 one-pixel runs at width 8,192, two runs offered per cycle
   task automatic test_rate();
     int  f;
@@ -1071,6 +1175,7 @@ module usk_label_image_tb;
     run_gap  = 0;
     link_gap = 0;
     done_gap = 0;
+    late_pct = 0;
     reset_all();
     make_frame(0, 8192, 1, 4096, 0, 0, 0, 1'b1, f);
     for (int i = 0; i < 4096; i++) begin
@@ -1118,6 +1223,7 @@ module usk_label_image_tb;
     run_gap  = 10;
     link_gap = 10;
     done_gap = 10;
+    late_pct = 0;
     reset_all();
     first = f_count;
     make_frame(0, 100, 4, 40, 40, 10, 60, 1'b1, f);
@@ -1168,6 +1274,7 @@ module usk_label_image_tb;
     link_gap = 0;
     done_gap = 0;
     watchdog = int'(cycle) + 3000000;
+    late_pct = 0;
     reset_all();
     make_frame(3, 24, 3, 65535, 50, 5, 80, 1'b1, f, 65536);
     commit(f);
@@ -1188,6 +1295,8 @@ module usk_label_image_tb;
     if (!$value$plusargs("frames=%d", frames)) frames = 120;
     verbose = $test$plusargs("verbose");
     if (name == "all" || name == "chains") test_chains();
+    if (name == "all" || name == "late_end") test_late_end();
+    if (name == "all" || name == "empty_end") test_empty_end();
     if (name == "all" || name == "random") test_random(frames);
     if (name == "all" || name == "rate") test_rate();
     if (name == "all" || name == "halt") test_halt();
