@@ -5,28 +5,29 @@
 module usk_label_formal_chk
   import usk_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      beat_take,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   beat_take,
     // Only the foreground and frame flags of a beat are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input usk_beat_t                 beat_data,
+    input usk_beat_t                              beat_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      alloc_take,
-    input logic        [LABEL_W-1:0] alloc_label,
-    input logic        [ RANK_W-1:0] alloc_rank,
-    input logic                      merge_valid,
-    input logic        [LABEL_W-1:0] merge_source,
-    input logic        [LABEL_W-1:0] merge_target,
-    input logic        [ RANK_W-1:0] merge_rank,
-    input logic                      release_valid,
-    input logic        [LABEL_W-1:0] release_label,
-    input logic                      free_valid,
-    input logic        [LABEL_W-1:0] free_label,
-    input logic                      featop_take,
+    // Two allocations, merges and releases per clock
+    input logic        [        1:0]              alloc_take,
+    input logic        [        1:0][LABEL_W-1:0] alloc_label,
+    input logic        [        1:0][ RANK_W-1:0] alloc_rank,
+    input logic        [        1:0]              merge_valid,
+    input logic        [        1:0][LABEL_W-1:0] merge_source,
+    input logic        [        1:0][LABEL_W-1:0] merge_target,
+    input logic        [        1:0][ RANK_W-1:0] merge_rank,
+    input logic        [        1:0]              release_valid,
+    input logic        [        1:0][LABEL_W-1:0] release_label,
+    input logic                                   free_valid,
+    input logic        [LABEL_W-1:0]              free_label,
+    input logic                                   featop_take,
     // Labels, ranks, areas and lane valids of the operations are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input usk_featop_t               featop_data
+    input usk_featop_t                            featop_data
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -48,24 +49,32 @@ module usk_label_formal_chk
       merged <= '0;
       closed <= '0;
     end else begin
-      if (merge_valid) merged[merge_source] <= 1'b1;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (merge_valid[lane]) merged[merge_source[lane]] <= 1'b1;
+      end
       if (featop_take) begin
         for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
           if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
         end
       end
-      if (release_valid) live[release_label] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (release_valid[lane]) live[release_label[lane]] <= 1'b0;
+      end
       if (free_valid) live[free_label] <= 1'b0;
-      if (alloc_take) begin
-        live[alloc_label]   <= 1'b1;
-        merged[alloc_label] <= 1'b0;
-        closed[alloc_label] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_take[lane]) begin
+          live[alloc_label[lane]]   <= 1'b1;
+          merged[alloc_label[lane]] <= 1'b0;
+          closed[alloc_label[lane]] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_take) rank[alloc_label] <= alloc_rank;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (alloc_take[lane]) rank[alloc_label[lane]] <= alloc_rank[lane];
+    end
   end
 
   // ===========================================================================
@@ -183,38 +192,42 @@ module usk_label_formal_chk
 
   // Allocation and release: a label is handed out only while free and freed
   // once. A root is freed only after its close.
-  p_alloc_free :
-  assert property (alloc_take |-> alloc_label != NO_LABEL && !live[alloc_label])
-  else $error("usk_label: label allocated while in use");
-
-  p_release_merged :
-  assert property (release_valid |-> live[release_label] && merged[release_label])
-  else $error("usk_label: label released that was not merged away");
-
   p_free_closed :
   assert property (free_valid |-> live[free_label] && !merged[free_label] && closed[free_label])
   else $error("usk_label: root freed before its close");
 
-  // Merges link a root to a lower-ranked root
-  p_merge_live :
-  assert property (merge_valid |-> live[merge_source] && live[merge_target])
-  else $error("usk_label: merge of a free label");
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    p_alloc_free :
+    assert property (alloc_take[lane] |-> alloc_label[lane] != NO_LABEL && !live[alloc_label[lane]])
+    else $error("usk_label: label allocated while in use");
 
-  p_merge_roots :
-  assert property (merge_valid |-> !merged[merge_source] && !merged[merge_target])
-  else $error("usk_label: merge of a label that is no longer a root");
+    p_release_merged :
+    assert property (release_valid[lane] |-> live[release_label[lane]] &&
+                     merged[release_label[lane]])
+    else $error("usk_label: label released that was not merged away");
 
-  p_merge_distinct :
-  assert property (merge_valid |-> merge_source != merge_target)
-  else $error("usk_label: label merged into itself");
+    // Merges link a root to a lower-ranked root
+    p_merge_live :
+    assert property (merge_valid[lane] |-> live[merge_source[lane]] && live[merge_target[lane]])
+    else $error("usk_label: merge of a free label");
 
-  p_merge_rank :
-  assert property (merge_valid |-> merge_rank == rank[merge_target])
-  else $error("usk_label: merge carries a wrong target rank");
+    p_merge_roots :
+    assert property (merge_valid[lane] |-> !merged[merge_source[lane]] &&
+                     !merged[merge_target[lane]])
+    else $error("usk_label: merge of a label that is no longer a root");
 
-  p_rank_order :
-  assert property (merge_valid |-> rank[merge_target] < rank[merge_source])
-  else $error("usk_label: merge links a root to a higher-ranked root");
+    p_merge_distinct :
+    assert property (merge_valid[lane] |-> merge_source[lane] != merge_target[lane])
+    else $error("usk_label: label merged into itself");
+
+    p_merge_rank :
+    assert property (merge_valid[lane] |-> merge_rank[lane] == rank[merge_target[lane]])
+    else $error("usk_label: merge carries a wrong target rank");
+
+    p_rank_order :
+    assert property (merge_valid[lane] |-> rank[merge_target[lane]] < rank[merge_source[lane]])
+    else $error("usk_label: merge links a root to a higher-ranked root");
+  end
 
   // Feature operations name open labels in stream order, and a fresh
   // label's rank is its first run's row and start column

@@ -5,28 +5,29 @@
 module usk_label_prop
   import usk_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      beat_take,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   beat_take,
     // Only the foreground and frame flags of a beat are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input usk_beat_t                 beat_data,
+    input usk_beat_t                              beat_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      alloc_take,
-    input logic        [LABEL_W-1:0] alloc_label,
-    input logic        [ RANK_W-1:0] alloc_rank,
-    input logic                      merge_valid,
-    input logic        [LABEL_W-1:0] merge_source,
-    input logic        [LABEL_W-1:0] merge_target,
-    input logic        [ RANK_W-1:0] merge_rank,
-    input logic                      release_valid,
-    input logic        [LABEL_W-1:0] release_label,
-    input logic                      free_valid,
-    input logic        [LABEL_W-1:0] free_label,
-    input logic                      featop_take,
+    // Two allocations, merges and releases per clock
+    input logic        [        1:0]              alloc_take,
+    input logic        [        1:0][LABEL_W-1:0] alloc_label,
+    input logic        [        1:0][ RANK_W-1:0] alloc_rank,
+    input logic        [        1:0]              merge_valid,
+    input logic        [        1:0][LABEL_W-1:0] merge_source,
+    input logic        [        1:0][LABEL_W-1:0] merge_target,
+    input logic        [        1:0][ RANK_W-1:0] merge_rank,
+    input logic        [        1:0]              release_valid,
+    input logic        [        1:0][LABEL_W-1:0] release_label,
+    input logic                                   free_valid,
+    input logic        [LABEL_W-1:0]              free_label,
+    input logic                                   featop_take,
     // Labels, ranks, areas and lane valids of the operations are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input usk_featop_t               featop_data
+    input usk_featop_t                            featop_data
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -48,24 +49,32 @@ module usk_label_prop
       merged <= '0;
       closed <= '0;
     end else begin
-      if (merge_valid) merged[merge_source] <= 1'b1;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (merge_valid[lane]) merged[merge_source[lane]] <= 1'b1;
+      end
       if (featop_take) begin
         for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
           if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
         end
       end
-      if (release_valid) live[release_label] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (release_valid[lane]) live[release_label[lane]] <= 1'b0;
+      end
       if (free_valid) live[free_label] <= 1'b0;
-      if (alloc_take) begin
-        live[alloc_label]   <= 1'b1;
-        merged[alloc_label] <= 1'b0;
-        closed[alloc_label] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_take[lane]) begin
+          live[alloc_label[lane]]   <= 1'b1;
+          merged[alloc_label[lane]] <= 1'b0;
+          closed[alloc_label[lane]] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_take) rank[alloc_label] <= alloc_rank;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (alloc_take[lane]) rank[alloc_label[lane]] <= alloc_rank[lane];
+    end
   end
 
   // ===========================================================================
@@ -181,21 +190,30 @@ module usk_label_prop
   // once. A root is freed only after its close.
   always_comb begin
     if (rst_n) begin
-      p_alloc_free : assert (!alloc_take || (alloc_label != NO_LABEL && !live[alloc_label]));
-      p_release_merged : assert (!release_valid || (live[release_label] && merged[release_label]));
       p_free_closed :
       assert (!free_valid || (live[free_label] && !merged[free_label] && closed[free_label]));
     end
   end
 
-  // Merges link a root to a lower-ranked root
-  always_comb begin
-    if (rst_n && merge_valid) begin
-      p_merge_live : assert (live[merge_source] && live[merge_target]);
-      p_merge_roots : assert (!merged[merge_source] && !merged[merge_target]);
-      p_merge_distinct : assert (merge_source != merge_target);
-      p_merge_rank : assert (merge_rank == rank[merge_target]);
-      p_rank_order : assert (rank[merge_target] < rank[merge_source]);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    always_comb begin
+      if (rst_n) begin
+        p_alloc_free :
+        assert (!alloc_take[lane] || (alloc_label[lane] != NO_LABEL && !live[alloc_label[lane]]));
+        p_release_merged :
+        assert (!release_valid[lane] || (live[release_label[lane]] && merged[release_label[lane]]));
+      end
+    end
+
+    // Merges link a root to a lower-ranked root
+    always_comb begin
+      if (rst_n && merge_valid[lane]) begin
+        p_merge_live : assert (live[merge_source[lane]] && live[merge_target[lane]]);
+        p_merge_roots : assert (!merged[merge_source[lane]] && !merged[merge_target[lane]]);
+        p_merge_distinct : assert (merge_source[lane] != merge_target[lane]);
+        p_merge_rank : assert (merge_rank[lane] == rank[merge_target[lane]]);
+        p_rank_order : assert (rank[merge_target[lane]] < rank[merge_source[lane]]);
+      end
     end
   end
 
@@ -255,8 +273,8 @@ module usk_label_prop
   // ===========================================================================
   always_comb begin
     if (rst_n) begin
-      c_merge : cover (merge_valid);
-      c_release : cover (release_valid);
+      c_merge : cover (merge_valid != '0);
+      c_release : cover (release_valid != '0);
       c_close : cover (featop_take && featop_data.close_valid != '0);
       c_frame_end : cover (featop_take && featop_data.frame_end_valid && pixels[end_slot] != '0);
       c_free : cover (free_valid);

@@ -1,8 +1,14 @@
 rtl/label/usk_label_pkg.sv
+rtl/label/usk_label_lvt.sv
 rtl/label/usk_label_input.sv
 rtl/label/usk_label_upper.sv
+rtl/label/usk_label_window.sv
+rtl/label/usk_label_decide.sv
 rtl/label/usk_label_sweep.sv
+rtl/label/usk_label_retire.sv
+rtl/label/usk_label_ops.sv
 rtl/label/usk_labeler.sv
 rtl/label/usk_eqt_free.sv
+rtl/label/usk_eqt_replay.sv
 rtl/label/usk_eqt_flatten.sv
 rtl/label/usk_equiv_table.sv

@@ -36,6 +36,10 @@ module tb_core;
       .clk  (clk),
       .rst_n(rst_n)
   );
+  usk_featop_if store_op (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   usk_eqt_if eqt (
       .clk  (clk),
       .rst_n(rst_n)
@@ -73,6 +77,32 @@ module tb_core;
   assign slots.release_valid = 1'b0;
   assign slots.release_slot  = '0;
   assign inject              = '0;
+
+  // With +store_queue the feature operations wait in an unbounded queue in
+  // front of the store, so the labeler is measured without the store's
+  // backpressure. Records are still checked when the queue drains.
+  bit          store_queue;
+  usk_featop_t op_queue      [$];
+  bit          op_head_valid;
+  usk_featop_t op_head;
+  longint      op_queue_peak;
+
+  assign featop.ready   = store_queue ? 1'b1 : store_op.ready;
+  assign store_op.valid = store_queue ? op_head_valid : featop.valid;
+  assign store_op.data  = store_queue ? op_head : featop.data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_queue.delete();
+      op_head_valid <= 1'b0;
+    end else if (store_queue) begin
+      if (op_head_valid && store_op.ready) void'(op_queue.pop_front());
+      if (featop.valid) op_queue.push_back(featop.data);
+      if (op_queue.size() > op_queue_peak) op_queue_peak = op_queue.size();
+      op_head_valid <= op_queue.size() > 0;
+      if (op_queue.size() > 0) op_head <= op_queue[0];
+    end
+  end
 
   usk_fifo #(
       .WIDTH($bits(usk_runbeat_t)),
@@ -112,7 +142,7 @@ module tb_core;
   usk_feature_store u_store (
       .clk       (clk),
       .rst_n     (rst_n),
-      .featop    (featop),
+      .featop    (store_op),
       .done      (done),
       .inject    (inject),
       .ecc_corr  (store_ecc_corr),
@@ -153,7 +183,8 @@ module tb_core;
   // Progress is any handshake on the run stream, featop, done or record path
   always @(posedge clk) begin
     if (!rst_n || (run_in.valid && run_in.ready) || (runs.valid && runs.ready) ||
-        (featop.valid && featop.ready) || (done.valid && done.ready) || (rec.valid && rec.ready))
+        (featop.valid && featop.ready) || (store_op.valid && store_op.ready) ||
+        (done.valid && done.ready) || (rec.valid && rec.ready))
       last_progress <= cycle;
   end
 
@@ -249,17 +280,17 @@ module tb_core;
   // ===========================================================================
   // Frames in flight, one per slot
   // ===========================================================================
-  logic         [REC_BITS-1:0] expected_recs  [SLOTS] [$];
-  usk_end_rec_t                expected_end   [SLOTS];
-  core_frame                   slot_frame     [SLOTS];
-  bit                          slot_busy      [SLOTS];
-  longint                      done_area      [SLOTS];
-  longint                      done_count     [SLOTS];
-  longint                      rec_area       [SLOTS];
-  longint                      rec_count      [SLOTS];
-  longint                      rec_overflowed [SLOTS];
-  bit                          done_checked   [SLOTS];
-  int                          exhaust_row    [SLOTS];
+  logic         [REC_BITS-1:0] expected_recs           [SLOTS] [$];
+  usk_end_rec_t                expected_end            [SLOTS];
+  core_frame                   slot_frame              [SLOTS];
+  bit                          slot_busy               [SLOTS];
+  longint                      done_area               [SLOTS];
+  longint                      done_count              [SLOTS];
+  longint                      rec_area                [SLOTS];
+  longint                      rec_count               [SLOTS];
+  longint                      rec_overflowed          [SLOTS];
+  bit                          done_checked            [SLOTS];
+  int                          exhaust_row             [SLOTS];
   int                          frames_sent;
   int                          frames_done;
   int                          next_slot;
@@ -269,13 +300,27 @@ module tb_core;
   enc_opts_t                   enc_opts;
   longint                      records_seen;
 
+  // Two-lane events: two merges into one root in a clock, a current run
+  // pair sharing an upper run, two pieces in a clock, and a lane-0 merge of
+  // the root that lane 1 asks for in the same clock
+  longint                      same_root_pairs;
+  longint                      shared_uppers;
+  longint                      piece_pairs;
+  longint                      lane_forwards;
+  longint                      flatten_began;
+  longint                      flatten_entries;
+  longint                      flatten_longest;
+  longint                      flatten_longest_entries;
+  bit                          need_lanes;
+  longint                      max_input_stalls;
+
   // Stall statistics per row at the labeler input
   int                          label_row;
-  longint                      row_stall      [int];
-  longint                      row_store_wait [int];
-  longint                      row_flatten    [int];
-  bit                          row_paced      [int];
-  string                       row_text       [int];
+  longint                      row_stall               [int];
+  longint                      row_store_wait          [int];
+  longint                      row_flatten             [int];
+  bit                          row_paced               [int];
+  string                       row_text                [int];
   int                          rows_queued;
   longint                      max_fifo;
   longint                      newest_windows;
@@ -588,12 +633,17 @@ module tb_core;
   // A root comes back once per allocation. Labels merged away return
   // inside the table, so only a second release is caught here.
   bit     label_out  [LABELS];
+  // New labels per feature-store bank (label bits 2:0)
+  longint bank_allocs[8];
   longint frees_seen;
   longint dones_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (eqt.alloc_valid && eqt.alloc_take) label_out[eqt.alloc_label] = 1'b1;
+      for (int i = 0; i < int'(eqt.alloc_take); i++) begin
+        label_out[eqt.alloc_label[i]] = 1'b1;
+        bank_allocs[eqt.alloc_label[i][2:0]]++;
+      end
       if (free.valid && free.ready) begin
         if (!label_out[free.label]) fail($sformatf("label %0d released twice", free.label));
         label_out[free.label] = 1'b0;
@@ -662,6 +712,24 @@ module tb_core;
                  label_row
              ) ? row_text[label_row] : "?"
              ));
+      if (u_labeler.u_sweep.decision[0].valid && u_labeler.u_sweep.decision[1].valid &&
+          u_labeler.u_sweep.decision[0].target == u_labeler.u_sweep.decision[1].target)
+        same_root_pairs++;
+      if (u_labeler.u_sweep.lane_work == 2'b11 &&
+          (u_labeler.u_sweep.touch0 & u_labeler.u_sweep.touch1) != 0)
+        shared_uppers++;
+      if (u_labeler.u_sweep.lane_done == 2'b11) piece_pairs++;
+      if (eqt.link_req[1] && u_labeler.u_sweep.decision[0].valid &&
+          u_labeler.u_sweep.decision[0].source == eqt.link_label[1])
+        lane_forwards++;
+      if (u_table.u_flatten.start) begin
+        flatten_began   = cycle;
+        flatten_entries = u_table.u_flatten.count_cur;
+      end
+      if (u_table.u_flatten.finish && cycle - flatten_began > flatten_longest) begin
+        flatten_longest         = cycle - flatten_began;
+        flatten_longest_entries = flatten_entries;
+      end
       if (runs.valid && !runs.ready) row_stall[label_row]++;
       if (featop.valid && !featop.ready) row_store_wait[label_row]++;
       if (!eqt.row_ready) row_flatten[label_row]++;
@@ -1074,6 +1142,38 @@ module tb_core;
     end
   endtask
 
+  // Patterns for the two-lane sweep. A comb over a bar gives two merges
+  // into one root in a clock, a checkerboard gives run pairs sharing an
+  // upper run, and an inverted comb merged away beside an older line gives a
+  // lane-0 merge of a root whose later upper run lane 1 is asking for.
+  task automatic build_lanes(ref core_frame list[$]);
+    core_frame f;
+    list.push_back(comb_frame("lanes_comb", 64, 2, 1));
+    list.push_back(checker_frame("lanes_checker", 33, 6));
+    f = new("lanes_forward", 640, 9);
+    for (int g = 0; g < 16; g++) begin
+      int b = g * 40;
+      int teeth = 3 + g % 8;
+      f.rect(b + 1, 0, b + 1, 5);
+      f.rect(b + 4, 2, b + 4 + 2 * (teeth - 1), 2);
+      for (int k = 0; k < teeth; k++) f.rect(b + 4 + 2 * k, 2, b + 4 + 2 * k, 5 + (k + g) % 2);
+      f.rect(b + 1, 6, b + 4 + (g % 3), 6);
+      if (g % 4 == 1) f.rect(b + 7, 7, b + 4 + 2 * teeth, 7);
+    end
+    list.push_back(f);
+    for (int v = 0; v < 4; v++) begin
+      f = new($sformatf("lanes_forward_%0d", v), 300, 10);
+      for (int g = 0; g < 8; g++) begin
+        int b = g * 36 + v;
+        f.rect(b, 0, b, 6);
+        f.rect(b + 3, 3, b + 3 + 2 * (2 + g), 3);
+        for (int k = 0; k <= 2 + g; k++) f.rect(b + 3 + 2 * k, 3, b + 3 + 2 * k, 6 + v % 2);
+        f.rect(b, 7, b + 3 + v % 2, 7);
+      end
+      list.push_back(f);
+    end
+  endtask
+
   // ===========================================================================
   // Throughput patterns
   // ===========================================================================
@@ -1161,6 +1261,25 @@ module tb_core;
     $display(
         "STATS %s: run FIFO peak %0d of %0d, input stall cycles %0d, lag behind the beat rate %0d cycles",
         test_name, max_fifo, RUN_FIFO_DEPTH, input_stalls, max_lag);
+    $display(
+        "STATS %s: lane events: merge pairs into one root %0d, shared upper runs %0d, piece pairs %0d, lane-0 merges forwarded to lane 1 %0d",
+        test_name, same_root_pairs, shared_uppers, piece_pairs, lane_forwards);
+    $display("STATS %s: longest flatten %0d cycles for %0d merges", test_name, flatten_longest,
+             flatten_longest_entries);
+    begin
+      longint total_allocs = 0;
+      longint busiest = 0;
+      string  text = "";
+      foreach (bank_allocs[b]) begin
+        total_allocs += bank_allocs[b];
+        if (bank_allocs[b] > busiest) busiest = bank_allocs[b];
+        text = {text, $sformatf(" %0d", bank_allocs[b])};
+      end
+      $display("STATS %s: new labels per feature bank%s, busiest bank %0d%% of %0d", test_name,
+               text, total_allocs == 0 ? 0 : busiest * 100 / total_allocs, total_allocs);
+    end
+    if (store_queue)
+      $display("STATS %s: store decoupled, operation queue peak %0d", test_name, op_queue_peak);
   endfunction
 
   // ===========================================================================
@@ -1194,6 +1313,9 @@ module tb_core;
         gap_pct             = 20;
         rec_ready_pct       = 50;
         build_random(list);
+      end
+      "lanes": begin
+        build_lanes(list);
       end
       "dust": begin
         core_frame f;
@@ -1324,7 +1446,10 @@ module tb_core;
     if (!$value$plusargs("test=%s", test_name)) test_name = "u_shape";
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("stall=%d", stall_cycles));
-    trace = $test$plusargs("trace");
+    trace       = $test$plusargs("trace");
+    store_queue = $test$plusargs("store_queue");
+    need_lanes  = $test$plusargs("need_lanes");
+    if (!$value$plusargs("max_stall=%d", max_input_stalls)) max_input_stalls = -1;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1351,6 +1476,12 @@ module tb_core;
     $display("%s: %0d frames, %0d records, %0d labels released, %0d transfers, %0d cycles",
              test_name, frames_sent, records_seen, frees_seen, xfers_sent, cycle);
     report_stalls(rate_mode);
+    if (max_input_stalls >= 0 && input_stalls > max_input_stalls)
+      fail($sformatf("%0d input stall cycles, at most %0d allowed", input_stalls, max_input_stalls
+           ));
+    if (need_lanes && (same_root_pairs == 0 || shared_uppers == 0 || piece_pairs == 0 ||
+                       lane_forwards == 0))
+      fail("a two-lane event was never seen");
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;

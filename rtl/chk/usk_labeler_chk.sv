@@ -5,28 +5,28 @@
 module usk_labeler_chk
   import usk_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                            clk,
+    input logic                            rst_n,
     // Run stream and feature operations
-    input logic                       runs_valid,
-    input logic                       runs_ready,
-    input usk_runbeat_t               runs_data,
-    input logic                       featop_valid,
-    input logic                       featop_ready,
-    input usk_featop_t                featop_data,
-    // Merge decisions with both ranks
-    input logic                       merge_valid,
-    input logic         [LABEL_W-1:0] merge_source,
-    input logic         [LABEL_W-1:0] merge_target,
-    input logic         [ RANK_W-1:0] merge_target_rank,
-    input logic         [ RANK_W-1:0] merge_source_rank,
+    input logic                            runs_valid,
+    input logic                            runs_ready,
+    input usk_runbeat_t                    runs_data,
+    input logic                            featop_valid,
+    input logic                            featop_ready,
+    input usk_featop_t                     featop_data,
+    // Merge decisions with both ranks, two per clock
+    input logic         [1:0]              merge_valid,
+    input logic         [1:0][LABEL_W-1:0] merge_source,
+    input logic         [1:0][LABEL_W-1:0] merge_target,
+    input logic         [1:0][ RANK_W-1:0] merge_target_rank,
+    input logic         [1:0][ RANK_W-1:0] merge_source_rank,
     // Allocation, completion and merged-away labels
-    input logic                       alloc_take,
-    input logic         [LABEL_W-1:0] alloc_label,
-    input logic                       close_valid,
-    input logic         [LABEL_W-1:0] close_label,
-    input logic                       loser_valid,
-    input logic         [LABEL_W-1:0] loser_label
+    input logic         [1:0]              alloc_take,
+    input logic         [1:0][LABEL_W-1:0] alloc_label,
+    input logic         [1:0]              close_valid,
+    input logic         [1:0][LABEL_W-1:0] close_label,
+    input logic         [1:0]              loser_valid,
+    input logic         [1:0][LABEL_W-1:0] loser_label
 );
 
   int failures = 0;
@@ -62,15 +62,6 @@ module usk_labeler_chk
   else fail("usk_labeler: unknown feature operation valid bits");
 
   // ===========================================================================
-  // Label order
-  // ===========================================================================
-  a_merge_rank :
-  assert property (merge_valid |-> (merge_target_rank < merge_source_rank) &&
-                   (merge_source != merge_target) && (merge_source != NO_LABEL) &&
-                   (merge_target != NO_LABEL))
-  else fail("usk_labeler: merge does not keep the lower-ranked root");
-
-  // ===========================================================================
   // Allocation
   // ===========================================================================
   // A label is live from allocation until it is closed or merged away
@@ -80,22 +71,53 @@ module usk_labeler_chk
     if (!rst_n) begin
       live <= '0;
     end else begin
-      if (alloc_take) live[alloc_label] <= 1'b1;
-      if (close_valid) live[close_label] <= 1'b0;
-      if (loser_valid) live[loser_label] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_take[lane]) live[alloc_label[lane]] <= 1'b1;
+        if (close_valid[lane]) live[close_label[lane]] <= 1'b0;
+        if (loser_valid[lane]) live[loser_label[lane]] <= 1'b0;
+      end
     end
   end
 
-  a_alloc_free :
-  assert property (alloc_take |-> (alloc_label != NO_LABEL) && !live[alloc_label])
-  else fail("usk_labeler: label allocated while live");
+  // ===========================================================================
+  // Label order
+  // ===========================================================================
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_merge_rank :
+    assert property (merge_valid[lane] |->
+                     (merge_target_rank[lane] < merge_source_rank[lane]) &&
+                     (merge_source[lane] != merge_target[lane]) &&
+                     (merge_source[lane] != NO_LABEL) && (merge_target[lane] != NO_LABEL))
+    else fail("usk_labeler: merge does not keep the lower-ranked root");
 
-  a_close_live :
-  assert property (close_valid |-> live[close_label])
-  else fail("usk_labeler: close of a label that is not live");
+    a_alloc_free :
+    assert property (alloc_take[lane] |-> (alloc_label[lane] != NO_LABEL) &&
+                     !live[alloc_label[lane]])
+    else fail("usk_labeler: label allocated while live");
 
-  a_loser_live :
-  assert property (loser_valid |-> live[loser_label])
-  else fail("usk_labeler: merged-away label is not live");
+    a_close_live :
+    assert property (close_valid[lane] |-> live[close_label[lane]])
+    else fail("usk_labeler: close of a label that is not live");
+
+    a_loser_live :
+    assert property (loser_valid[lane] |-> live[loser_label[lane]])
+    else fail("usk_labeler: merged-away label is not live");
+  end
+
+  // The two merges of a clock link distinct roots and never chain, because
+  // the link lookups replay them in parallel
+  a_merge_star :
+  assert property (merge_valid[0] && merge_valid[1] |->
+                   (merge_source[0] != merge_source[1]) &&
+                   (merge_source[0] != merge_target[1]) && (merge_source[1] != merge_target[0]))
+  else fail("usk_labeler: merges of one clock chain");
+
+  a_merge_order :
+  assert property (merge_valid[1] |-> merge_valid[0])
+  else fail("usk_labeler: second merge lane used alone");
+
+  a_alloc_pair :
+  assert property (alloc_take[0] && alloc_take[1] |-> alloc_label[0] != alloc_label[1])
+  else fail("usk_labeler: one label allocated twice in a clock");
 
 endmodule

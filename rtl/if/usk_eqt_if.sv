@@ -2,60 +2,66 @@
 // usk_eqt_if.sv : labeler to equivalence table
 // =============================================================================
 
-// Lookups have fixed latency. Root and link lookups both answer two cycles
-// after their request. Every merge written before the request cycle is
-// visible in the answer, later ones are not. A root lookup must not be
-// requested in the cycle after root_busy, and one answered with root_wait
-// must be repeated. Completions must wait while flat_active is set.
+// Two lanes of each kind. Root and link lookups answer two cycles after their
+// request. Every merge written before the request cycle is visible in the
+// answer, later ones are not. A root lookup answered with root_wait must be
+// repeated. Merge lane 0 is the older of a pair. Allocation offers the first
+// labels of the table's buffer. The labeler registers the number it took,
+// and the table removes them one cycle later. Completions must wait while
+// flat_active is set.
 interface usk_eqt_if (
     input logic clk,
     input logic rst_n
 );
   import usk_pkg::*;
 
+  localparam int unsigned EQT_LANES = 2;
+  localparam int unsigned OFFER = 4;
+  localparam int unsigned OFFER_CNT_W = 5;
+
   // Root lookup of a label stored in the previous row
-  logic               root_req;
-  logic [LABEL_W-1:0] root_label;
-  logic               root_merged;
-  logic [LABEL_W-1:0] root_parent;
-  logic [ RANK_W-1:0] root_rank;
-  logic               root_poison;
-  logic               root_wait;
-  logic               root_busy;
+  logic [  EQT_LANES-1:0]              root_req;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] root_label;
+  logic [  EQT_LANES-1:0]              root_merged;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] root_parent;
+  logic [  EQT_LANES-1:0][ RANK_W-1:0] root_rank;
+  logic [  EQT_LANES-1:0]              root_poison;
+  logic [  EQT_LANES-1:0]              root_wait;
 
   // Link lookup of a previous-row root in the current row
-  logic               link_req;
-  logic [LABEL_W-1:0] link_label;
-  logic               link_merged;
-  logic [LABEL_W-1:0] link_parent;
-  logic [ RANK_W-1:0] link_rank;
-  logic               link_poison;
+  logic [  EQT_LANES-1:0]              link_req;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] link_label;
+  logic [  EQT_LANES-1:0]              link_merged;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] link_parent;
+  logic [  EQT_LANES-1:0][ RANK_W-1:0] link_rank;
+  logic [  EQT_LANES-1:0]              link_poison;
 
-  // Merge of a current-row root into a lower-ranked root. Stored tells that
+  // Merges of current-row roots into lower-ranked roots. Stored tells that
   // the current row's run list names the source.
-  logic               merge_valid;
-  logic [LABEL_W-1:0] merge_source;
-  logic [LABEL_W-1:0] merge_target;
-  logic [ RANK_W-1:0] merge_rank;
-  logic               merge_stored;
+  logic [  EQT_LANES-1:0]              merge_valid;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] merge_source;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] merge_target;
+  logic [  EQT_LANES-1:0][ RANK_W-1:0] merge_rank;
+  logic [  EQT_LANES-1:0]              merge_stored;
 
   // Row end, flatten and the merges it hands to the feature store
-  logic               row_done;
-  logic               row_ready;
-  logic               flat_active;
-  logic               flat_valid;
-  logic               flat_ready;
-  logic [LABEL_W-1:0] flat_winner;
-  logic [LABEL_W-1:0] flat_loser;
-  logic               flat_poison;
+  logic                                row_done;
+  logic                                row_ready;
+  logic                                flat_active;
+  logic [  EQT_LANES-1:0]              flat_valid;
+  logic                                flat_ready;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] flat_winner;
+  logic [  EQT_LANES-1:0][LABEL_W-1:0] flat_loser;
+  logic [  EQT_LANES-1:0]              flat_poison;
 
   // Label allocation
-  logic               alloc_valid;
-  logic [LABEL_W-1:0] alloc_label;
-  logic               alloc_take;
+  logic [OFFER_CNT_W-1:0]              alloc_count;
+  logic [      OFFER-1:0][LABEL_W-1:0] alloc_label;
+  logic                                alloc_dry;
+  logic [            1:0]              alloc_take;
 
   // Uncorrectable table error, one pulse per event
-  logic               ecc_double;
+  logic                                ecc_double;
 
   modport lab(
       output root_req,
@@ -65,7 +71,6 @@ interface usk_eqt_if (
       input root_rank,
       input root_poison,
       input root_wait,
-      input root_busy,
       output link_req,
       output link_label,
       input link_merged,
@@ -85,8 +90,9 @@ interface usk_eqt_if (
       input flat_winner,
       input flat_loser,
       input flat_poison,
-      input alloc_valid,
+      input alloc_count,
       input alloc_label,
+      input alloc_dry,
       output alloc_take,
       input ecc_double
   );
@@ -99,7 +105,6 @@ interface usk_eqt_if (
       output root_rank,
       output root_poison,
       output root_wait,
-      output root_busy,
       input link_req,
       input link_label,
       output link_merged,
@@ -119,8 +124,9 @@ interface usk_eqt_if (
       output flat_winner,
       output flat_loser,
       output flat_poison,
-      output alloc_valid,
+      output alloc_count,
       output alloc_label,
+      output alloc_dry,
       input alloc_take,
       output ecc_double
   );
@@ -133,7 +139,6 @@ interface usk_eqt_if (
       input root_rank,
       input root_poison,
       input root_wait,
-      input root_busy,
       input link_req,
       input link_label,
       input link_merged,
@@ -153,8 +158,9 @@ interface usk_eqt_if (
       input flat_winner,
       input flat_loser,
       input flat_poison,
-      input alloc_valid,
+      input alloc_count,
       input alloc_label,
+      input alloc_dry,
       input alloc_take,
       input ecc_double
   );

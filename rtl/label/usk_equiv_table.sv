@@ -19,9 +19,10 @@ module usk_equiv_table
   // ===========================================================================
   // The table is kept as two arrays. The link array holds the target that a
   // current-row merge wrote, for link lookups. The root array holds the root
-  // that the flatten wrote at the row end, for root lookups of the next row.
-  // Each has one writer, so the flatten of one row and the merges of the next
-  // never meet on a write port.
+  // that the flatten wrote, for root lookups of the next row. Each takes two
+  // writes and two reads per clock, and each has one writer, so the flatten
+  // of one row and the merges of the next never meet on a write port.
+  localparam int unsigned PORTS = 2;
   localparam int unsigned DATA_W = LABEL_W + RANK_W;
   localparam int unsigned CODE_W = secded_code_w(DATA_W);
 
@@ -35,13 +36,10 @@ module usk_equiv_table
   // ===========================================================================
   // They swap when a flatten starts, so the flatten and the root lookups of
   // the next row see the flattened row's bits while its merges fill the other.
-  logic               flat_we;
-  logic [LABEL_W-1:0] flat_waddr;
-  logic [ LABELS-1:0] merged_cur;
-  logic [ LABELS-1:0] merged_prev;
-  logic               swap;
-  logic               flat_active;
-  logic [LABEL_W-1:0] flat_merged_label;
+  logic [LABELS-1:0] merged_cur;
+  logic [LABELS-1:0] merged_prev;
+  logic              swap;
+  logic              flat_active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,23 +48,29 @@ module usk_equiv_table
     end else if (swap) begin
       merged_prev <= merged_cur;
       merged_cur  <= '0;
-    end else if (eqt.merge_valid) begin
-      merged_cur[eqt.merge_source] <= 1'b1;
+    end else begin
+      for (int lane = 0; lane < PORTS; lane++) begin
+        if (eqt.merge_valid[lane]) merged_cur[eqt.merge_source[lane]] <= 1'b1;
+      end
     end
   end
 
-  // Labels whose root the flatten has written. A merged label without it had
-  // its log entry dropped for an uncorrectable error, and its stale root
-  // entry must not be trusted.
-  logic [LABELS-1:0] flat_written;
+  // Labels whose root the flatten has written. A merged label without it
+  // either waits for the flatten or, once the flatten is over, had its log
+  // entry dropped for an uncorrectable error and must not be trusted.
+  logic [LABELS-1:0]              flat_written;
+  logic [ PORTS-1:0]              root_write;
+  logic [ PORTS-1:0][LABEL_W-1:0] root_waddr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flat_written <= '0;
     end else if (swap) begin
       flat_written <= '0;
-    end else if (flat_we) begin
-      flat_written[flat_waddr] <= 1'b1;
+    end else begin
+      for (int lane = 0; lane < PORTS; lane++) begin
+        if (root_write[lane]) flat_written[root_waddr[lane]] <= 1'b1;
+      end
     end
   end
 
@@ -85,8 +89,8 @@ module usk_equiv_table
   logic              free_taken;
   logic [      63:0] inject_bits;
   logic [CODE_W-1:0] inject_mask;
-  logic              root_read_live;
-  logic              link_read_live;
+  logic [ PORTS-1:0] root_read_live;
+  logic [ PORTS-1:0] link_read_live;
 
   always_ff @(posedge clk) begin
     for (int position = 0; position < 64; position++) begin
@@ -107,9 +111,9 @@ module usk_equiv_table
     end else begin
       inject_arm_q <= inject.arm;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_EQUIV)) pending_root <= 1'b1;
-      else if (root_read_live) pending_root <= 1'b0;
+      else if (|root_read_live) pending_root <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_PARENT)) pending_link <= 1'b1;
-      else if (link_read_live) pending_link <= 1'b0;
+      else if (|link_read_live) pending_link <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_LOG)) pending_log <= 1'b1;
       else if (log_taken) pending_log <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_FREE)) pending_free <= 1'b1;
@@ -120,196 +124,236 @@ module usk_equiv_table
   // ===========================================================================
   // Root array, written by the flatten
   // ===========================================================================
-  logic                 flat_re;
-  logic   [LABEL_W-1:0] flat_raddr;
-  logic   [LABEL_W-1:0] flat_wparent;
-  logic   [ RANK_W-1:0] flat_wrank;
-  logic                 root_write;
-  logic   [LABEL_W-1:0] root_waddr;
-  entry_t               root_wentry;
-  logic   [ CODE_W-1:0] root_wcode;
-  logic                 flat_read_next;
-  logic                 root_re;
-  logic   [LABEL_W-1:0] root_raddr;
-  logic   [ CODE_W-1:0] root_code;
-  entry_t               root_entry;
-  logic                 root_single;
-  logic                 root_double;
+  logic   [PORTS-1:0]              flat_re;
+  logic   [PORTS-1:0][LABEL_W-1:0] flat_raddr;
+  logic   [PORTS-1:0]              flat_we;
+  logic   [PORTS-1:0][LABEL_W-1:0] flat_waddr;
+  logic   [PORTS-1:0][LABEL_W-1:0] flat_wparent;
+  logic   [PORTS-1:0][ RANK_W-1:0] flat_wrank;
+  logic   [PORTS-1:0][ CODE_W-1:0] root_wcode;
+  logic   [PORTS-1:0]              root_re;
+  logic   [PORTS-1:0][LABEL_W-1:0] root_raddr;
+  logic   [PORTS-1:0][ CODE_W-1:0] root_code;
+  entry_t [PORTS-1:0]              root_entry;
+  logic   [PORTS-1:0]              root_single;
+  logic   [PORTS-1:0]              root_double;
+  entry_t [PORTS-1:0]              root_wentry;
 
-  logic                 root_stage_valid;
-  logic                 root_stage_merged;
-  logic                 root_stage_early;
-  logic                 root_stage_written;
-  logic                 flat_stage_valid;
-  logic                 flat_stage_merged;
-  logic                 flat_stage_written;
-  logic                 flat_forwarded;
+  logic   [PORTS-1:0]              root_stage_valid;
+  logic   [PORTS-1:0]              root_stage_merged;
+  logic   [PORTS-1:0]              root_stage_written;
+  logic   [PORTS-1:0]              root_stage_busy;
+  logic   [PORTS-1:0]              root_stage_collide;
+  logic   [PORTS-1:0]              flat_stage_valid;
+  logic   [PORTS-1:0]              flat_stage_written;
+  logic   [PORTS-1:0]              root_inject;
 
   // Flatten writes are registered on their way to the root array, which
   // keeps the read, decode and encode of one entry out of a single cycle. The
-  // flatten forwards the write that is still waiting here.
+  // flatten forwards the writes that are still waiting here.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      root_write <= 1'b0;
+      root_write <= '0;
     end else begin
       root_write <= flat_we;
     end
   end
 
   always_ff @(posedge clk) begin
-    root_waddr  <= flat_waddr;
-    root_wentry <= '{parent: flat_wparent, rank: flat_wrank};
+    for (int lane = 0; lane < PORTS; lane++) begin
+      root_waddr[lane]  <= flat_waddr[lane];
+      root_wentry[lane] <= '{parent: flat_wparent[lane], rank: flat_wrank[lane]};
+    end
   end
 
-  usk_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_root_enc (
-      .data(root_wentry),
-      .code(root_wcode)
-  );
+  for (genvar lane = 0; lane < PORTS; lane++) begin : g_root_enc
+    usk_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_root_enc (
+        .data(root_wentry[lane]),
+        .code(root_wcode[lane])
+    );
+  end
 
-  // The flatten has the read port. The labeler holds its root lookups in the
-  // cycle before a flatten read, warned by root_busy.
-  assign root_re    = flat_re || eqt.root_req;
-  assign root_raddr = flat_re ? flat_raddr : eqt.root_label;
+  // The flatten has priority on each read port. A lookup that meets a
+  // flatten read on its port is answered with root_wait and repeated.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      root_re[port]    = flat_re[port] || eqt.root_req[port];
+      root_raddr[port] = flat_re[port] ? flat_raddr[port] : eqt.root_label[port];
+    end
+  end
 
-  usk_ram_1r1w #(
+  usk_label_lvt #(
       .WIDTH(CODE_W),
-      .DEPTH(LABELS)
+      .DEPTH(LABELS),
+      .READS(PORTS)
   ) u_root_array (
       .clk  (clk),
-      .re   (root_re),
-      .raddr(root_raddr),
-      .rdata(root_code),
+      .rst_n(rst_n),
       .we   (root_write),
       .waddr(root_waddr),
-      .wdata(root_wcode)
+      .wdata(root_wcode),
+      .re   (root_re),
+      .raddr(root_raddr),
+      .rdata(root_code)
   );
 
-  assign root_read_live = (root_stage_valid && root_stage_merged && !root_stage_early) ||
-      (flat_stage_valid && flat_stage_merged && !flat_forwarded);
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      root_read_live[port] = (root_stage_valid[port] && root_stage_merged[port] &&
+                              root_stage_written[port] && !root_stage_collide[port]) ||
+          flat_stage_valid[port];
+    end
+    root_inject[0] = pending_root && root_read_live[0];
+    root_inject[1] = pending_root && root_read_live[1] && !root_read_live[0];
+  end
 
-  usk_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_root_dec (
-      .code       (root_code),
-      .inject_mask(pending_root && root_read_live ? inject_mask : '0),
-      .data       (root_entry),
-      .single     (root_single),
-      .double     (root_double)
-  );
+  for (genvar port = 0; port < PORTS; port++) begin : g_root_dec
+    usk_secded_dec #(
+        .DATA_W(DATA_W)
+    ) u_root_dec (
+        .code       (root_code[port]),
+        .inject_mask(root_inject[port] ? inject_mask : '0),
+        .data       (root_entry[port]),
+        .single     (root_single[port]),
+        .double     (root_double[port])
+    );
+  end
 
-  // A lookup of a label merged in the flattened row, made while that flatten
-  // still runs, may read an entry not yet written and must be repeated
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      root_stage_valid   <= 1'b0;
-      root_stage_merged  <= 1'b0;
-      root_stage_early   <= 1'b0;
-      root_stage_written <= 1'b0;
-      flat_stage_valid   <= 1'b0;
-      flat_stage_merged  <= 1'b0;
-      flat_stage_written <= 1'b0;
+      root_stage_valid   <= '0;
+      root_stage_merged  <= '0;
+      root_stage_written <= '0;
+      root_stage_busy    <= '0;
+      root_stage_collide <= '0;
+      flat_stage_valid   <= '0;
+      flat_stage_written <= '0;
     end else begin
-      root_stage_valid   <= eqt.root_req && !flat_re;
-      root_stage_merged  <= merged_prev[eqt.root_label];
-      root_stage_early   <= flat_active;
-      root_stage_written <= flat_written[eqt.root_label];
-      flat_stage_valid   <= flat_re;
-      flat_stage_merged  <= merged_prev[flat_raddr];
-      flat_stage_written <= flat_written[flat_raddr];
+      for (int port = 0; port < PORTS; port++) begin
+        root_stage_valid[port]   <= eqt.root_req[port];
+        root_stage_merged[port]  <= merged_prev[eqt.root_label[port]];
+        root_stage_written[port] <= flat_written[eqt.root_label[port]];
+        root_stage_busy[port]    <= flat_active;
+        root_stage_collide[port] <= flat_re[port];
+        flat_stage_valid[port]   <= flat_re[port];
+        flat_stage_written[port] <= flat_written[flat_raddr[port]];
+      end
     end
   end
 
-  // Root lookup answer, registered
+  // Root lookup answers, registered. A label merged in the flattened row
+  // waits until the flatten has written its root.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      eqt.root_merged <= 1'b0;
+      eqt.root_merged <= '0;
       eqt.root_parent <= '0;
       eqt.root_rank   <= '0;
-      eqt.root_poison <= 1'b0;
-      eqt.root_wait   <= 1'b0;
-    end else if (root_stage_valid) begin
-      eqt.root_merged <= root_stage_merged;
-      eqt.root_parent <= root_entry.parent;
-      eqt.root_rank <= root_entry.rank;
-      eqt.root_poison <= root_stage_merged && !root_stage_early &&
-          (root_double || !root_stage_written);
-      eqt.root_wait <= root_stage_merged && root_stage_early;
+      eqt.root_poison <= '0;
+      eqt.root_wait   <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (root_stage_valid[port]) begin
+          logic waits;
+          waits = root_stage_merged[port] && (root_stage_collide[port] ||
+                                              (!root_stage_written[port] && root_stage_busy[port]));
+          eqt.root_merged[port] <= root_stage_merged[port];
+          eqt.root_parent[port] <= root_entry[port].parent;
+          eqt.root_rank[port] <= root_entry[port].rank;
+          eqt.root_wait[port] <= waits;
+          eqt.root_poison[port] <= root_stage_merged[port] && !waits &&
+              (root_double[port] || !root_stage_written[port]);
+        end
+      end
     end
   end
 
-  assign eqt.root_busy   = flat_read_next;
   assign eqt.flat_active = flat_active;
 
   // ===========================================================================
   // Link array, written by the merges of the current row
   // ===========================================================================
-  entry_t              link_wentry;
-  logic   [CODE_W-1:0] link_wcode;
-  logic   [CODE_W-1:0] link_code;
-  entry_t              link_entry;
-  logic                link_single;
-  logic                link_double;
-  logic                link_stage_valid;
-  logic                link_stage_merged;
+  entry_t [PORTS-1:0]             link_wentry;
+  logic   [PORTS-1:0][CODE_W-1:0] link_wcode;
+  logic   [PORTS-1:0][CODE_W-1:0] link_code;
+  entry_t [PORTS-1:0]             link_entry;
+  logic   [PORTS-1:0]             link_single;
+  logic   [PORTS-1:0]             link_double;
+  logic   [PORTS-1:0]             link_stage_valid;
+  logic   [PORTS-1:0]             link_stage_merged;
+  logic   [PORTS-1:0]             link_inject;
 
-  assign link_wentry = '{parent: eqt.merge_target, rank: eqt.merge_rank};
+  for (genvar lane = 0; lane < PORTS; lane++) begin : g_link_enc
+    assign link_wentry[lane] = '{parent: eqt.merge_target[lane], rank: eqt.merge_rank[lane]};
 
-  usk_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_link_enc (
-      .data(link_wentry),
-      .code(link_wcode)
-  );
+    usk_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_link_enc (
+        .data(link_wentry[lane]),
+        .code(link_wcode[lane])
+    );
+  end
 
-  usk_ram_1r1w #(
+  usk_label_lvt #(
       .WIDTH(CODE_W),
-      .DEPTH(LABELS)
+      .DEPTH(LABELS),
+      .READS(PORTS)
   ) u_link_array (
       .clk  (clk),
-      .re   (eqt.link_req),
-      .raddr(eqt.link_label),
-      .rdata(link_code),
+      .rst_n(rst_n),
       .we   (eqt.merge_valid),
       .waddr(eqt.merge_source),
-      .wdata(link_wcode)
+      .wdata(link_wcode),
+      .re   (eqt.link_req),
+      .raddr(eqt.link_label),
+      .rdata(link_code)
   );
 
-  assign link_read_live = link_stage_valid && link_stage_merged;
+  always_comb begin
+    link_read_live = link_stage_valid & link_stage_merged;
+    link_inject[0] = pending_link && link_read_live[0];
+    link_inject[1] = pending_link && link_read_live[1] && !link_read_live[0];
+  end
 
-  usk_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_link_dec (
-      .code       (link_code),
-      .inject_mask(pending_link && link_read_live ? inject_mask : '0),
-      .data       (link_entry),
-      .single     (link_single),
-      .double     (link_double)
-  );
+  for (genvar port = 0; port < PORTS; port++) begin : g_link_dec
+    usk_secded_dec #(
+        .DATA_W(DATA_W)
+    ) u_link_dec (
+        .code       (link_code[port]),
+        .inject_mask(link_inject[port] ? inject_mask : '0),
+        .data       (link_entry[port]),
+        .single     (link_single[port]),
+        .double     (link_double[port])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_stage_valid  <= 1'b0;
-      link_stage_merged <= 1'b0;
+      link_stage_valid  <= '0;
+      link_stage_merged <= '0;
     end else begin
-      link_stage_valid  <= eqt.link_req;
-      link_stage_merged <= merged_cur[eqt.link_label];
+      for (int port = 0; port < PORTS; port++) begin
+        link_stage_valid[port]  <= eqt.link_req[port];
+        link_stage_merged[port] <= merged_cur[eqt.link_label[port]];
+      end
     end
   end
 
-  // Link lookup answer, registered
+  // Link lookup answers, registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      eqt.link_merged <= 1'b0;
+      eqt.link_merged <= '0;
       eqt.link_parent <= '0;
       eqt.link_rank   <= '0;
-      eqt.link_poison <= 1'b0;
+      eqt.link_poison <= '0;
     end else begin
-      eqt.link_merged <= link_stage_merged;
-      eqt.link_parent <= link_entry.parent;
-      eqt.link_rank   <= link_entry.rank;
-      eqt.link_poison <= link_read_live && link_double;
+      for (int port = 0; port < PORTS; port++) begin
+        eqt.link_merged[port] <= link_read_live[port];
+        eqt.link_parent[port] <= link_entry[port].parent;
+        eqt.link_rank[port]   <= link_entry[port].rank;
+        eqt.link_poison[port] <= link_read_live[port] && link_double[port];
+      end
     end
   end
 
@@ -323,9 +367,9 @@ module usk_equiv_table
   logic list_corr;
   logic list_uncorr;
 
-  assign corr_event = (root_read_live && root_single) || (link_read_live && link_single) ||
+  assign corr_event = |(root_read_live & root_single) || |(link_read_live & link_single) ||
       log_corr || list_corr;
-  assign uncorr_event = (root_read_live && root_double) || (link_read_live && link_double) ||
+  assign uncorr_event = |(root_read_live & root_double) || |(link_read_live & link_double) ||
       log_uncorr || list_uncorr;
 
   always_ff @(posedge clk) begin
@@ -343,8 +387,19 @@ module usk_equiv_table
   // ===========================================================================
   // Flatten and release sequencer
   // ===========================================================================
-  logic               release_valid;
-  logic [LABEL_W-1:0] release_label;
+  logic [PORTS-1:0]              release_valid;
+  logic [PORTS-1:0][LABEL_W-1:0] release_label;
+  logic                          release_room;
+  logic [PORTS-1:0][LABEL_W-1:0] flat_merged_label;
+  logic [PORTS-1:0]              flat_merged_bit;
+  logic [PORTS-1:0]              flat_table_poison;
+
+  always_comb begin
+    for (int lane = 0; lane < PORTS; lane++) begin
+      flat_merged_bit[lane]   = merged_prev[flat_merged_label[lane]];
+      flat_table_poison[lane] = root_double[lane] || !flat_stage_written[lane];
+    end
+  end
 
   usk_eqt_flatten u_flatten (
       .clk           (clk),
@@ -359,14 +414,12 @@ module usk_equiv_table
       .swap          (swap),
       .active        (flat_active),
       .merged_label  (flat_merged_label),
-      .merged_bit    (merged_prev[flat_merged_label]),
-      .read_next     (flat_read_next),
+      .merged_bit    (flat_merged_bit),
       .table_re      (flat_re),
       .table_raddr   (flat_raddr),
-      .table_parent  (root_entry.parent),
-      .table_rank    (root_entry.rank),
-      .table_poison  (flat_stage_merged && (root_double || !flat_stage_written)),
-      .table_forward (flat_forwarded),
+      .table_parent  ({root_entry[1].parent, root_entry[0].parent}),
+      .table_rank    ({root_entry[1].rank, root_entry[0].rank}),
+      .table_poison  (flat_table_poison),
       .table_we      (flat_we),
       .table_waddr   (flat_waddr),
       .table_wparent (flat_wparent),
@@ -378,6 +431,7 @@ module usk_equiv_table
       .flat_poison   (eqt.flat_poison),
       .release_valid (release_valid),
       .release_label (release_label),
+      .release_room  (release_room),
       .inject_pending(pending_log),
       .inject_bits   (inject_bits),
       .inject_taken  (log_taken),
@@ -393,11 +447,13 @@ module usk_equiv_table
       .rst_n         (rst_n),
       .merged_valid  (release_valid),
       .merged_label  (release_label),
+      .merged_room   (release_room),
       .done_valid    (free.valid),
       .done_ready    (free.ready),
       .done_label    (free.label),
-      .alloc_valid   (eqt.alloc_valid),
+      .alloc_count   (eqt.alloc_count),
       .alloc_label   (eqt.alloc_label),
+      .alloc_dry     (eqt.alloc_dry),
       .alloc_take    (eqt.alloc_take),
       .inject_pending(pending_free),
       .inject_bits   (inject_bits),

@@ -6,164 +6,167 @@ module usk_label_input
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-           usk_run_if.dst  runs,
-    // Events to the sweep, one run or piece each
-    output logic           event_valid,
-    input  logic           event_ready,
-    output usk_lab_event_t event_data,
-    // Tallies in upper-run order
-    output logic           tally_valid,
-    input  logic           tally_ready,
-    output usk_lab_tally_t tally_data,
+    input  logic                           clk,
+    input  logic                           rst_n,
+           usk_run_if.dst                  runs,
+    // Events to the sweep, one run or piece each, oldest in lane 0
+    output logic           [LAB_LANES-1:0] event_valid,
+    input  logic           [          1:0] event_take,
+    output usk_lab_event_t [LAB_LANES-1:0] event_data,
+    // Tallies in upper-run order, oldest in lane 0
+    output logic           [LAB_LANES-1:0] tally_valid,
+    input  logic           [          1:0] tally_take,
+    output usk_lab_tally_t [LAB_LANES-1:0] tally_data,
+    output logic                           tally_empty,
     // Input stays closed after a row end until the sweep starts the next row
-    input  logic           row_release,
-    output logic           stalled
+    input  logic                           row_release,
+    output logic                           stalled
 );
 
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  localparam int unsigned EVENT_DEPTH = 4;
-  localparam int unsigned EVENT_PTR_W = 2;
-  localparam int unsigned EVENT_CNT_W = 3;
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned EVENT_CNT_W = 4;
   localparam int unsigned TALLY_CNT_W = RUN_IDX_W + 1;
 
   // ===========================================================================
-  // Transfer register
+  // Transfer unpacking
   // ===========================================================================
-  // Tallies are queued from the bus at acceptance, so the held copy keeps
-  // fields that are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  usk_runbeat_t                     beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             beat_valid;
-  logic                             beat_second;
-  logic                             closed;
+  // Both runs of a transfer become events in the cycle it is accepted, so
+  // the transfer goes straight from the bus into the queue
   logic                             accept;
-  logic                             emit;
-  logic                             emit_last;
-  usk_lab_event_t                   emit_event;
+  logic                             closed;
   logic           [EVENT_CNT_W-1:0] event_count;
-  logic           [TALLY_CNT_W-1:0] tally_count;
+  logic           [            1:0] push_count;
+  usk_lab_event_t [  LAB_LANES-1:0] push_event;
+  usk_runbeat_t                     beat;
 
-  // Lane of the next event: the first valid run not yet sent
-  logic                             use_second;
-  logic                             has_first;
-  logic                             has_second;
-
-  assign has_first  = beat.run[0].valid && !beat_second;
-  assign has_second = beat.run[1].valid;
-  assign use_second = !has_first;
-  assign emit_last  = use_second || !has_second;
+  assign beat = runs.data;
 
   always_comb begin
-    emit_event            = '0;
-    emit_event.row        = beat.row;
-    emit_event.slot       = beat.slot;
-    emit_event.first_row  = beat.first_row;
-    emit_event.last_row   = beat.last_row;
-    emit_event.flush      = beat.flush;
-    emit_event.scan_col   = beat.scan_col;
-    emit_event.row_end    = beat.row_end && emit_last;
-    emit_event.has_marker = emit_last;
-    if (has_first) begin
-      emit_event.has_piece = 1'b1;
-      emit_event.piece     = beat.run[0];
-    end else if (has_second) begin
-      emit_event.has_piece = 1'b1;
-      emit_event.piece     = beat.run[1];
+    usk_lab_event_t base;
+    base           = '0;
+    base.row       = beat.row;
+    base.slot      = beat.slot;
+    base.first_row = beat.first_row;
+    base.last_row  = beat.last_row;
+    base.flush     = beat.flush;
+    base.scan_col  = beat.scan_col;
+    push_event[0]  = base;
+    push_event[1]  = base;
+    push_count     = 2'd1;
+    if (beat.run[0].valid && beat.run[1].valid) begin
+      push_count               = 2'd2;
+      push_event[0].has_piece  = 1'b1;
+      push_event[0].piece      = beat.run[0];
+      push_event[1].has_piece  = 1'b1;
+      push_event[1].piece      = beat.run[1];
+      push_event[1].has_marker = 1'b1;
+      push_event[1].row_end    = beat.row_end;
+    end else begin
+      push_event[0].has_marker = 1'b1;
+      push_event[0].row_end    = beat.row_end;
+      if (beat.run[0].valid) begin
+        push_event[0].has_piece = 1'b1;
+        push_event[0].piece     = beat.run[0];
+      end else if (beat.run[1].valid) begin
+        push_event[0].has_piece = 1'b1;
+        push_event[0].piece     = beat.run[1];
+      end
     end
   end
 
-  assign emit       = beat_valid && (event_count < EVENT_CNT_W'(EVENT_DEPTH));
-
+  assign runs.ready = !closed && (event_count <= EVENT_CNT_W'(EVENT_DEPTH - 2));
   assign accept     = runs.valid && runs.ready;
-  assign runs.ready = !closed && (!beat_valid || (emit && emit_last));
   assign stalled    = runs.valid && !runs.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid  <= 1'b0;
-      beat_second <= 1'b0;
-      closed      <= 1'b0;
+      closed <= 1'b0;
     end else begin
-      if (emit) begin
-        beat_second <= !emit_last;
-        if (emit_last) beat_valid <= 1'b0;
-      end
-      if (accept) begin
-        beat_valid  <= 1'b1;
-        beat_second <= 1'b0;
-      end
-      if (accept && runs.data.row_end) closed <= 1'b1;
+      if (accept && beat.row_end) closed <= 1'b1;
       else if (row_release) closed <= 1'b0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) beat <= runs.data;
   end
 
   // ===========================================================================
   // Event queue
   // ===========================================================================
+  // The queue shifts towards its head, so the sweep reads its two events
+  // straight from registers
   usk_lab_event_t [EVENT_DEPTH-1:0] event_mem;
-  logic           [EVENT_PTR_W-1:0] event_head;
-  logic           [EVENT_PTR_W-1:0] event_tail;
-  logic                             event_pop;
+  usk_lab_event_t [EVENT_DEPTH-1:0] event_next;
+  logic           [EVENT_CNT_W-1:0] push_total;
+  logic           [EVENT_CNT_W-1:0] event_kept;
 
-  assign event_pop = event_valid && event_ready;
+  assign push_total = accept ? EVENT_CNT_W'(push_count) : '0;
+  assign event_kept = event_count - EVENT_CNT_W'(event_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_head  <= '0;
-      event_tail  <= '0;
       event_count <= '0;
     end else begin
-      if (emit) event_tail <= event_tail + EVENT_PTR_W'(1);
-      if (event_pop) event_head <= event_head + EVENT_PTR_W'(1);
-      event_count <= event_count + EVENT_CNT_W'(emit) - EVENT_CNT_W'(event_pop);
+      event_count <= event_kept + push_total;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < EVENT_DEPTH; index++) begin
+      event_next[index] = event_mem[index];
+      if (event_take == 2'd1) event_next[index] = event_mem[(index+1)%EVENT_DEPTH];
+      if (event_take == 2'd2) event_next[index] = event_mem[(index+2)%EVENT_DEPTH];
+      if (accept && (EVENT_CNT_W'(index) == event_kept)) event_next[index] = push_event[0];
+      if (accept && (push_count == 2'd2) && (EVENT_CNT_W'(index) == event_kept + EVENT_CNT_W'(1))) begin
+        event_next[index] = push_event[1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit) event_mem[event_tail] <= emit_event;
+    event_mem <= event_next;
   end
 
-  assign event_valid = event_count != '0;
-  assign event_data  = event_mem[event_head];
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_event
+    assign event_valid[lane] = event_count > EVENT_CNT_W'(lane);
+    assign event_data[lane]  = event_mem[lane];
+  end
 
   // ===========================================================================
   // Tally queue
   // ===========================================================================
   // The queue holds a whole row of tallies in two interleaved memories, one
   // per lane, so a tally that arrives ahead of its upper run never holds back
-  // the run stream.
+  // the run stream. Reads go to a small flop buffer that offers two tallies.
   localparam int unsigned TALLY_W = $bits(usk_lab_tally_t);
   localparam int unsigned TALLY_HALF = RUNS / 2;
   localparam int unsigned TALLY_ADDR_W = RUN_IDX_W - 1;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_PTR_W = 3;
+  localparam int unsigned OUT_CNT_W = 4;
 
-  logic           [          1:0]                   tally_push;
-  usk_lab_tally_t [          1:0]                   push_tally;
-  logic           [          1:0]                   tally_we;
-  logic           [          1:0][TALLY_ADDR_W-1:0] tally_waddr;
-  usk_lab_tally_t [          1:0]                   tally_wdata;
-  logic           [          1:0][     TALLY_W-1:0] tally_rdata;
-  logic           [RUN_IDX_W-1:0]                   tally_head;
-  logic           [RUN_IDX_W-1:0]                   tally_tail;
-  logic                                             tally_read;
-  logic                                             tally_read_q;
-  logic                                             tally_bank_q;
-  logic                                             tally_pop;
-  usk_lab_tally_t                                   tally_hold;
-  logic           [RUN_IDX_W-1:0]                   second_slot;
+  logic           [            1:0]                   tally_push;
+  usk_lab_tally_t [            1:0]                   push_tally;
+  logic           [            1:0]                   tally_we;
+  logic           [            1:0][TALLY_ADDR_W-1:0] tally_waddr;
+  usk_lab_tally_t [            1:0]                   tally_wdata;
+  logic           [            1:0][     TALLY_W-1:0] tally_rdata;
+  logic           [            1:0]                   tally_re;
+  logic           [            1:0][TALLY_ADDR_W-1:0] tally_raddr;
+  logic           [  RUN_IDX_W-1:0]                   tally_head;
+  logic           [  RUN_IDX_W-1:0]                   tally_tail;
+  logic           [TALLY_CNT_W-1:0]                   tally_count;
+  logic           [  RUN_IDX_W-1:0]                   second_slot;
+  logic           [  RUN_IDX_W-1:0]                   head_next;
+  logic           [            1:0]                   read_count;
+  logic           [            1:0]                   read_count_q;
+  logic                                               read_bank_q;
+  logic           [  OUT_CNT_W-1:0]                   out_count;
 
-  assign tally_push[0] = accept && runs.data.tally[0].valid;
-  assign tally_push[1] = accept && runs.data.tally[1].valid;
-  assign push_tally[0] = '{q1: runs.data.tally[0].q1, q2: runs.data.tally[0].q2};
-  assign push_tally[1] = '{q1: runs.data.tally[1].q1, q2: runs.data.tally[1].q2};
+  assign tally_push[0] = accept && beat.tally[0].valid;
+  assign tally_push[1] = accept && beat.tally[1].valid;
+  assign push_tally[0] = '{q1: beat.tally[0].q1, q2: beat.tally[0].q2};
+  assign push_tally[1] = '{q1: beat.tally[1].q1, q2: beat.tally[1].q2};
   assign second_slot   = tally_tail + RUN_IDX_W'(tally_push[0]);
 
   // The first tally of a transfer goes to the tail slot, the second to the
@@ -184,14 +187,41 @@ module usk_label_input
     end
   end
 
+  // Up to two reads per clock, head and head + 1, while the buffer has room
+  // for them and the reads still in flight. Room ignores this cycle's takes,
+  // which keeps the sweep's decision off the read enables.
+  always_comb begin
+    logic [OUT_CNT_W:0] room;
+    room = (OUT_CNT_W + 1)'(OUT_DEPTH) - (OUT_CNT_W + 1)'(out_count) -
+        (OUT_CNT_W + 1)'(read_count_q);
+    read_count = 2'd0;
+    if ((tally_count != '0) && (room != '0)) read_count = 2'd1;
+    if ((tally_count > TALLY_CNT_W'(1)) && (room > (OUT_CNT_W + 1)'(1))) read_count = 2'd2;
+  end
+
+  assign head_next = tally_head + RUN_IDX_W'(1);
+
+  always_comb begin
+    tally_re    = '0;
+    tally_raddr = '0;
+    if (read_count != 2'd0) begin
+      tally_re[tally_head[0]]    = 1'b1;
+      tally_raddr[tally_head[0]] = tally_head[RUN_IDX_W-1:1];
+    end
+    if (read_count == 2'd2) begin
+      tally_re[head_next[0]]    = 1'b1;
+      tally_raddr[head_next[0]] = head_next[RUN_IDX_W-1:1];
+    end
+  end
+
   for (genvar bank = 0; bank < 2; bank++) begin : g_tally
     usk_ram_1r1w #(
         .WIDTH(TALLY_W),
         .DEPTH(TALLY_HALF)
     ) u_tally (
         .clk  (clk),
-        .re   (tally_read && (tally_head[0] == 1'(bank))),
-        .raddr(tally_head[RUN_IDX_W-1:1]),
+        .re   (tally_re[bank]),
+        .raddr(tally_raddr[bank]),
         .rdata(tally_rdata[bank]),
         .we   (tally_we[bank]),
         .waddr(tally_waddr[bank]),
@@ -199,33 +229,53 @@ module usk_label_input
     );
   end
 
-  assign tally_pop  = tally_valid && tally_ready;
-  assign tally_read = (tally_count != '0) && (!tally_valid || tally_pop);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tally_head   <= '0;
       tally_tail   <= '0;
       tally_count  <= '0;
-      tally_read_q <= 1'b0;
-      tally_bank_q <= 1'b0;
-      tally_valid  <= 1'b0;
+      read_count_q <= '0;
+      read_bank_q  <= 1'b0;
     end else begin
       tally_tail <= tally_tail + RUN_IDX_W'(tally_push[0]) + RUN_IDX_W'(tally_push[1]);
-      if (tally_read) tally_head <= tally_head + RUN_IDX_W'(1);
-      tally_count  <= tally_count + TALLY_CNT_W'(tally_push[0]) + TALLY_CNT_W'(tally_push[1]) -
-          TALLY_CNT_W'(tally_read);
-      tally_read_q <= tally_read;
-      tally_bank_q <= tally_head[0];
-      if (tally_read) tally_valid <= 1'b1;
-      else if (tally_pop) tally_valid <= 1'b0;
+      tally_head <= tally_head + RUN_IDX_W'(read_count);
+      tally_count <= tally_count + TALLY_CNT_W'(tally_push[0]) + TALLY_CNT_W'(tally_push[1]) -
+          TALLY_CNT_W'(read_count);
+      read_count_q <= read_count;
+      read_bank_q <= tally_head[0];
     end
   end
 
-  assign tally_data = tally_read_q ? usk_lab_tally_t'(tally_rdata[tally_bank_q]) : tally_hold;
+  // ===========================================================================
+  // Tally buffer
+  // ===========================================================================
+  usk_lab_tally_t [OUT_DEPTH-1:0] out_mem;
+  logic           [OUT_PTR_W-1:0] out_head;
+  logic           [OUT_PTR_W-1:0] out_tail;
 
   always_ff @(posedge clk) begin
-    tally_hold <= tally_data;
+    if (!rst_n) begin
+      out_head  <= '0;
+      out_tail  <= '0;
+      out_count <= '0;
+    end else begin
+      out_tail  <= out_tail + OUT_PTR_W'(read_count_q);
+      out_head  <= out_head + OUT_PTR_W'(tally_take);
+      out_count <= out_count + OUT_CNT_W'(read_count_q) - OUT_CNT_W'(tally_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_count_q != 2'd0) out_mem[out_tail] <= usk_lab_tally_t'(tally_rdata[read_bank_q]);
+    if (read_count_q == 2'd2)
+      out_mem[out_tail+OUT_PTR_W'(1)] <= usk_lab_tally_t'(tally_rdata[!read_bank_q]);
+  end
+
+  assign tally_empty = (tally_count == '0) && (read_count_q == 2'd0) && (out_count == '0);
+
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_out
+    assign tally_valid[lane] = out_count > OUT_CNT_W'(lane);
+    assign tally_data[lane]  = out_mem[out_head+OUT_PTR_W'(lane)];
   end
 
 endmodule

@@ -18,25 +18,27 @@ module usk_labeler
   // ===========================================================================
   // Input events and tallies
   // ===========================================================================
-  logic           event_valid;
-  logic           event_ready;
-  usk_lab_event_t event_data;
-  logic           tally_valid;
-  logic           tally_ready;
-  usk_lab_tally_t tally_data;
-  logic           row_release;
-  logic           input_stalled;
+  logic           [LAB_LANES-1:0] event_valid;
+  logic           [          1:0] event_take;
+  usk_lab_event_t [LAB_LANES-1:0] event_data;
+  logic           [LAB_LANES-1:0] tally_valid;
+  logic           [          1:0] tally_take;
+  usk_lab_tally_t [LAB_LANES-1:0] tally_data;
+  logic                           tally_empty;
+  logic                           row_release;
+  logic                           input_stalled;
 
   usk_label_input u_input (
       .clk        (clk),
       .rst_n      (rst_n),
       .runs       (runs),
       .event_valid(event_valid),
-      .event_ready(event_ready),
+      .event_take (event_take),
       .event_data (event_data),
       .tally_valid(tally_valid),
-      .tally_ready(tally_ready),
+      .tally_take (tally_take),
       .tally_data (tally_data),
+      .tally_empty(tally_empty),
       .row_release(row_release),
       .stalled    (input_stalled)
   );
@@ -44,15 +46,15 @@ module usk_labeler
   // ===========================================================================
   // Run lists and upper-run prefetch
   // ===========================================================================
-  logic                           parity;
-  logic                           upper_start;
-  logic           [  RUN_IDX_W:0] upper_count;
-  logic                           upper_valid;
-  logic                           upper_ready;
-  usk_lab_upper_t                 upper_data;
-  logic                           run_we;
-  logic           [RUN_IDX_W-1:0] run_index;
-  usk_lab_run_t                   run_entry;
+  logic                                          parity;
+  logic                                          upper_start;
+  logic           [  RUN_IDX_W:0]                upper_count;
+  logic           [LAB_LANES-1:0]                upper_valid;
+  logic           [          1:0]                upper_take;
+  usk_lab_upper_t [LAB_LANES-1:0]                upper_data;
+  logic           [LAB_LANES-1:0]                run_we;
+  logic           [LAB_LANES-1:0][RUN_IDX_W-1:0] run_index;
+  usk_lab_run_t   [LAB_LANES-1:0]                run_entry;
 
   usk_label_upper u_upper (
       .clk        (clk),
@@ -70,61 +72,180 @@ module usk_labeler
       .root_rank  (eqt.root_rank),
       .root_poison(eqt.root_poison),
       .root_wait  (eqt.root_wait),
-      .root_busy  (eqt.root_busy),
       .upper_valid(upper_valid),
-      .upper_ready(upper_ready),
+      .upper_take (upper_take),
       .upper_data (upper_data)
+  );
+
+  // ===========================================================================
+  // Upper-run window
+  // ===========================================================================
+  logic            [2:0] slot_valid;
+  usk_lab_upper_t  [2:0] slot_info;
+  usk_lab_star_t   [2:0] slot_star;
+  logic            [1:0] pass_count;
+  usk_lab_merges_t       decision;
+  usk_lab_merges_t       merge_q;
+  logic                  sweeping;
+
+  usk_label_window u_window (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .upper_valid(upper_valid),
+      .upper_take (upper_take),
+      .upper_data (upper_data),
+      .load_enable(sweeping),
+      .link_req   (eqt.link_req),
+      .link_label (eqt.link_label),
+      .link_merged(eqt.link_merged),
+      .link_parent(eqt.link_parent),
+      .link_rank  (eqt.link_rank),
+      .link_poison(eqt.link_poison),
+      .decision   (decision),
+      .merge_q    (merge_q),
+      .pass_count (pass_count),
+      .slot_valid (slot_valid),
+      .slot_info  (slot_info),
+      .slot_star  (slot_star)
   );
 
   // ===========================================================================
   // Sweep
   // ===========================================================================
+  logic                                       go;
+  logic                                       retire_empty;
+  logic                                       end_pending;
+  logic                                       retiring;
+  logic                                       ending;
+  logic                                       cur_first;
+  logic                                       cur_flush;
+  logic           [    ROW_W-1:0]             cur_row;
+  logic           [   SLOT_W-1:0]             cur_slot;
+  logic           [    ROW_W-1:0]             up_row;
+  logic           [   SLOT_W-1:0]             up_slot;
+  logic                                       row_begin;
+  logic           [          2:0]             touch_mark;
+  usk_lab_piece_t [LAB_LANES-1:0]             piece;
+  // Ranks of the linked roots, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [LAB_LANES-1:0][RANK_W-1:0] source_rank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   usk_label_sweep u_sweep (
       .clk         (clk),
       .rst_n       (rst_n),
       .event_valid (event_valid),
-      .event_ready (event_ready),
+      .event_take  (event_take),
       .event_data  (event_data),
-      .tally_valid (tally_valid),
-      .tally_ready (tally_ready),
-      .tally_data  (tally_data),
       .row_release (row_release),
+      .slot_valid  (slot_valid),
+      .slot_info   (slot_info),
+      .slot_star   (slot_star),
+      .pass_count  (pass_count),
+      .decision    (decision),
+      .merge_q     (merge_q),
       .parity      (parity),
       .upper_start (upper_start),
       .upper_count (upper_count),
-      .upper_valid (upper_valid),
-      .upper_ready (upper_ready),
-      .upper_data  (upper_data),
       .run_we      (run_we),
       .run_index   (run_index),
       .run_entry   (run_entry),
-      .link_req    (eqt.link_req),
-      .link_label  (eqt.link_label),
-      .link_merged (eqt.link_merged),
-      .link_parent (eqt.link_parent),
-      .link_rank   (eqt.link_rank),
-      .link_poison (eqt.link_poison),
-      .merge_valid (eqt.merge_valid),
-      .merge_source(eqt.merge_source),
-      .merge_target(eqt.merge_target),
-      .merge_rank  (eqt.merge_rank),
       .merge_stored(eqt.merge_stored),
       .row_done    (eqt.row_done),
       .row_ready   (eqt.row_ready),
-      .flat_active (eqt.flat_active),
+      .alloc_count (eqt.alloc_count),
+      .alloc_label (eqt.alloc_label),
+      .alloc_dry   (eqt.alloc_dry),
+      .alloc_take  (eqt.alloc_take),
+      .go          (go),
+      .retire_empty(retire_empty),
+      .end_pending (end_pending),
+      .sweeping    (sweeping),
+      .retiring    (retiring),
+      .ending      (ending),
+      .cur_first   (cur_first),
+      .cur_flush   (cur_flush),
+      .cur_row     (cur_row),
+      .cur_slot    (cur_slot),
+      .up_row      (up_row),
+      .up_slot     (up_slot),
+      .row_begin   (row_begin),
+      .touch_mark  (touch_mark),
+      .piece_out   (piece),
+      .source_rank (source_rank)
+  );
+
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_merge
+    assign eqt.merge_valid[lane]  = merge_q[lane].valid;
+    assign eqt.merge_source[lane] = merge_q[lane].source;
+    assign eqt.merge_target[lane] = merge_q[lane].target;
+    assign eqt.merge_rank[lane]   = merge_q[lane].rank;
+  end
+
+  // ===========================================================================
+  // Retirement of upper runs
+  // ===========================================================================
+  logic            [LAB_LANES-1:0]              add_valid;
+  usk_lab_retire_t [LAB_LANES-1:0]              add_run;
+  usk_lab_tally_t  [LAB_LANES-1:0]              add_tally;
+  logic            [LAB_LANES-1:0]              close_valid;
+  logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label;
+
+  usk_label_retire u_retire (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .go         (go),
+      .row_begin  (row_begin),
+      .retiring   (retiring),
+      .cur_first  (cur_first),
+      .cur_flush  (cur_flush),
+      .flat_active(eqt.flat_active),
+      .pass_count (pass_count),
+      .slot_info  (slot_info),
+      .touch_mark (touch_mark),
+      .tally_valid(tally_valid),
+      .tally_take (tally_take),
+      .tally_data (tally_data),
+      .tally_empty(tally_empty),
+      .add_valid  (add_valid),
+      .add_run    (add_run),
+      .add_tally  (add_tally),
+      .close_valid(close_valid),
+      .close_label(close_label),
+      .empty      (retire_empty)
+  );
+
+  // ===========================================================================
+  // Feature operations, frame ends and errors
+  // ===========================================================================
+  usk_label_ops u_ops (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .piece_in    (piece),
+      .cur_row     (cur_row),
+      .cur_slot    (cur_slot),
+      .add_valid   (add_valid),
+      .add_run     (add_run),
+      .add_tally   (add_tally),
+      .close_valid (close_valid),
+      .close_label (close_label),
+      .up_row      (up_row),
+      .up_slot     (up_slot),
       .flat_valid  (eqt.flat_valid),
       .flat_ready  (eqt.flat_ready),
       .flat_winner (eqt.flat_winner),
       .flat_loser  (eqt.flat_loser),
       .flat_poison (eqt.flat_poison),
-      .alloc_valid (eqt.alloc_valid),
-      .alloc_label (eqt.alloc_label),
-      .alloc_take  (eqt.alloc_take),
-      .ecc_double  (eqt.ecc_double),
+      .row_begin   (row_begin),
+      .row_event   (event_data[0]),
+      .ending      (ending),
+      .end_pending (end_pending),
+      .go          (go),
       .featop_valid(featop.valid),
       .featop_ready(featop.ready),
       .featop_data (featop.data),
       .slot_info   (slots.info),
+      .ecc_double  (eqt.ecc_double),
       .err_valid   (err.valid),
       .err_data    (err.err)
   );

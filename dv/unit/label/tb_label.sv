@@ -653,8 +653,8 @@ module tb_label;
     if (rst_n) begin
       state_cycles[u_labeler.u_sweep.state]++;
       if (u_labeler.u_sweep.state == 1) begin
-        if (!u_labeler.u_sweep.event_valid) state_cycles[6]++;
-        else if (!u_labeler.u_sweep.do_piece && !u_labeler.u_sweep.do_pass && !u_labeler.u_sweep.do_pop)
+        if (!u_labeler.u_sweep.event_valid[0]) state_cycles[6]++;
+        else if (u_labeler.u_sweep.event_take == 0 && u_labeler.u_sweep.pass_count == 0)
           state_cycles[7]++;
       end
     end
@@ -668,8 +668,8 @@ module tb_label;
   int row_passes;
   always @(posedge clk) begin
     row_cycle++;
-    if (rst_n && u_labeler.u_sweep.do_piece) row_pieces++;
-    if (rst_n && u_labeler.u_sweep.do_pass) row_passes++;
+    if (rst_n) row_pieces += $countones(u_labeler.u_sweep.lane_done);
+    if (rst_n) row_passes += int'(u_labeler.u_sweep.pass_count);
     if (rst_n && u_labeler.u_sweep.row_begin) row_sweep_start = row_cycle;
     if (rst_n && u_labeler.u_sweep.row_finish && test_sel == 3) begin
       $display("row %0d: cycles %0d pieces %0d passes %0d", u_labeler.u_sweep.cur_row,

@@ -1,0 +1,198 @@
+// =============================================================================
+// usk_label_window.sv : upper runs between prefetch and sweep, link lookups
+// =============================================================================
+
+module usk_label_window
+  import usk_pkg::*;
+  import usk_label_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    // Upper runs from the prefetch
+    input  logic            [LAB_LANES-1:0]              upper_valid,
+    output logic            [          1:0]              upper_take,
+    input  usk_lab_upper_t  [LAB_LANES-1:0]              upper_data,
+    input  logic                                         load_enable,
+    // Link lookups, answered two cycles after the request
+    output logic            [LAB_LANES-1:0]              link_req,
+    output logic            [LAB_LANES-1:0][LABEL_W-1:0] link_label,
+    input  logic            [LAB_LANES-1:0]              link_merged,
+    input  logic            [LAB_LANES-1:0][LABEL_W-1:0] link_parent,
+    input  logic            [LAB_LANES-1:0][ RANK_W-1:0] link_rank,
+    input  logic            [LAB_LANES-1:0]              link_poison,
+    // Merges decided in this cycle and merges being written to the table
+    input  usk_lab_merges_t                              decision,
+    input  usk_lab_merges_t                              merge_q,
+    // Upper runs that leave the head this cycle
+    input  logic            [          1:0]              pass_count,
+    // Head of the window: answered runs with their live roots
+    output logic            [          2:0]              slot_valid,
+    output usk_lab_upper_t  [          2:0]              slot_info,
+    output usk_lab_star_t   [          2:0]              slot_star
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  // Three answered runs, two at each age of their lookup, and two loading
+  localparam int unsigned DEPTH = 12;
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned WINDOW = 3;
+
+  typedef struct packed {
+    usk_lab_upper_t info;
+    usk_lab_star_t  star;
+    logic [1:0]     age;
+    logic           lane;
+  } entry_t;
+
+  // ===========================================================================
+  // Loading and link requests
+  // ===========================================================================
+  // Loads depend only on registered state, so the sweep's decision never
+  // reaches a link request
+  entry_t [DEPTH-1:0] entry;
+  entry_t [DEPTH-1:0] held;
+  logic   [CNT_W-1:0] count;
+  logic   [      1:0] load_count;
+
+  always_comb begin
+    load_count = 2'd0;
+    if (load_enable && (count <= CNT_W'(DEPTH - 2))) begin
+      load_count = 2'(upper_valid[0]) + 2'(upper_valid[1]);
+    end
+  end
+
+  assign upper_take = load_count;
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      link_req[lane]   = (load_count > 2'(lane)) && (upper_data[lane].root != NO_LABEL);
+      link_label[lane] = upper_data[lane].root;
+    end
+  end
+
+  // ===========================================================================
+  // Link answers
+  // ===========================================================================
+  // An answer misses the merges written in its request cycle and the
+  // decisions of that cycle and the next, so all three are replayed on it
+  usk_lab_star_t   [LAB_LANES-1:0] ask_base;
+  logic            [LAB_LANES-1:0] ask_asked;
+  usk_lab_merges_t                 ask_miss_a;
+  usk_lab_merges_t                 ask_miss_b;
+  usk_lab_star_t   [LAB_LANES-1:0] answer_base;
+  logic            [LAB_LANES-1:0] answer_asked;
+  usk_lab_merges_t                 answer_miss_a;
+  usk_lab_merges_t                 answer_miss_b;
+  usk_lab_merges_t                 answer_miss_c;
+  usk_lab_star_t   [LAB_LANES-1:0] answer_now;
+  logic            [LAB_LANES-1:0] answer_poison;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      ask_base[lane]     <= '{upper_data[lane].root, upper_data[lane].rank};
+      ask_asked[lane]    <= link_req[lane];
+      answer_base[lane]  <= ask_base[lane];
+      answer_asked[lane] <= ask_asked[lane];
+    end
+    ask_miss_a    <= merge_q;
+    ask_miss_b    <= decision;
+    answer_miss_a <= ask_miss_a;
+    answer_miss_b <= ask_miss_b;
+    answer_miss_c <= decision;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      usk_lab_star_t base;
+      base = answer_base[lane];
+      if (answer_asked[lane] && link_merged[lane]) base = '{link_parent[lane], link_rank[lane]};
+      answer_now[lane] =
+          lab_follow(lab_follow(lab_follow(base, answer_miss_a), answer_miss_b), answer_miss_c);
+      answer_poison[lane] = answer_asked[lane] && link_poison[lane];
+    end
+  end  // ===========================================================================
+  // Entries
+  // ===========================================================================
+  // The merges decided in a cycle reach the roots at the start of the next
+  // one, from merge_q, which keeps the decision off the entry registers
+  entry_t [DEPTH-1:0] current;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      current[index]      = entry[index];
+      current[index].star = lab_follow(entry[index].star, merge_q);
+    end
+  end
+
+  // Each clock the entries move down by the passed count, and an entry two
+  // cycles after its request takes its answer. An uncorrectable link drops
+  // the upper run from the sweep.
+  entry_t [DEPTH-1:0] entry_next;
+  logic   [CNT_W-1:0] count_next;
+  logic   [CNT_W-1:0] kept;
+
+  assign kept       = count - CNT_W'(pass_count);
+  assign count_next = kept + CNT_W'(load_count);
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      entry_t moved;
+      moved = current[index];
+      if (pass_count == 2'd1) moved = current[(index+1)%DEPTH];
+      if (pass_count == 2'd2) moved = current[(index+2)%DEPTH];
+      entry_next[index] = moved;
+      if (moved.age == 2'd2) begin
+        entry_next[index].star = answer_now[moved.lane];
+        entry_next[index].age  = 2'd3;
+        if (answer_poison[moved.lane]) begin
+          entry_next[index].info.root   = NO_LABEL;
+          entry_next[index].info.poison = 1'b1;
+          entry_next[index].star        = '0;
+        end
+      end else begin
+        if (moved.age != 2'd3) entry_next[index].age = moved.age + 2'd1;
+      end
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if ((load_count > 2'(lane)) && (CNT_W'(index) == kept + CNT_W'(lane))) begin
+          entry_next[index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+        end
+      end
+    end
+  end
+
+  logic [DEPTH-1:0][1:0] age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+      age   <= '0;
+    end else begin
+      count <= count_next;
+      for (int index = 0; index < DEPTH; index++) age[index] <= entry_next[index].age;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < DEPTH; index++) begin
+      held[index].info <= entry_next[index].info;
+      held[index].star <= entry_next[index].star;
+      held[index].lane <= entry_next[index].lane;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      entry[index]     = held[index];
+      entry[index].age = age[index];
+    end
+  end
+
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot
+    assign slot_valid[slot] = (count > CNT_W'(slot)) && (entry[slot].age == 2'd3);
+    assign slot_info[slot]  = entry[slot].info;
+    assign slot_star[slot]  = current[slot].star;
+  end
+
+endmodule
