@@ -6,21 +6,25 @@ module usk_label_input
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-           usk_run_if.dst                  runs,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+           usk_run_if.dst                             runs,
     // Events to the sweep, one run or piece each, oldest in lane 0
-    output logic           [LAB_LANES-1:0] event_valid,
-    input  logic           [          1:0] event_take,
-    output usk_lab_event_t [LAB_LANES-1:0] event_data,
+    output logic           [LAB_LANES-1:0]            event_valid,
+    input  logic           [          1:0]            event_take,
+    output usk_lab_event_t [LAB_LANES-1:0]            event_data,
+    // Pieces that can reach the two head lanes next cycle, and which do
+    output logic           [          5:0][COL_W-1:0] ahead_start,
+    output logic           [          5:0][COL_W-1:0] ahead_end,
+    output logic           [LAB_LANES-1:0][      5:0] ahead_pick,
     // Tallies in upper-run order, oldest in lane 0
-    output logic           [LAB_LANES-1:0] tally_valid,
-    input  logic           [          1:0] tally_take,
-    output usk_lab_tally_t [LAB_LANES-1:0] tally_data,
-    output logic                           tally_empty,
+    output logic           [LAB_LANES-1:0]            tally_valid,
+    input  logic           [          1:0]            tally_take,
+    output usk_lab_tally_t [LAB_LANES-1:0]            tally_data,
+    output logic                                      tally_empty,
     // Input stays closed after a row end until the sweep starts the next row
-    input  logic                           row_release,
-    output logic                           stalled
+    input  logic                                      row_release,
+    output logic                                      stalled
 );
 
   // ===========================================================================
@@ -130,6 +134,37 @@ module usk_label_input
   for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_event
     assign event_valid[lane] = event_count > EVENT_CNT_W'(lane);
     assign event_data[lane]  = event_mem[lane];
+  end
+
+  // ===========================================================================
+  // Head lanes of the next cycle
+  // ===========================================================================
+  // The sweep compares the next head pieces with its window a cycle ahead.
+  // The picks repeat the shift above for the two head entries.
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      ahead_start[index] = event_mem[index].piece.x_start;
+      ahead_end[index]   = event_mem[index].piece.x_end;
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      ahead_start[4+lane] = push_event[lane].piece.x_start;
+      ahead_end[4+lane]   = push_event[lane].piece.x_end;
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      ahead_pick[lane] = '0;
+      if (accept && (EVENT_CNT_W'(lane) == event_kept)) begin
+        ahead_pick[lane][4] = 1'b1;
+      end else if (accept && (push_count == 2'd2) &&
+                   (EVENT_CNT_W'(lane) == event_kept + EVENT_CNT_W'(1))) begin
+        ahead_pick[lane][5] = 1'b1;
+      end else if (event_take == 2'd1) begin
+        ahead_pick[lane][lane+1] = 1'b1;
+      end else if (event_take == 2'd2) begin
+        ahead_pick[lane][lane+2] = 1'b1;
+      end else begin
+        ahead_pick[lane][lane] = 1'b1;
+      end
+    end
   end
 
   // ===========================================================================

@@ -12,11 +12,16 @@ module usk_label_sweep
     input  logic            [LAB_LANES-1:0]                event_valid,
     output logic            [          1:0]                event_take,
     input  usk_lab_event_t  [LAB_LANES-1:0]                event_data,
+    input  logic            [          5:0][    COL_W-1:0] event_ahead_start,
+    input  logic            [          5:0][    COL_W-1:0] event_ahead_end,
+    input  logic            [LAB_LANES-1:0][          5:0] event_ahead_pick,
     output logic                                           row_release,
     // Upper-run window
     input  logic            [          2:0]                slot_valid,
     input  usk_lab_upper_t  [          2:0]                slot_info,
     input  usk_lab_star_t   [          2:0]                slot_star,
+    input  logic            [          4:0][    COL_W-1:0] slot_ahead_start,
+    input  logic            [          4:0][    COL_W-1:0] slot_ahead_end,
     output logic            [          1:0]                pass_count,
     output usk_lab_merges_t                                decision,
     output usk_lab_merges_t                                merge_q,
@@ -133,53 +138,93 @@ module usk_label_sweep
   state_e                      state;
   logic          [RUN_IDX_W:0] run_count;
   logic          [RUN_IDX_W:0] passed;
-  logic          [RUN_IDX_W:0] upper_left;
   usk_lab_star_t               v;
   logic                        v_poison;
   logic          [  COL_W-1:0] run_start;
   logic                        piece_taken;
+  logic                        row_finish;
+  logic                        do_row_end;
   logic          [  COL_W-1:0] scan_seen;
   logic          [ LABELS-1:0] stored;
   logic          [        1:0] take_q;
   logic          [        1:0] take_now;
 
-  assign upper_left = upper_count - passed;
-  assign sweeping   = state == ST_SWEEP;
-  assign retiring   = state == ST_RETIRE;
-  assign ending     = state == ST_END;
+  assign sweeping = state == ST_SWEEP;
+  assign retiring = state == ST_RETIRE;
+  assign ending   = state == ST_END;
 
   // ===========================================================================
   // Geometry of both lanes against the window
   // ===========================================================================
-  usk_run_t [LAB_LANES-1:0]             piece;
-  logic     [LAB_LANES-1:0][WINDOW-1:0] left;
-  logic     [LAB_LANES-1:0][WINDOW-1:0] right;
-  logic     [LAB_LANES-1:0][WINDOW-1:0] covers;
-  logic     [LAB_LANES-1:0][WINDOW-1:0] beyond;
-  logic     [   WINDOW-1:0]             exists;
-  logic     [   WINDOW-1:0]             live;
-  logic     [   WINDOW-1:0]             scan_ok;
+  // Compares are made a cycle early for every piece and entry that can reach
+  // a lane or a slot, and the shifts of this cycle pick the registered
+  // results. This keeps the compares out of the loop through the step plan
+  // and the queue shifts.
+  localparam int unsigned AHEAD_EVENTS = 6;
+  localparam int unsigned AHEAD_SLOTS = WINDOW + 2;
+  localparam int unsigned SCAN_CANDS = 3;
+  localparam int unsigned LEFT_FLAGS = WINDOW + 4;
+
+  usk_run_t [   LAB_LANES-1:0]                  piece;
+  logic     [   LAB_LANES-1:0][     WINDOW-1:0] left;
+  logic     [   LAB_LANES-1:0][     WINDOW-1:0] right;
+  logic     [   LAB_LANES-1:0][     WINDOW-1:0] covers;
+  logic     [   LAB_LANES-1:0][     WINDOW-1:0] beyond;
+  logic     [      WINDOW-1:0]                  exists;
+  logic     [             3:0]                  left_equal;
+  logic     [      WINDOW-1:0]                  live;
+  logic     [      WINDOW-1:0]                  scan_ok;
+  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_left;
+  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_right;
+  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_covers;
+  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_beyond;
+  logic     [ AHEAD_SLOTS-1:0][ SCAN_CANDS-1:0] pair_scan;
+  logic     [  SCAN_CANDS-1:0][      COL_W-1:0] scan_cand;
+  logic     [  LEFT_FLAGS-1:0]                  base_above;
+  logic     [  LEFT_FLAGS-1:0]                  base_equal;
+  logic     [     RUN_IDX_W:0]                  left_base;
 
   always_comb begin
-    for (int lane = 0; lane < LAB_LANES; lane++) begin
+    for (int lane = 0; lane < LAB_LANES; lane++) piece[lane] = event_data[lane].piece;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      live[slot] = slot_info[slot].root != NO_LABEL;
+    end
+  end
+
+  // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1
+  always_comb begin
+    scan_cand[0] = scan_seen;
+    scan_cand[1] = event_data[0].scan_col;
+    scan_cand[2] = event_data[1].scan_col;
+    for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
       logic [COL_W:0] start_m1;
       logic [COL_W:0] end_p1;
-      piece[lane] = event_data[lane].piece;
-      start_m1    = {1'b0, piece[lane].x_start} - (COL_W + 1)'(1);
-      end_p1      = {1'b0, piece[lane].x_end} + (COL_W + 1)'(1);
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1
-        left[lane][slot] = (piece[lane].x_start != '0) &&
-            ({1'b0, slot_info[slot].x_end} < start_m1);
-        right[lane][slot] = {1'b0, slot_info[slot].x_start} > end_p1;
-        covers[lane][slot] = slot_info[slot].x_end <= piece[lane].x_end;
-        beyond[lane][slot] = slot_info[slot].x_end >= piece[lane].x_end;
+      start_m1 = {1'b0, event_ahead_start[event_index]} - (COL_W + 1)'(1);
+      end_p1   = {1'b0, event_ahead_end[event_index]} + (COL_W + 1)'(1);
+      for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
+        pair_left[event_index][entry] = (event_ahead_start[event_index] != '0) &&
+            ({1'b0, slot_ahead_end[entry]} < start_m1);
+        pair_right[event_index][entry] = {1'b0, slot_ahead_start[entry]} > end_p1;
+        pair_covers[event_index][entry] = slot_ahead_end[entry] <= event_ahead_end[event_index];
+        pair_beyond[event_index][entry] = slot_ahead_end[entry] >= event_ahead_end[event_index];
       end
     end
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      exists[slot]  = upper_left > (RUN_IDX_W + 1)'(slot);
-      live[slot]    = slot_info[slot].root != NO_LABEL;
-      scan_ok[slot] = ({1'b0, slot_info[slot].x_end} + (COL_W + 1)'(1)) <= {1'b0, scan_seen};
+    for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
+      for (int cand = 0; cand < SCAN_CANDS; cand++) begin
+        pair_scan[entry][cand] =
+            ({1'b0, slot_ahead_end[entry]} + (COL_W + 1)'(1)) <= {1'b0, scan_cand[cand]};
+      end
+    end
+  end
+
+  // Upper runs left in the row, against each count that can pass this cycle
+  always_comb begin
+    logic [RUN_IDX_W:0] count_next;
+    count_next = row_finish ? run_count : upper_count;
+    left_base  = count_next - (row_begin ? '0 : passed);
+    for (int flag = 0; flag < LEFT_FLAGS; flag++) begin
+      base_above[flag] = left_base > (RUN_IDX_W + 1)'(flag);
+      base_equal[flag] = left_base == (RUN_IDX_W + 1)'(flag);
     end
   end
 
@@ -280,7 +325,7 @@ module usk_label_sweep
         end
       end
     end
-    pop0 = event_valid[0] && done0 && (!lane0_end || (upper_left == (RUN_IDX_W + 1)'(pass0)));
+    pop0 = event_valid[0] && done0 && (!lane0_end || left_equal[pass0]);
     group_a = walk0.group;
     need0 = lane0_piece && done0 && !group_a;
     got0 = need0 && (avail != 5'd0);
@@ -340,7 +385,7 @@ module usk_label_sweep
       done1    = 1'b0;
       pass1    = pass0;
     end
-    pop1       = lane1_go && done1 && (!lane1_end || (upper_left == (RUN_IDX_W + 1)'(pass1)));
+    pop1       = lane1_go && done1 && (!lane1_end || left_equal[pass1]);
     taken_next = 1'b0;
     if (lane1_go && lane1_piece && done1 && !pop1) taken_next = 1'b1;
     else if (!pop0 && lane0_piece && done0) taken_next = 1'b1;
@@ -370,6 +415,81 @@ module usk_label_sweep
   assign event_take = takes;
   assign pass_count = passes_total;
   assign touch_mark = touch0 | touch1;
+
+  // ===========================================================================
+  // Compare results for the next cycle
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        logic [AHEAD_SLOTS-1:0] pick_left;
+        logic [AHEAD_SLOTS-1:0] pick_right;
+        logic [AHEAD_SLOTS-1:0] pick_covers;
+        logic [AHEAD_SLOTS-1:0] pick_beyond;
+        pick_left   = '0;
+        pick_right  = '0;
+        pick_covers = '0;
+        pick_beyond = '0;
+        for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
+          if (event_ahead_pick[lane][event_index]) begin
+            pick_left   = pick_left | pair_left[event_index];
+            pick_right  = pick_right | pair_right[event_index];
+            pick_covers = pick_covers | pair_covers[event_index];
+            pick_beyond = pick_beyond | pair_beyond[event_index];
+          end
+        end
+        case (passes_total)
+          2'd1: begin
+            left[lane][slot]   <= pick_left[slot+1];
+            right[lane][slot]  <= pick_right[slot+1];
+            covers[lane][slot] <= pick_covers[slot+1];
+            beyond[lane][slot] <= pick_beyond[slot+1];
+          end
+          2'd2: begin
+            left[lane][slot]   <= pick_left[slot+2];
+            right[lane][slot]  <= pick_right[slot+2];
+            covers[lane][slot] <= pick_covers[slot+2];
+            beyond[lane][slot] <= pick_beyond[slot+2];
+          end
+          default: begin
+            left[lane][slot]   <= pick_left[slot];
+            right[lane][slot]  <= pick_right[slot];
+            covers[lane][slot] <= pick_covers[slot];
+            beyond[lane][slot] <= pick_beyond[slot];
+          end
+        endcase
+      end
+    end
+  end
+
+  // The scan column that a taken marker brings in is picked as it is stored
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exists     <= '0;
+      left_equal <= 4'b0001;
+      scan_ok    <= '0;
+    end else begin
+      logic [1:0] scan_pick;
+      scan_pick = 2'd0;
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if ((takes > 2'(lane)) && event_data[lane].has_marker &&
+            (event_data[lane].scan_col > scan_seen)) begin
+          scan_pick = 2'(lane + 1);
+        end
+      end
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        exists[slot] <= base_above[slot+int'(passes_total)];
+        case (passes_total)
+          2'd1:    scan_ok[slot] <= !row_begin && pair_scan[slot+1][scan_pick];
+          2'd2:    scan_ok[slot] <= !row_begin && pair_scan[slot+2][scan_pick];
+          default: scan_ok[slot] <= !row_begin && pair_scan[slot][scan_pick];
+        endcase
+      end
+      for (int flag = 0; flag < 4; flag++) begin
+        left_equal[flag] <= base_equal[flag+int'(passes_total)];
+      end
+    end
+  end
 
   // ===========================================================================
   // Merge decision
@@ -580,9 +700,6 @@ module usk_label_sweep
   // ===========================================================================
   // Row sequencing
   // ===========================================================================
-  logic do_row_end;
-  logic row_finish;
-
   always_comb begin
     do_row_end = 1'b0;
     for (int lane = 0; lane < LAB_LANES; lane++) begin

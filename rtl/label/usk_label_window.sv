@@ -28,7 +28,10 @@ module usk_label_window
     // Head of the window: answered runs with their live roots
     output logic            [          2:0]              slot_valid,
     output usk_lab_upper_t  [          2:0]              slot_info,
-    output usk_lab_star_t   [          2:0]              slot_star
+    output usk_lab_star_t   [          2:0]              slot_star,
+    // Entries that can reach the three slots next cycle
+    output logic            [          4:0][  COL_W-1:0] ahead_start,
+    output logic            [          4:0][  COL_W-1:0] ahead_end
 );
 
   // ===========================================================================
@@ -193,6 +196,11 @@ module usk_label_window
     assign slot_valid[slot] = (count > CNT_W'(slot)) && (entry[slot].age == 2'd3);
     assign slot_info[slot]  = entry[slot].info;
     assign slot_star[slot]  = current[slot].star;
+  end
+
+  for (genvar index = 0; index < 5; index++) begin : g_ahead
+    assign ahead_start[index] = held[index].info.x_start;
+    assign ahead_end[index]   = held[index].info.x_end;
   end
 
 endmodule

@@ -18,15 +18,18 @@ module usk_labeler
   // ===========================================================================
   // Input events and tallies
   // ===========================================================================
-  logic           [LAB_LANES-1:0] event_valid;
-  logic           [          1:0] event_take;
-  usk_lab_event_t [LAB_LANES-1:0] event_data;
-  logic           [LAB_LANES-1:0] tally_valid;
-  logic           [          1:0] tally_take;
-  usk_lab_tally_t [LAB_LANES-1:0] tally_data;
-  logic                           tally_empty;
-  logic                           row_release;
-  logic                           input_stalled;
+  logic           [LAB_LANES-1:0]            event_valid;
+  logic           [          1:0]            event_take;
+  usk_lab_event_t [LAB_LANES-1:0]            event_data;
+  logic           [          5:0][COL_W-1:0] event_ahead_start;
+  logic           [          5:0][COL_W-1:0] event_ahead_end;
+  logic           [LAB_LANES-1:0][      5:0] event_ahead_pick;
+  logic           [LAB_LANES-1:0]            tally_valid;
+  logic           [          1:0]            tally_take;
+  usk_lab_tally_t [LAB_LANES-1:0]            tally_data;
+  logic                                      tally_empty;
+  logic                                      row_release;
+  logic                                      input_stalled;
 
   usk_label_input u_input (
       .clk        (clk),
@@ -35,6 +38,9 @@ module usk_labeler
       .event_valid(event_valid),
       .event_take (event_take),
       .event_data (event_data),
+      .ahead_start(event_ahead_start),
+      .ahead_end  (event_ahead_end),
+      .ahead_pick (event_ahead_pick),
       .tally_valid(tally_valid),
       .tally_take (tally_take),
       .tally_data (tally_data),
@@ -80,13 +86,15 @@ module usk_labeler
   // ===========================================================================
   // Upper-run window
   // ===========================================================================
-  logic            [2:0] slot_valid;
-  usk_lab_upper_t  [2:0] slot_info;
-  usk_lab_star_t   [2:0] slot_star;
-  logic            [1:0] pass_count;
-  usk_lab_merges_t       decision;
-  usk_lab_merges_t       merge_q;
-  logic                  sweeping;
+  logic            [2:0]            slot_valid;
+  usk_lab_upper_t  [2:0]            slot_info;
+  usk_lab_star_t   [2:0]            slot_star;
+  logic            [4:0][COL_W-1:0] slot_ahead_start;
+  logic            [4:0][COL_W-1:0] slot_ahead_end;
+  logic            [1:0]            pass_count;
+  usk_lab_merges_t                  decision;
+  usk_lab_merges_t                  merge_q;
+  logic                             sweeping;
 
   usk_label_window u_window (
       .clk        (clk),
@@ -106,7 +114,9 @@ module usk_labeler
       .pass_count (pass_count),
       .slot_valid (slot_valid),
       .slot_info  (slot_info),
-      .slot_star  (slot_star)
+      .slot_star  (slot_star),
+      .ahead_start(slot_ahead_start),
+      .ahead_end  (slot_ahead_end)
   );
 
   // ===========================================================================
@@ -132,47 +142,52 @@ module usk_labeler
   /* verilator lint_on UNUSEDSIGNAL */
 
   usk_label_sweep u_sweep (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_valid (event_valid),
-      .event_take  (event_take),
-      .event_data  (event_data),
-      .row_release (row_release),
-      .slot_valid  (slot_valid),
-      .slot_info   (slot_info),
-      .slot_star   (slot_star),
-      .pass_count  (pass_count),
-      .decision    (decision),
-      .merge_q     (merge_q),
-      .parity      (parity),
-      .upper_start (upper_start),
-      .upper_count (upper_count),
-      .run_we      (run_we),
-      .run_index   (run_index),
-      .run_entry   (run_entry),
-      .merge_stored(eqt.merge_stored),
-      .row_done    (eqt.row_done),
-      .row_ready   (eqt.row_ready),
-      .alloc_count (eqt.alloc_count),
-      .alloc_label (eqt.alloc_label),
-      .alloc_dry   (eqt.alloc_dry),
-      .alloc_take  (eqt.alloc_take),
-      .go          (go),
-      .retire_empty(retire_empty),
-      .end_pending (end_pending),
-      .sweeping    (sweeping),
-      .retiring    (retiring),
-      .ending      (ending),
-      .cur_first   (cur_first),
-      .cur_flush   (cur_flush),
-      .cur_row     (cur_row),
-      .cur_slot    (cur_slot),
-      .up_row      (up_row),
-      .up_slot     (up_slot),
-      .row_begin   (row_begin),
-      .touch_mark  (touch_mark),
-      .piece_out   (piece),
-      .source_rank (source_rank)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .event_valid      (event_valid),
+      .event_take       (event_take),
+      .event_data       (event_data),
+      .event_ahead_start(event_ahead_start),
+      .event_ahead_end  (event_ahead_end),
+      .event_ahead_pick (event_ahead_pick),
+      .row_release      (row_release),
+      .slot_valid       (slot_valid),
+      .slot_info        (slot_info),
+      .slot_star        (slot_star),
+      .slot_ahead_start (slot_ahead_start),
+      .slot_ahead_end   (slot_ahead_end),
+      .pass_count       (pass_count),
+      .decision         (decision),
+      .merge_q          (merge_q),
+      .parity           (parity),
+      .upper_start      (upper_start),
+      .upper_count      (upper_count),
+      .run_we           (run_we),
+      .run_index        (run_index),
+      .run_entry        (run_entry),
+      .merge_stored     (eqt.merge_stored),
+      .row_done         (eqt.row_done),
+      .row_ready        (eqt.row_ready),
+      .alloc_count      (eqt.alloc_count),
+      .alloc_label      (eqt.alloc_label),
+      .alloc_dry        (eqt.alloc_dry),
+      .alloc_take       (eqt.alloc_take),
+      .go               (go),
+      .retire_empty     (retire_empty),
+      .end_pending      (end_pending),
+      .sweeping         (sweeping),
+      .retiring         (retiring),
+      .ending           (ending),
+      .cur_first        (cur_first),
+      .cur_flush        (cur_flush),
+      .cur_row          (cur_row),
+      .cur_slot         (cur_slot),
+      .up_row           (up_row),
+      .up_slot          (up_slot),
+      .row_begin        (row_begin),
+      .touch_mark       (touch_mark),
+      .piece_out        (piece),
+      .source_rank      (source_rank)
   );
 
   for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_merge
