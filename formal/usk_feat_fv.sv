@@ -9,7 +9,10 @@ module usk_feat_fv
     input logic        rst_n,
     input logic        op_valid,
     input usk_featop_t op,
-    input logic        rec_ready
+    input logic        rec_ready,
+    input logic        run_ready,
+    input logic        link_ready,
+    input logic        limg_done_ready
 );
 
   // Reset in the first cycle
@@ -44,11 +47,24 @@ module usk_feat_fv
       .clk  (clk),
       .rst_n(rst_n)
   );
+  usk_limg_if limg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign featop.valid = op_valid;
   assign featop.data  = op;
   assign rec.ready    = rec_ready;
   assign free.ready   = 1'b1;
+
+  // The label image unit takes runs, links and remap entries when it likes
+  assign limg.run_ready  = run_ready;
+  assign limg.link_ready = link_ready;
+  assign limg.done_ready = limg_done_ready;
 
   // Every slot busy with an unfiltered context
   always_comb begin
@@ -213,6 +229,8 @@ module usk_feat_fv
       .rst_n     (rst_n),
       .featop    (featop),
       .done      (done),
+      .slots     (slots),
+      .limg      (limg),
       .inject    ('0),
       .ecc_corr  (ecc_corr),
       .ecc_uncorr(ecc_uncorr)
@@ -227,6 +245,8 @@ module usk_feat_fv
       .slots     (slots),
       .rec       (rec),
       .free      (free),
+      .limg      (limg),
+      .err       (err),
       .hist_valid(1'b0),
       .hist_ready(hist_ready),
       .hist_entry('0)

@@ -20,13 +20,13 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
     .bank_rd_en     (bank_rd_en),
     .bank_write     (bank_write),
     .lane_read      (issue_valid & issue_read),
-    .issue_ctl      ({issue_op[1].ctl, issue_op[0].ctl}),
+    .issue_label    (issue_label),
     .p1_valid       (p1_valid),
     .p1_ctl         ({p1_op[1].ctl, p1_op[0].ctl}),
     .p2_valid       (p2_valid),
     .p2_ctl         ({p2_op[1].ctl, p2_op[0].ctl}),
     .p3_valid       (p3_valid),
-    .p3_ctl         ({p3_op[1].ctl, p3_op[0].ctl}),
+    .p3_ctl         (p3_ctl),
     .p3_select      (p3_select),
     .mid_valid      (mid_valid),
     .mid_ctl        (mid_ctl),
@@ -37,7 +37,15 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
     .done_push_ready(u_retire.done_push_ready),
     .link_push      (link_push),
     .link_push_ready(u_retire.link_push_ready),
-    .rob_free       (rob_free)
+    .rob_free       (rob_free),
+    .queue_count    (queue_count),
+    .read_ptr       (u_sched.read_ptr),
+    .entries        (u_sched.entries),
+    .head_ctl       (u_sched.head),
+    .head_match     (u_sched.match),
+    .head_ready     (u_sched.ready),
+    .value_ready    (u_sched.value_ready),
+    .p1_op          (p1_op)
 );
 
 bind usk_completion usk_completion_chk #(

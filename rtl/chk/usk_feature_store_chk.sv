@@ -6,41 +6,49 @@ module usk_feature_store_chk
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           featop_valid,
-    input logic                                           featop_ready,
-    input usk_featop_t                                    featop_data,
-    input logic                                           done_valid,
-    input logic                                           done_ready,
-    input usk_done_t                                      done_data,
-    input logic          [          1:0]                  run_valid,
-    input logic                                           run_ready,
-    input usk_limg_run_t [          1:0]                  run_data,
-    input logic          [          1:0]                  link_valid,
-    input logic                                           link_ready,
-    input usk_remap_t    [          1:0]                  link_data,
-    input logic          [    BANKS-1:0]                  bank_rd_en,
-    input logic          [    BANKS-1:0]                  bank_write,
-    input logic          [LANES_UPD-1:0]                  lane_read,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  issue_ctl,
-    input logic          [LANES_UPD-1:0]                  p1_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p1_ctl,
-    input logic          [LANES_UPD-1:0]                  p2_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p2_ctl,
-    input logic          [LANES_UPD-1:0]                  p3_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  p3_ctl,
-    input logic          [LANES_UPD-1:0][SOURCES_FWD-1:0] p3_select,
-    input logic          [LANES_UPD-1:0]                  mid_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  mid_ctl,
-    input logic          [LANES_UPD-1:0]                  out_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                  out_ctl,
-    input logic          [LANES_UPD-1:0]                  wr_en,
-    input logic                                           done_push,
-    input logic                                           done_push_ready,
-    input logic                                           link_push,
-    input logic                                           link_push_ready,
-    input logic          [      ROB_W:0]                  rob_free
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             featop_valid,
+    input logic                                             featop_ready,
+    input usk_featop_t                                      featop_data,
+    input logic                                             done_valid,
+    input logic                                             done_ready,
+    input usk_done_t                                        done_data,
+    input logic          [          1:0]                    run_valid,
+    input logic                                             run_ready,
+    input usk_limg_run_t [          1:0]                    run_data,
+    input logic          [          1:0]                    link_valid,
+    input logic                                             link_ready,
+    input usk_remap_t    [          1:0]                    link_data,
+    input logic          [    BANKS-1:0]                    bank_rd_en,
+    input logic          [    BANKS-1:0]                    bank_write,
+    input logic          [LANES_UPD-1:0]                    lane_read,
+    input logic          [LANES_UPD-1:0][      LABEL_W-1:0] issue_label,
+    input logic          [LANES_UPD-1:0]                    p1_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p1_ctl,
+    input logic          [LANES_UPD-1:0]                    p2_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p2_ctl,
+    input logic          [LANES_UPD-1:0]                    p3_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p3_ctl,
+    input logic          [LANES_UPD-1:0][  SOURCES_FWD-1:0] p3_select,
+    input logic          [LANES_UPD-1:0]                    mid_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                    mid_ctl,
+    input logic          [LANES_UPD-1:0]                    out_valid,
+    input usk_fop_ctl_t  [LANES_UPD-1:0]                    out_ctl,
+    input logic          [LANES_UPD-1:0]                    wr_en,
+    input logic                                             done_push,
+    input logic                                             done_push_ready,
+    input logic                                             link_push,
+    input logic                                             link_push_ready,
+    input logic          [      ROB_W:0]                    rob_free,
+    input logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic          [    BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
+    input usk_fop_t      [    BANKS-1:0][  QUEUE_DEPTH-1:0] entries,
+    input usk_fop_ctl_t  [    BANKS-1:0]                    head_ctl,
+    input logic          [    BANKS-1:0][    WRITE_DELAY:1] head_match,
+    input logic          [    BANKS-1:0]                    head_ready,
+    input logic          [   VALUES-1:0]                    value_ready,
+    input usk_fop_t      [LANES_UPD-1:0]                    p1_op
 );
 
   // ===========================================================================
@@ -127,16 +135,16 @@ module usk_feature_store_chk
       read_in_flight[r] = 1'b0;
       for (int l = 0; l < LANES_UPD; l++) begin
         if (writer(
-                p1_valid[l], p1_ctl[l], issue_ctl[r].label
+                p1_valid[l], p1_ctl[l], issue_label[r]
             ) || writer(
-                p2_valid[l], p2_ctl[l], issue_ctl[r].label
+                p2_valid[l], p2_ctl[l], issue_label[r]
             ) || writer(
-                p3_valid[l], p3_ctl[l], issue_ctl[r].label
+                p3_valid[l], p3_ctl[l], issue_label[r]
             ) || writer(
-                mid_valid[l], mid_ctl[l], issue_ctl[r].label
+                mid_valid[l], mid_ctl[l], issue_label[r]
             ) || writer(
-                out_valid[l], out_ctl[l], issue_ctl[r].label
-            ) || (wb_valid[l] && wb_label[l] == issue_ctl[r].label)) begin
+                out_valid[l], out_ctl[l], issue_label[r]
+            ) || (wb_valid[l] && wb_label[l] == issue_label[r])) begin
           read_in_flight[r] = 1'b1;
         end
       end
@@ -146,7 +154,7 @@ module usk_feature_store_chk
   for (genvar r = 0; r < LANES_UPD; r++) begin : g_read
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n) lane_read[r] |-> !read_in_flight[r])
-    else $error("label %0d read with its write in flight", issue_ctl[r].label);
+    else $error("label %0d read with its write in flight", issue_label[r]);
 
     // Every update that needs the old record gets it from exactly one place,
     // its bank or one forwarding source
@@ -167,6 +175,43 @@ module usk_feature_store_chk
         p3_ctl[r].kind, p3_ctl[r].fresh
     ) ? (read_delay[3] ^ |p3_select[r]) : !read_delay[3] && p3_select[r] == '0))
     else $error("update without exactly one old record");
+  end
+
+  // ===========================================================================
+  // Prepared heads
+  // ===========================================================================
+  // Each bank keeps a copy of its head's control word, the head's matches
+  // against the recent writes and its readiness, all set up a cycle ahead.
+  // They must agree with the queue and with readiness worked out afresh.
+  for (genvar b = 0; b < BANKS; b++) begin : g_head
+    logic direct_ready;
+
+    assign direct_ready = queue_count[b] != '0 && !(op_uses_old(
+        head_ctl[b].kind, head_ctl[b].fresh
+    ) && head_match[b] == '0 && bank_write[b]) &&
+        (!head_ctl[b].chain || value_ready[head_ctl[b].value_in]);
+
+    a_head_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count[b] != '0 |-> head_ctl[b] == entries[b][read_ptr[b]].ctl)
+    else $error("bank %0d head copy differs from its queue", b);
+
+    a_head_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) head_ready[b] == direct_ready)
+    else $error("bank %0d readiness prepared wrongly", b);
+  end
+
+  // An issued operation is read from its queue one cycle later, and must
+  // still be the one issued
+  logic [LANES_UPD-1:0][LABEL_W-1:0] issued_label;
+
+  always_ff @(posedge clk) issued_label <= issue_label;
+
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_issued
+    a_issued_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        p1_valid[l] |-> p1_op[l].ctl.label == issued_label[l])
+    else $error("lane %0d read another entry than it issued", l);
   end
 
   // ===========================================================================

@@ -8,14 +8,19 @@ module usk_feat_apply
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    input  logic                                        prep_valid,
+    // Only the kind, fresh, chain, poison and slot are used before the first stage
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  usk_fop_ctl_t                                prep_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [SOURCES_FWD-1:0]              prep_select,
+    input  usk_fop_run_t                                prep_run,
+    input  usk_frec_t                                   chain_rec,
+    input  logic         [      PID_W-1:0]              chain_pid,
     input  logic                                        in_valid,
     input  usk_fop_ctl_t                                in_ctl,
-    input  logic         [SOURCES_FWD-1:0]              in_select,
-    input  usk_frec_t                                   in_delta,
     input  usk_frec_t                                   ram_rec,
     input  logic                                        ram_double,
-    input  usk_frec_t                                   value_rec,
-    input  logic         [      PID_W-1:0]              value_pid,
     input  usk_frec_t    [  LANES_UPD-1:0]              lane_out_rec,
     input  usk_frec_t    [  LANES_UPD-1:0][HISTORY-1:0] lane_history,
     output logic                                        mid_valid,
@@ -46,48 +51,95 @@ module usk_feat_apply
   logic      [ PID_W-1:0] mid_extra_pid;
 
   // ===========================================================================
-  // First stage
+  // Preparation
   // ===========================================================================
-  usk_frec_t              old_rec;
-  usk_frec_t              delta_rec;
-  usk_frec_t              low_rec;
-  logic      [SPLITS-1:0] low_carry;
-  logic                   forward;
-  usk_high_t              delta_high_early;
+  // One cycle ahead of the first stage, the delta is built and every source
+  // of the old record that is already known is picked: a write issued three
+  // to six cycles before, taken one stage earlier in the lanes, or the
+  // identity record of a fresh label. The first stage then chooses among
+  // five registers only.
+  typedef enum int unsigned {
+    OLD_RAM  = 0,
+    OLD_MID  = 1,
+    OLD_OUT  = 2,
+    OLD_BASE = 2 + LANES_UPD
+  } usk_old_e;
+
+  localparam int unsigned OLD_SOURCES = OLD_BASE + 1;
+
+  usk_frec_t                   base_next;
+  usk_frec_t                   delta_next;
+  logic      [OLD_SOURCES-1:0] source_next;
+  usk_frec_t                   base_rec;
+  usk_frec_t                   delta_rec;
+  logic      [OLD_SOURCES-1:0] source;
+  logic      [      PID_W-1:0] extra_pid;
 
   always_comb begin
-    old_rec        = ram_rec;
-    old_rec.poison = ram_rec.poison || ram_double;
-    // A record with an uncorrectable word gives up its ID, so that a damaged
-    // ID or slot never reaches the label image
-    if (ram_double) old_rec.pid = PID_NONE;
-    if (in_select[SRC_MID]) old_rec = mid_rec;
+    base_next            = '0;
+    source_next          = '0;
+    source_next[OLD_MID] = prep_select[SRC_MID];
     for (int l = 0; l < LANES_UPD; l++) begin
-      if (in_select[SRC_OUT+l]) old_rec = lane_out_rec[l];
+      source_next[OLD_OUT+l] = prep_select[SRC_OUT+l];
       for (int i = 0; i < HISTORY; i++) begin
-        if (in_select[SRC_HISTORY+LANES_UPD*i+l]) old_rec = lane_history[l][i];
+        if (prep_select[SRC_HISTORY+LANES_UPD*i+l]) begin
+          base_next             = base_next | ((i == 0) ? lane_out_rec[l] : lane_history[l][i-1]);
+          source_next[OLD_BASE] = 1'b1;
+        end
       end
     end
-    if (in_ctl.fresh) begin
-      old_rec      = frec_identity();
-      old_rec.pid  = in_delta.pid;
-      old_rec.slot = in_delta.slot;
+    if (prep_ctl.fresh) begin
+      base_next             = frec_identity();
+      base_next.pid         = prep_run.pid;
+      base_next.slot        = prep_ctl.slot;
+      source_next           = '0;
+      source_next[OLD_BASE] = 1'b1;
     end
+    source_next[OLD_RAM] = source_next == '0;
 
-    if (in_ctl.kind == OP_ADD) begin
-      delta_rec        = in_delta;
-      delta_high_early = frec_high(in_delta);
-    end else if (in_ctl.chain) begin
-      delta_rec        = value_rec;
-      delta_high_early = frec_high(value_rec);
-    end else begin
-      delta_rec        = frec_identity();
-      delta_high_early = '0;
+    if (prep_ctl.kind == OP_ADD)
+      delta_next = frec_from_run(prep_run, prep_ctl.poison, prep_ctl.slot);
+    else if (prep_ctl.chain) delta_next = chain_rec;
+    else delta_next = frec_identity();
+  end
+
+  always_ff @(posedge clk) begin
+    if (prep_valid) begin
+      base_rec  <= base_next;
+      delta_rec <= delta_next;
+      source    <= source_next;
+      extra_pid <= chain_pid;
     end
+  end
 
+  // ===========================================================================
+  // First stage
+  // ===========================================================================
+  usk_frec_t              ram_old;
+  usk_frec_t              old_rec;
+  usk_frec_t              low_rec;
+  logic      [SPLITS-1:0] low_carry;
+  usk_high_t              delta_high;
+
+  // A record with an uncorrectable word gives up its ID, so that a damaged
+  // ID or slot never reaches the label image
+  always_comb begin
+    ram_old        = ram_rec;
+    ram_old.poison = ram_rec.poison || ram_double;
+    if (ram_double) ram_old.pid = PID_NONE;
+  end
+
+  always_comb begin
+    logic [FREC_W-1:0] pick;
+    pick = (source[OLD_RAM] ? FREC_W'(ram_old) : '0) | (source[OLD_MID] ? FREC_W'(mid_rec) : '0) |
+        (source[OLD_BASE] ? FREC_W'(base_rec) : '0);
+    for (int l = 0; l < LANES_UPD; l++) begin
+      pick = pick | (source[OLD_OUT+l] ? FREC_W'(lane_out_rec[l]) : '0);
+    end
+    old_rec        = usk_frec_t'(pick);
+    delta_high     = frec_high(delta_rec);
     low_rec        = frec_combine_low(old_rec, delta_rec, low_carry);
     low_rec.poison = low_rec.poison || in_ctl.poison;
-    forward        = in_select[SRC_MID] && !in_ctl.fresh;
   end
 
   always_ff @(posedge clk) begin
@@ -101,15 +153,15 @@ module usk_feat_apply
   always_ff @(posedge clk) begin
     if (in_valid) begin
       mid_ctl        <= in_ctl;
-      mid_forward    <= forward;
-      mid_takes_out  <= forward;
+      mid_forward    <= source[OLD_MID];
+      mid_takes_out  <= source[OLD_MID];
       mid_rec        <= low_rec;
       mid_carry      <= low_carry;
       mid_old_high   <= frec_high(old_rec);
-      mid_delta_high <= delta_high_early;
-      mid_other_high <= delta_high_early;
+      mid_delta_high <= delta_high;
+      mid_other_high <= delta_high;
       mid_loser_pid  <= delta_rec.pid;
-      mid_extra_pid  <= value_pid;
+      mid_extra_pid  <= extra_pid;
     end
   end
 

@@ -11,14 +11,15 @@ module usk_feat_banks
     input  usk_inject_t                                  inject,
     input  logic        [    BANKS-1:0]                  bank_rd_en,
     input  logic        [    BANKS-1:0][BANK_ADDR_W-1:0] bank_rd_addr,
-    input  logic        [LANES_UPD-1:0]                  lane_rd_en,
-    input  logic        [LANES_UPD-1:0][     BANK_W-1:0] lane_rd_bank,
+    input  logic        [LANES_UPD-1:0]                  lane_read,
+    input  logic        [LANES_UPD-1:0][     BANK_W-1:0] lane_bank,
     output usk_frec_t   [LANES_UPD-1:0]                  rd_rec,
     output logic        [LANES_UPD-1:0]                  rd_double,
     input  logic        [LANES_UPD-1:0]                  wr_en,
     input  logic        [LANES_UPD-1:0][    LABEL_W-1:0] wr_label,
     input  usk_frec_t   [LANES_UPD-1:0]                  wr_rec,
     output logic        [    BANKS-1:0]                  bank_write,
+    output logic        [    BANKS-1:0]                  bank_write_next,
     output logic                                         ecc_corr,
     output logic                                         ecc_uncorr
 );
@@ -31,10 +32,12 @@ module usk_feat_banks
   // ===========================================================================
   // The scheduler never reads a bank in the cycle it is written, and the two
   // lanes never write one bank in the same cycle.
-  logic       [LANES_UPD-1:0]             wr_busy;
-  row_code_t  [LANES_UPD-1:0]             wr_code_q;
-  logic       [LANES_UPD-1:0][BANK_W-1:0] wr_bank_q;
-  bank_addr_t [LANES_UPD-1:0]             wr_addr_q;
+  row_code_t  [LANES_UPD-1:0] wr_code_q;
+  bank_addr_t [LANES_UPD-1:0] wr_addr_q;
+  logic       [    BANKS-1:0] wr_bank_next;
+  logic       [    BANKS-1:0] wr_lane_next;
+  logic       [    BANKS-1:0] bank_wr;
+  logic       [    BANKS-1:0] bank_lane;
 
   for (genvar l = 0; l < LANES_UPD; l++) begin : g_write
     logic      [ROW_W_BITS-1:0] wr_bits;
@@ -52,20 +55,41 @@ module usk_feat_banks
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        wr_busy[l] <= 1'b0;
-      end else begin
-        wr_busy[l] <= wr_en[l];
-      end
-    end
-
-    always_ff @(posedge clk) begin
       if (wr_en[l]) begin
         wr_code_q[l] <= wr_code;
-        wr_bank_q[l] <= wr_label[l][BANK_W-1:0];
         wr_addr_q[l] <= wr_label[l][LABEL_W-1:BANK_W];
       end
     end
+  end
+
+  // The bank and lane of each write are decoded a cycle early, and the
+  // scheduler takes the decoded flags for the heads it prepares.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      wr_bank_next[b] = 1'b0;
+      wr_lane_next[b] = 1'b0;
+      for (int l = 0; l < LANES_UPD; l++) begin
+        if (wr_en[l] && wr_label[l][BANK_W-1:0] == BANK_W'(b)) begin
+          wr_bank_next[b] = 1'b1;
+          wr_lane_next[b] = 1'(l);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_wr <= '0;
+    end else begin
+      bank_wr <= wr_bank_next;
+    end
+  end
+
+  assign bank_write      = bank_wr;
+  assign bank_write_next = wr_bank_next;
+
+  always_ff @(posedge clk) begin
+    bank_lane <= wr_lane_next;
   end
 
   // ===========================================================================
@@ -74,25 +98,19 @@ module usk_feat_banks
   row_code_t [BANKS-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic       bank_wr;
-    logic       wr_lane;
     bank_addr_t bank_addr;
 
-    assign bank_wr       = (wr_busy[0] && wr_bank_q[0] == BANK_W'(b)) ||
-        (wr_busy[1] && wr_bank_q[1] == BANK_W'(b));
-    assign wr_lane = !(wr_busy[0] && wr_bank_q[0] == BANK_W'(b));
-    assign bank_addr = bank_wr ? wr_addr_q[wr_lane] : bank_rd_addr[b];
-    assign bank_write[b] = bank_wr;
+    assign bank_addr = bank_wr[b] ? wr_addr_q[bank_lane[b]] : bank_rd_addr[b];
 
     usk_ram_sp #(
         .WIDTH(ROW_CODE_W),
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk  (clk),
-        .en   (bank_rd_en[b] || bank_wr),
-        .we   (bank_wr),
+        .en   (bank_rd_en[b] || bank_wr[b]),
+        .we   (bank_wr[b]),
         .addr (bank_addr),
-        .wdata(wr_code_q[wr_lane]),
+        .wdata(wr_code_q[bank_lane[b]]),
         .rdata(bank_rdata[b])
     );
   end
@@ -100,39 +118,34 @@ module usk_feat_banks
   // ===========================================================================
   // Error injection on the next read
   // ===========================================================================
-  // When both lanes read in one cycle, lane 0 takes the injection
-  logic                                  inject_hit;
-  logic                                  inject_hit_q;
-  logic                                  inject_pending;
-  logic                                  inject_double;
-  logic      [          9:0]             inject_bit_a;
-  logic      [          9:0]             inject_bit_b;
-  logic      [LANES_UPD-1:0]             read_q1;
-  logic      [LANES_UPD-1:0]             read_q2;
-  logic      [LANES_UPD-1:0]             inject_q1;
-  logic      [LANES_UPD-1:0][BANK_W-1:0] bank_q1;
-  row_code_t [LANES_UPD-1:0]             raw_q2;
-  row_code_t [LANES_UPD-1:0]             mask_q2;
-  row_code_t                             mask1;
-  logic      [LANES_UPD-1:0]             inject_lane;
+  // A lane read arrives with its bank one cycle after the bank was enabled,
+  // as the data leaves the RAM. When both lanes read in one cycle, lane 0
+  // takes the injection.
+  logic                      inject_hit;
+  logic                      inject_hit_q;
+  logic                      inject_pending;
+  logic                      inject_double;
+  logic      [          9:0] inject_bit_a;
+  logic      [          9:0] inject_bit_b;
+  logic      [LANES_UPD-1:0] read_q2;
+  row_code_t [LANES_UPD-1:0] raw_q2;
+  row_code_t [LANES_UPD-1:0] mask_q2;
+  row_code_t                 mask1;
+  logic      [LANES_UPD-1:0] inject_lane;
 
   assign inject_hit     = inject.arm && inject.mem == MEM_FEAT;
-  assign inject_lane[0] = lane_rd_en[0] && inject_pending;
-  assign inject_lane[1] = lane_rd_en[1] && inject_pending && !lane_rd_en[0];
+  assign inject_lane[0] = lane_read[0] && inject_pending;
+  assign inject_lane[1] = lane_read[1] && inject_pending && !lane_read[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject_hit_q   <= 1'b0;
       inject_pending <= 1'b0;
-      inject_q1      <= '0;
-      read_q1        <= '0;
       read_q2        <= '0;
     end else begin
       inject_hit_q <= inject_hit;
-      read_q1      <= lane_rd_en;
-      read_q2      <= read_q1;
-      inject_q1    <= inject_lane;
-      if (|lane_rd_en) begin
+      read_q2      <= lane_read;
+      if (|lane_read) begin
         inject_pending <= 1'b0;
       end
       if (inject_hit && !inject_hit_q) begin
@@ -147,9 +160,6 @@ module usk_feat_banks
       inject_bit_a  <= inject.bit_a;
       inject_bit_b  <= inject.bit_b;
     end
-    for (int l = 0; l < LANES_UPD; l++) begin
-      if (lane_rd_en[l]) bank_q1[l] <= lane_rd_bank[l];
-    end
   end
 
   // Bit numbers past the row width flip nothing
@@ -161,9 +171,9 @@ module usk_feat_banks
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES_UPD; l++) begin
-      if (read_q1[l]) begin
-        raw_q2[l]  <= bank_rdata[bank_q1[l]];
-        mask_q2[l] <= inject_q1[l] ? mask1 : '0;
+      if (lane_read[l]) begin
+        raw_q2[l]  <= bank_rdata[lane_bank[l]];
+        mask_q2[l] <= inject_lane[l] ? mask1 : '0;
       end
     end
   end

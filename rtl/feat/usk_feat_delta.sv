@@ -6,29 +6,27 @@ module usk_feat_delta
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid,
-    output logic                       in_ready,
-    input  usk_featop_t                in_data,
-    input  logic        [   SLOTS-1:0] slot_limg,
-    output logic                       out_valid,
-    input  logic                       out_ready,
-    output usk_fop_t    [OP_SLOTS-1:0] out_ops,
-    output logic        [OP_SLOTS-1:0] out_mask
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid,
+    output logic                        in_ready,
+    input  usk_featop_t                 in_data,
+    input  logic         [   SLOTS-1:0] slot_limg,
+    output logic                        out_valid,
+    input  logic                        out_ready,
+    output usk_fop_t     [OP_SLOTS-1:0] out_ops,
+    output logic         [OP_SLOTS-1:0] out_mask,
+    output usk_fop_end_t                out_end
 );
 
   // ===========================================================================
   // Product widths
   // ===========================================================================
-  localparam int unsigned YN_W = ROW_W + RUN_AREA_W;
   localparam int unsigned YY_W = 2 * ROW_W;
   localparam int unsigned SX_LO_W = RUN_SUMX_W / 2;
   localparam int unsigned SX_HI_W = RUN_SUMX_W - SX_LO_W;
-  localparam int unsigned YSX_W = ROW_W + RUN_SUMX_W;
   localparam int unsigned YY_LO_W = ROW_W;
   localparam int unsigned YY_HI_W = YY_W - YY_LO_W;
-  localparam int unsigned YYN_W = YY_W + RUN_AREA_W;
   localparam int unsigned LANES_ADD = FEAT_ADD_LANES;
 
   typedef logic [LANES_ADD-1:0][YN_W-1:0] yn_t;
@@ -211,59 +209,39 @@ module usk_feat_delta
   logic chain_case;
 
   always_comb begin
-    usk_run_feat_t             add;
-    usk_frec_t                 delta;
-    logic          [YYN_W-1:0] yyn;
-    logic                      tally;
+    usk_run_feat_t add;
+    logic          tally;
 
     for (int i = 0; i < OP_SLOTS; i++) out_ops[i] = '0;
     out_mask = '0;
 
     // Adds, with empty tallies dropped
     for (int i = 0; i < LANES_ADD; i++) begin
-      add   = op4.add[i];
+      add = op4.add[i];
       tally = add.area == '0;
-      yyn   = YYN_W'(yyn_lo4[i]) + (YYN_W'(yyn_hi4[i]) << YY_LO_W);
-      delta = frec_identity();
-      if (tally) begin
-        delta.feat.q1 = F_QUAD_W'(add.q1);
-        delta.feat.q2 = F_QUAD_W'(add.q2);
-      end else begin
-        delta.feat.area     = F_AREA_W'(add.area);
-        delta.feat.x_min    = add.x_start;
-        delta.feat.x_max    = add.x_end;
-        delta.feat.y_min    = add.row;
-        delta.feat.y_max    = add.row;
-        delta.feat.gray_sum = F_GSUM_W'(add.gray_sum);
-        delta.feat.gray_min = add.gray_min;
-        delta.feat.gray_max = add.gray_max;
-        delta.feat.sum_x    = F_SUM_W'(add.sum_x);
-        delta.feat.sum_y    = F_SUM_W'(yn4[i]);
-        delta.feat.sum_x2   = F_SUM_W'(add.sum_x2);
-        delta.feat.sum_y2   = F_SUM_W'(yyn);
-        delta.feat.sum_xy   = F_SUM_W'(ysx4[i]);
-        delta.feat.xpy_min  = F_DIAG_W'(add.x_start) + F_DIAG_W'(add.row);
-        delta.feat.xpy_max  = F_DIAG_W'(add.x_end) + F_DIAG_W'(add.row);
-        delta.feat.xmy_min  = F_DIAG_W'(add.x_start) - F_DIAG_W'(add.row) + F_DIAG_W'(MAX_HEIGHT);
-        delta.feat.xmy_max  = F_DIAG_W'(add.x_end) - F_DIAG_W'(add.row) + F_DIAG_W'(MAX_HEIGHT);
-        delta.feat.q1       = F_QUAD_W'(add.q1);
-        delta.feat.q2       = F_QUAD_W'(add.q2);
-        delta.feat.q3       = F_QUAD_W'(add.q3);
-        delta.feat.qd       = F_QUAD_W'(add.qd);
-        delta.last_end      = add.x_end;
-      end
-      delta.poison = add.poison;
-      delta.pid = lane_pid[i];
-      delta.slot = add.slot;
       out_ops[SLOT_ADD0+i].ctl.kind = OP_ADD;
       out_ops[SLOT_ADD0+i].ctl.label = add.label;
       out_ops[SLOT_ADD0+i].ctl.fresh = add.fresh;
+      out_ops[SLOT_ADD0+i].ctl.poison = add.poison;
       out_ops[SLOT_ADD0+i].ctl.slot = add.slot;
       out_ops[SLOT_ADD0+i].ctl.limg = !tally && slot_limg[add.slot];
-      out_ops[SLOT_ADD0+i].ctl.row = add.row;
-      out_ops[SLOT_ADD0+i].ctl.x_start = add.x_start;
-      out_ops[SLOT_ADD0+i].ctl.x_end = add.x_end;
-      out_ops[SLOT_ADD0+i].delta = delta;
+      out_ops[SLOT_ADD0+i].run.area = add.area;
+      out_ops[SLOT_ADD0+i].run.row = add.row;
+      out_ops[SLOT_ADD0+i].run.x_start = add.x_start;
+      out_ops[SLOT_ADD0+i].run.x_end = add.x_end;
+      out_ops[SLOT_ADD0+i].run.gray_sum = add.gray_sum;
+      out_ops[SLOT_ADD0+i].run.gray_min = add.gray_min;
+      out_ops[SLOT_ADD0+i].run.gray_max = add.gray_max;
+      out_ops[SLOT_ADD0+i].run.sum_x = add.sum_x;
+      out_ops[SLOT_ADD0+i].run.sum_x2 = add.sum_x2;
+      out_ops[SLOT_ADD0+i].run.sum_y = yn4[i];
+      out_ops[SLOT_ADD0+i].run.sum_y2 = YYN_W'(yyn_lo4[i]) + (YYN_W'(yyn_hi4[i]) << YY_LO_W);
+      out_ops[SLOT_ADD0+i].run.sum_xy = ysx4[i];
+      out_ops[SLOT_ADD0+i].run.q1 = add.q1;
+      out_ops[SLOT_ADD0+i].run.q2 = add.q2;
+      out_ops[SLOT_ADD0+i].run.q3 = add.q3;
+      out_ops[SLOT_ADD0+i].run.qd = add.qd;
+      out_ops[SLOT_ADD0+i].run.pid = lane_pid[i];
       out_mask[SLOT_ADD0+i]            = op4.add_valid[i] &&
           !(tally && add.q1 == '0 && add.q2 == '0 && !add.poison);
     end
@@ -299,28 +277,21 @@ module usk_feat_delta
     out_ops[SLOT_WIN1].ctl.extra_link = chain_case && op4.merge[1].loser != op4.merge[0].winner;
     out_mask[SLOT_WIN1] = op4.merge_valid[1];
 
-    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
-      out_ops[SLOT_LOSER0+2*i].delta = frec_identity();
-      out_ops[SLOT_WIN0+2*i].delta   = frec_identity();
-    end
-
     // Closes and frame end
     for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
       out_ops[SLOT_CLOSE0+i].ctl.kind  = OP_CLOSE;
       out_ops[SLOT_CLOSE0+i].ctl.label = op4.close[i].label;
       out_ops[SLOT_CLOSE0+i].ctl.slot  = op4.close[i].slot;
-      out_ops[SLOT_CLOSE0+i].delta     = frec_identity();
       out_mask[SLOT_CLOSE0+i]          = op4.close_valid[i];
     end
 
-    out_ops[SLOT_END].ctl.kind      = OP_END;
-    out_ops[SLOT_END].ctl.slot      = op4.frame_end.slot;
-    out_ops[SLOT_END].ctl.end_info  = op4.frame_end;
-    out_ops[SLOT_END].ctl.limg      = slot_limg[op4.frame_end.slot];
-    out_ops[SLOT_END].ctl.row       = op4.frame_end.last_row;
-    out_ops[SLOT_END].ctl.pid_count = end_count;
-    out_ops[SLOT_END].delta         = frec_identity();
-    out_mask[SLOT_END]              = op4.frame_end_valid;
+    out_ops[SLOT_END].ctl.kind = OP_END;
+    out_ops[SLOT_END].ctl.slot = op4.frame_end.slot;
+    out_ops[SLOT_END].ctl.limg = slot_limg[op4.frame_end.slot];
+    out_ops[SLOT_END].run.row  = op4.frame_end.last_row;
+    out_mask[SLOT_END]         = op4.frame_end_valid;
+    out_end.info               = op4.frame_end;
+    out_end.pid_count          = end_count;
   end
 
 endmodule

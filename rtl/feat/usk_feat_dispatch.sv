@@ -15,12 +15,13 @@ module usk_feat_dispatch
     output logic                                             list_ready,
     input  usk_fop_t      [ OP_SLOTS-1:0]                    list_ops,
     input  logic          [ OP_SLOTS-1:0]                    list_mask,
+    input  usk_fop_end_t                                     list_end,
     input  logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
     input  logic                                             idle,
     output logic          [LANES_UPD-1:0]                    push_valid,
     output usk_fop_t      [LANES_UPD-1:0]                    push_op,
     output logic                                             end_valid,
-    output usk_fop_ctl_t                                     end_ctl,
+    output usk_fop_end_t                                     end_info,
     output logic          [LANES_UPD-1:0]                    rob_alloc,
     output usk_limg_run_t [LANES_UPD-1:0]                    rob_entry,
     input  logic          [    ROB_W-1:0]                    rob_tail,
@@ -37,16 +38,17 @@ module usk_feat_dispatch
   // ===========================================================================
   // Head transfer
   // ===========================================================================
-  logic                     head_valid;
-  usk_fop_t [ OP_SLOTS-1:0] head_ops;
-  logic     [ OP_SLOTS-1:0] head_pending;
-  logic     [ OP_SLOTS-1:0] first_onehot;
-  logic     [ OP_SLOTS-1:0] rest;
-  logic     [ OP_SLOTS-1:0] second_onehot;
-  logic     [ OP_SLOTS-1:0] taken;
-  logic                     head_done;
-  usk_fop_t [LANES_UPD-1:0] op;
-  logic     [LANES_UPD-1:0] present;
+  logic                         head_valid;
+  usk_fop_t     [ OP_SLOTS-1:0] head_ops;
+  usk_fop_end_t                 head_end;
+  logic         [ OP_SLOTS-1:0] head_pending;
+  logic         [ OP_SLOTS-1:0] first_onehot;
+  logic         [ OP_SLOTS-1:0] rest;
+  logic         [ OP_SLOTS-1:0] second_onehot;
+  logic         [ OP_SLOTS-1:0] taken;
+  logic                         head_done;
+  usk_fop_t     [LANES_UPD-1:0] op;
+  logic         [LANES_UPD-1:0] present;
 
   assign first_onehot  = head_pending & (~head_pending + OP_SLOTS'(1));
   assign rest          = head_pending & ~first_onehot;
@@ -140,7 +142,10 @@ module usk_feat_dispatch
   end
 
   always_ff @(posedge clk) begin
-    if (list_ready && list_valid) head_ops <= list_ops;
+    if (list_ready && list_valid) begin
+      head_ops <= list_ops;
+      head_end <= list_end;
+    end
   end
 
   // ===========================================================================
@@ -162,16 +167,16 @@ module usk_feat_dispatch
       if (needs_value[l]) filled = push_op[l].ctl.value_out;
       if (needs_rob[l]) slot_index = slot_index + ROB_W'(1);
       rob_entry[l].frame_end = is_end[l];
-      rob_entry[l].slot      = is_end[l] ? op[l].ctl.end_info.slot : op[l].ctl.slot;
-      rob_entry[l].row       = op[l].ctl.row;
-      rob_entry[l].x_start   = is_end[l] ? '0 : op[l].ctl.x_start;
-      rob_entry[l].x_end     = is_end[l] ? '0 : op[l].ctl.x_end;
+      rob_entry[l].slot      = op[l].ctl.slot;
+      rob_entry[l].row       = op[l].run.row;
+      rob_entry[l].x_start   = is_end[l] ? '0 : op[l].run.x_start;
+      rob_entry[l].x_end     = is_end[l] ? '0 : op[l].run.x_end;
     end
   end
 
   assign push_valid = go & ~is_end;
   assign end_valid  = go[0] && is_end[0];
-  assign end_ctl    = op[0].ctl;
+  assign end_info   = head_end;
   assign rob_alloc  = go & needs_rob;
 
   always_comb begin

@@ -49,6 +49,7 @@ package usk_feat_pkg;
   localparam int unsigned LANES_UPD = 2;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned VALUES = 8;
   localparam int unsigned VALUE_W = $clog2(VALUES);
   localparam int unsigned ROB_DEPTH = 64;
@@ -95,32 +96,59 @@ package usk_feat_pkg;
   // A chained operation takes its delta from the value register that the
   // loser before it fills. An operation with link set sends the remap entry
   // of the loser it takes in, and extra_link also that of the loser before
-  // that one (two losers, one winner). The run geometry is used only for the
-  // label image and stays in the retirement buffer.
+  // that one (two losers, one winner).
   typedef struct packed {
-    usk_fop_e               kind;
-    logic [LABEL_W-1:0]     label;
-    logic                   fresh;
-    logic                   chain;
-    logic                   poison;
-    logic [SLOT_W-1:0]      slot;
-    logic                   limg;
-    logic                   link;
-    logic                   extra_link;
-    logic [VALUE_W-1:0]     value_in;
-    logic [VALUE_W-1:0]     value_out;
-    logic [ROB_W-1:0]       rob;
+    usk_fop_e           kind;
+    logic [LABEL_W-1:0] label;
+    logic               fresh;
+    logic               chain;
+    logic               poison;
+    logic [SLOT_W-1:0]  slot;
+    logic               limg;
+    logic               link;
+    logic               extra_link;
+    logic [VALUE_W-1:0] value_in;
+    logic [VALUE_W-1:0] value_out;
+    logic [ROB_W-1:0]   rob;
+  } usk_fop_ctl_t;
+
+  // Run products
+  localparam int unsigned YN_W = ROW_W + RUN_AREA_W;
+  localparam int unsigned YYN_W = 2 * ROW_W + RUN_AREA_W;
+  localparam int unsigned YSX_W = ROW_W + RUN_SUMX_W;
+
+  // An add keeps its run and products in the queues, and the record delta is
+  // built after issue. A run of zero area is a tally of q1 and q2 only.
+  typedef struct packed {
+    logic [RUN_AREA_W-1:0]  area;
     logic [ROW_W-1:0]       row;
     logic [COL_W-1:0]       x_start;
     logic [COL_W-1:0]       x_end;
-    logic [PID_COUNT_W-1:0] pid_count;
-    usk_frame_end_t         end_info;
-  } usk_fop_ctl_t;
+    logic [RUN_GSUM_W-1:0]  gray_sum;
+    logic [PIX_W-1:0]       gray_min;
+    logic [PIX_W-1:0]       gray_max;
+    logic [RUN_SUMX_W-1:0]  sum_x;
+    logic [RUN_SUMX2_W-1:0] sum_x2;
+    logic [YN_W-1:0]        sum_y;
+    logic [YYN_W-1:0]       sum_y2;
+    logic [YSX_W-1:0]       sum_xy;
+    logic [RUN_QUAD_W-1:0]  q1;
+    logic [RUN_QUAD_W-1:0]  q2;
+    logic [RUN_QUAD_W-1:0]  q3;
+    logic [RUN_QUAD_W-1:0]  qd;
+    logic [PID_W-1:0]       pid;
+  } usk_fop_run_t;
 
   typedef struct packed {
     usk_fop_ctl_t ctl;
-    usk_frec_t    delta;
+    usk_fop_run_t run;
   } usk_fop_t;
+
+  // A frame end never enters the queues, so its fields travel beside them
+  typedef struct packed {
+    usk_frame_end_t         info;
+    logic [PID_COUNT_W-1:0] pid_count;
+  } usk_fop_end_t;
 
   // Remap entries of one update, sent together
   typedef struct packed {
@@ -169,6 +197,44 @@ package usk_feat_pkg;
     r.feat.xpy_min  = '1;
     r.feat.xmy_min  = '1;
     r.pid           = PID_NONE;
+    return r;
+  endfunction
+
+  // Record delta of an add, whose control word carries the slot and poison
+  function automatic usk_frec_t frec_from_run(input usk_fop_run_t run, input logic poison,
+                                              input logic [SLOT_W-1:0] slot);
+    usk_frec_t r;
+    r = frec_identity();
+    if (run.area == '0) begin
+      r.feat.q1 = F_QUAD_W'(run.q1);
+      r.feat.q2 = F_QUAD_W'(run.q2);
+    end else begin
+      r.feat.area     = F_AREA_W'(run.area);
+      r.feat.x_min    = run.x_start;
+      r.feat.x_max    = run.x_end;
+      r.feat.y_min    = run.row;
+      r.feat.y_max    = run.row;
+      r.feat.gray_sum = F_GSUM_W'(run.gray_sum);
+      r.feat.gray_min = run.gray_min;
+      r.feat.gray_max = run.gray_max;
+      r.feat.sum_x    = F_SUM_W'(run.sum_x);
+      r.feat.sum_y    = F_SUM_W'(run.sum_y);
+      r.feat.sum_x2   = F_SUM_W'(run.sum_x2);
+      r.feat.sum_y2   = F_SUM_W'(run.sum_y2);
+      r.feat.sum_xy   = F_SUM_W'(run.sum_xy);
+      r.feat.xpy_min  = F_DIAG_W'(run.x_start) + F_DIAG_W'(run.row);
+      r.feat.xpy_max  = F_DIAG_W'(run.x_end) + F_DIAG_W'(run.row);
+      r.feat.xmy_min  = F_DIAG_W'(run.x_start) - F_DIAG_W'(run.row) + F_DIAG_W'(MAX_HEIGHT);
+      r.feat.xmy_max  = F_DIAG_W'(run.x_end) - F_DIAG_W'(run.row) + F_DIAG_W'(MAX_HEIGHT);
+      r.feat.q1       = F_QUAD_W'(run.q1);
+      r.feat.q2       = F_QUAD_W'(run.q2);
+      r.feat.q3       = F_QUAD_W'(run.q3);
+      r.feat.qd       = F_QUAD_W'(run.qd);
+      r.last_end      = run.x_end;
+    end
+    r.poison = poison;
+    r.slot   = slot;
+    r.pid    = run.pid;
     return r;
   endfunction
 

@@ -36,42 +36,44 @@ module usk_feat_retire
   // Run retirement
   // ===========================================================================
   // Runs leave in operation order, two a cycle, once their ID is known. A
-  // frame end is known when it is placed. The pair offered stays as it is
-  // until taken.
+  // frame end is known when it is placed. The pair offered on the port is
+  // held in registers until taken, and the next pair moves into them as it
+  // is taken.
   usk_limg_run_t [ROB_DEPTH-1:0] rob;
   logic          [ROB_DEPTH-1:0] filled;
   logic          [    ROB_W-1:0] rob_head;
   logic          [      ROB_W:0] rob_used;
   logic          [LANES_UPD-1:0] ready_pair;
-  logic          [LANES_UPD-1:0] offered;
-  logic          [LANES_UPD-1:0] run_valid;
+  logic          [LANES_UPD-1:0] offer_valid;
+  usk_limg_run_t [LANES_UPD-1:0] offer;
+  logic                          offer_load;
   logic          [      ROB_W:0] allocated;
   logic          [      ROB_W:0] retired;
 
   always_comb begin
     ready_pair[0] = rob_used != '0 && filled[rob_head];
     ready_pair[1] = ready_pair[0] && rob_used > (ROB_W + 1)'(1) && filled[rob_head+ROB_W'(1)];
-    run_valid     = (offered != '0) ? offered : ready_pair;
   end
 
-  assign allocated = (ROB_W + 1)'(rob_alloc[0]) + (ROB_W + 1)'(rob_alloc[1]);
-  assign retired   = limg.run_ready ? (ROB_W + 1)'(run_valid[0]) + (ROB_W + 1)'(run_valid[1]) : '0;
-  assign rob_free  = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
+  assign offer_load = offer_valid == '0 || limg.run_ready;
+  assign allocated  = (ROB_W + 1)'(rob_alloc[0]) + (ROB_W + 1)'(rob_alloc[1]);
+  assign retired    = offer_load ? (ROB_W + 1)'(ready_pair[0]) + (ROB_W + 1)'(ready_pair[1]) : '0;
+  assign rob_free   = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rob_head <= '0;
-      rob_tail <= '0;
-      rob_used <= '0;
-      offered  <= '0;
-      filled   <= '0;
+      rob_head    <= '0;
+      rob_tail    <= '0;
+      rob_used    <= '0;
+      offer_valid <= '0;
+      filled      <= '0;
     end else begin
       rob_head <= rob_head + ROB_W'(retired);
       rob_tail <= rob_tail + ROB_W'(allocated);
       rob_used <= rob_used + allocated - retired;
-      offered  <= limg.run_ready ? '0 : run_valid;
+      if (offer_load) offer_valid <= ready_pair;
       for (int l = 0; l < LANES_UPD; l++) begin
-        if (limg.run_ready && run_valid[l]) filled[rob_head+ROB_W'(l)] <= 1'b0;
+        if (offer_load && ready_pair[l]) filled[rob_head+ROB_W'(l)] <= 1'b0;
       end
       for (int l = 0; l < LANES_UPD; l++) begin
         if (rob_fill[l]) filled[rob_fill_index[l]] <= 1'b1;
@@ -89,9 +91,15 @@ module usk_feat_retire
     end
   end
 
-  assign limg.run_valid = run_valid;
-  assign limg.run[0]    = rob[rob_head];
-  assign limg.run[1]    = rob[rob_head+ROB_W'(1)];
+  always_ff @(posedge clk) begin
+    if (offer_load) begin
+      offer[0] <= rob[rob_head];
+      offer[1] <= rob[rob_head+ROB_W'(1)];
+    end
+  end
+
+  assign limg.run_valid = offer_valid;
+  assign limg.run       = offer;
 
   // ===========================================================================
   // Links

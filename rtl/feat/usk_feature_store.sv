@@ -20,23 +20,30 @@ module usk_feature_store
   localparam int unsigned DONE_DEPTH = 8;
   localparam int unsigned LINK_DEPTH = 16;
 
-  // Frames that write a label image
+  // Frames that write a label image. The flag is registered, because a
+  // slot's context is written at its commit, long before its first run
+  // reaches the store.
   logic [SLOTS-1:0] slot_limg;
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_limg
-    assign slot_limg[s] = LABEL_IMAGE && slots.info[s].ctx.label_image;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_limg <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) slot_limg[s] <= LABEL_IMAGE && slots.info[s].ctx.label_image;
+    end
   end
 
   // ===========================================================================
   // Input skid and operation list
   // ===========================================================================
-  logic                       skid_valid;
-  logic                       skid_ready;
-  usk_featop_t                skid_data;
-  logic                       list_valid;
-  logic                       list_ready;
-  usk_fop_t    [OP_SLOTS-1:0] list_ops;
-  logic        [OP_SLOTS-1:0] list_mask;
+  logic                        skid_valid;
+  logic                        skid_ready;
+  usk_featop_t                 skid_data;
+  logic                        list_valid;
+  logic                        list_ready;
+  usk_fop_t     [OP_SLOTS-1:0] list_ops;
+  logic         [OP_SLOTS-1:0] list_mask;
+  usk_fop_end_t                list_end;
 
   usk_skid #(
       .WIDTH($bits(usk_featop_t))
@@ -61,7 +68,8 @@ module usk_feature_store
       .out_valid(list_valid),
       .out_ready(list_ready),
       .out_ops  (list_ops),
-      .out_mask (list_mask)
+      .out_mask (list_mask),
+      .out_end  (list_end)
   );
 
   // ===========================================================================
@@ -73,10 +81,7 @@ module usk_feature_store
   logic          [LANES_UPD-1:0]                    push_valid;
   usk_fop_t      [LANES_UPD-1:0]                    push_op;
   logic                                             end_valid;
-  // Only the frame-end fields of a frame end's operation are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  usk_fop_ctl_t                                     end_ctl;
-  /* verilator lint_on UNUSEDSIGNAL */
+  usk_fop_end_t                                     end_info;
   logic          [LANES_UPD-1:0]                    rob_alloc;
   usk_limg_run_t [LANES_UPD-1:0]                    rob_entry;
   logic          [    ROB_W-1:0]                    rob_tail;
@@ -87,13 +92,15 @@ module usk_feature_store
   logic          [   VALUES-1:0]                    value_alloc;
   logic          [   VALUES-1:0]                    value_filling;
   logic          [    BANKS-1:0]                    bank_write;
+  logic          [    BANKS-1:0]                    bank_write_next;
   logic          [    BANKS-1:0]                    bank_rd_en;
   logic          [    BANKS-1:0][  BANK_ADDR_W-1:0] bank_rd_addr;
   logic          [LANES_UPD-1:0]                    issue_valid;
-  usk_fop_t      [LANES_UPD-1:0]                    issue_op;
   logic          [LANES_UPD-1:0]                    issue_read;
   logic          [LANES_UPD-1:0][       BANK_W-1:0] issue_bank;
   logic          [LANES_UPD-1:0][  SOURCES_FWD-1:0] issue_select;
+  logic          [LANES_UPD-1:0][      LABEL_W-1:0] issue_label;
+  usk_fop_t      [LANES_UPD-1:0]                    issued_op;
 
   usk_feat_dispatch #(
       .DONE_DEPTH(DONE_DEPTH),
@@ -105,12 +112,13 @@ module usk_feature_store
       .list_ready   (list_ready),
       .list_ops     (list_ops),
       .list_mask    (list_mask),
+      .list_end     (list_end),
       .queue_count  (queue_count),
       .idle         (idle),
       .push_valid   (push_valid),
       .push_op      (push_op),
       .end_valid    (end_valid),
-      .end_ctl      (end_ctl),
+      .end_info     (end_info),
       .rob_alloc    (rob_alloc),
       .rob_entry    (rob_entry),
       .rob_tail     (rob_tail),
@@ -122,35 +130,40 @@ module usk_feature_store
   );
 
   usk_feat_sched u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (push_valid),
-      .push_op      (push_op),
-      .queue_count  (queue_count),
-      .queues_empty (queues_empty),
-      .bank_write   (bank_write),
-      .value_alloc  (value_alloc),
-      .value_filling(value_filling),
-      .bank_rd_en   (bank_rd_en),
-      .bank_rd_addr (bank_rd_addr),
-      .issue_valid  (issue_valid),
-      .issue_op     (issue_op),
-      .issue_read   (issue_read),
-      .issue_bank   (issue_bank),
-      .issue_select (issue_select)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid     (push_valid),
+      .push_op        (push_op),
+      .queue_count    (queue_count),
+      .queues_empty   (queues_empty),
+      .bank_write_next(bank_write_next),
+      .value_alloc    (value_alloc),
+      .value_filling  (value_filling),
+      .bank_rd_en     (bank_rd_en),
+      .bank_rd_addr   (bank_rd_addr),
+      .issue_valid    (issue_valid),
+      .issue_read     (issue_read),
+      .issue_bank     (issue_bank),
+      .issue_select   (issue_select),
+      .issue_label    (issue_label),
+      .issued_op      (issued_op)
   );
 
   // ===========================================================================
   // Lanes
   // ===========================================================================
   // Each lane runs without stalls from issue to its write, so a record seen
-  // d cycles after its issue is always in the same stage.
+  // d cycles after its issue is always in the same stage. An issued
+  // operation is read from its queue in p1, and the first update stage works
+  // on it in p3.
   logic         [LANES_UPD-1:0]                  p1_valid;
   logic         [LANES_UPD-1:0]                  p2_valid;
   logic         [LANES_UPD-1:0]                  p3_valid;
   usk_fop_t     [LANES_UPD-1:0]                  p1_op;
   usk_fop_t     [LANES_UPD-1:0]                  p2_op;
-  usk_fop_t     [LANES_UPD-1:0]                  p3_op;
+  usk_fop_ctl_t [LANES_UPD-1:0]                  p3_ctl;
+  logic         [LANES_UPD-1:0]                  p1_read;
+  logic         [LANES_UPD-1:0][     BANK_W-1:0] p1_bank;
   logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p1_select;
   logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p2_select;
   logic         [LANES_UPD-1:0][SOURCES_FWD-1:0] p3_select;
@@ -169,6 +182,10 @@ module usk_feature_store
   logic         [LANES_UPD-1:0][    LABEL_W-1:0] wr_label;
   usk_frec_t    [   VALUES-1:0]                  value_rec;
   logic         [   VALUES-1:0][      PID_W-1:0] value_pid;
+  usk_frec_t    [LANES_UPD-1:0]                  chain_rec;
+  logic         [LANES_UPD-1:0][      PID_W-1:0] chain_pid;
+
+  assign p1_op = issued_op;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,26 +200,45 @@ module usk_feature_store
   end
 
   always_ff @(posedge clk) begin
-    p1_op     <= issue_op;
+    p1_read   <= issue_read;
+    p1_bank   <= issue_bank;
     p1_select <= issue_select;
     p2_op     <= p1_op;
     p2_select <= p1_select;
-    p3_op     <= p2_op;
+    for (int l = 0; l < LANES_UPD; l++) p3_ctl[l] <= p2_op[l].ctl;
     p3_select <= p2_select;
+  end
+
+  // A chained operation in p2 takes its loser's record from the value
+  // register, or from the output stage in the cycle that register is filled
+  always_comb begin
+    for (int l = 0; l < LANES_UPD; l++) begin
+      chain_rec[l] = value_rec[p2_op[l].ctl.value_in];
+      chain_pid[l] = value_pid[p2_op[l].ctl.value_in];
+      for (int k = 0; k < LANES_UPD; k++) begin
+        if (out_valid[k] && out_ctl[k].kind == OP_LOSER &&
+            out_ctl[k].value_out == p2_op[l].ctl.value_in) begin
+          chain_rec[l] = out_rec[k];
+          chain_pid[l] = out_loser_pid[k];
+        end
+      end
+    end
   end
 
   for (genvar l = 0; l < LANES_UPD; l++) begin : g_lane
     usk_feat_apply u_apply (
         .clk          (clk),
         .rst_n        (rst_n),
+        .prep_valid   (p2_valid[l]),
+        .prep_ctl     (p2_op[l].ctl),
+        .prep_select  (p2_select[l]),
+        .prep_run     (p2_op[l].run),
+        .chain_rec    (chain_rec[l]),
+        .chain_pid    (chain_pid[l]),
         .in_valid     (p3_valid[l]),
-        .in_ctl       (p3_op[l].ctl),
-        .in_select    (p3_select[l]),
-        .in_delta     (p3_op[l].delta),
+        .in_ctl       (p3_ctl[l]),
         .ram_rec      (rd_rec[l]),
         .ram_double   (rd_double[l]),
-        .value_rec    (value_rec[p3_op[l].ctl.value_in]),
-        .value_pid    (value_pid[p3_op[l].ctl.value_in]),
         .lane_out_rec (out_rec),
         .lane_history (history_rec),
         .mid_valid    (mid_valid[l]),
@@ -225,7 +261,7 @@ module usk_feature_store
     always_comb begin
       taken_from_out = 1'b0;
       for (int j = 0; j < LANES_UPD; j++) begin
-        if (p3_valid[j] && op_writes(p3_op[j].ctl.kind) && p3_select[j][SRC_OUT+l]) begin
+        if (p3_valid[j] && op_writes(p3_ctl[j].kind) && p3_select[j][SRC_OUT+l]) begin
           taken_from_out = 1'b1;
         end
       end
@@ -240,21 +276,22 @@ module usk_feature_store
   end
 
   usk_feat_banks u_banks (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .inject      (inject),
-      .bank_rd_en  (bank_rd_en),
-      .bank_rd_addr(bank_rd_addr),
-      .lane_rd_en  (issue_valid & issue_read),
-      .lane_rd_bank(issue_bank),
-      .rd_rec      (rd_rec),
-      .rd_double   (rd_double),
-      .wr_en       (wr_en),
-      .wr_label    (wr_label),
-      .wr_rec      (out_rec),
-      .bank_write  (bank_write),
-      .ecc_corr    (ecc_corr),
-      .ecc_uncorr  (ecc_uncorr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .inject         (inject),
+      .bank_rd_en     (bank_rd_en),
+      .bank_rd_addr   (bank_rd_addr),
+      .lane_read      (p1_valid & p1_read),
+      .lane_bank      (p1_bank),
+      .rd_rec         (rd_rec),
+      .rd_double      (rd_double),
+      .wr_en          (wr_en),
+      .wr_label       (wr_label),
+      .wr_rec         (out_rec),
+      .bank_write     (bank_write),
+      .bank_write_next(bank_write_next),
+      .ecc_corr       (ecc_corr),
+      .ecc_uncorr     (ecc_uncorr)
   );
 
   assign idle = queues_empty && p1_valid == '0 && p2_valid == '0 && p3_valid == '0 &&
@@ -270,7 +307,7 @@ module usk_feature_store
       if (p2_valid[l] && p2_op[l].ctl.kind == OP_LOSER) begin
         value_filling[p2_op[l].ctl.value_out] = 1'b1;
       end
-      if (p3_valid[l] && p3_op[l].ctl.chain) value_release[p3_op[l].ctl.value_in] = 1'b1;
+      if (p3_valid[l] && p3_ctl[l].chain) value_release[p3_ctl[l].value_in] = 1'b1;
     end
   end
 
@@ -312,9 +349,9 @@ module usk_feature_store
     link_entry  = '0;
     if (end_valid) begin
       done_entry.frame_end = 1'b1;
-      done_entry.slot      = end_ctl.end_info.slot;
-      done_entry.end_info  = end_ctl.end_info;
-      done_entry.pid_count = end_ctl.pid_count;
+      done_entry.slot      = end_info.info.slot;
+      done_entry.end_info  = end_info.info;
+      done_entry.pid_count = end_info.pid_count;
     end
     for (int l = 0; l < LANES_UPD; l++) begin
       rob_fill[l]       = out_valid[l] && out_ctl[l].limg;

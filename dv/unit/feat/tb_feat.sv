@@ -1586,9 +1586,10 @@ module tb_feat;
     slot_next = (slot_next + 1) % SLOTS;
     wait_drained(20000);
 
-    // Table events at half the cycles, so some coincide with the store's
+    // Table events at nine cycles in ten, so that the store's events, about
+    // ten in this phase, are all but certain to meet some
     $display("phase: error injection");
-    table_ecc_permille = 500;
+    table_ecc_permille = 900;
     directed_inject(slot_next, 48);
     slot_next = 0;
     wait_drained(20000);
