@@ -11,6 +11,9 @@
 `ifndef USK_GRAY_STATS
 `define USK_GRAY_STATS 1
 `endif
+`ifndef USK_LABEL_IMAGE
+`define USK_LABEL_IMAGE 1
+`endif
 
 package usk_ref_pkg;
 
@@ -20,11 +23,16 @@ package usk_ref_pkg;
   localparam bit GRAY_BUILT = `USK_GRAY_STAGE != 0;
   localparam bit MORPH_BUILT = `USK_MORPH != 0;
   localparam bit STATS_BUILT = `USK_GRAY_STATS != 0;
+  localparam bit LIMG_BUILT = `USK_LABEL_IMAGE != 0;
   localparam int HIST_BINS = 256;
   localparam int HIST_RECORDS = STATS_BUILT ? HIST_BINS / 16 : 0;
   localparam int STAGES_3X3 = (GRAY_BUILT ? 1 : 0) + (MORPH_BUILT ? 2 : 0);
   localparam int SOURCES = 5;
   localparam int ROIS = 8;
+
+  // Label image: IDs 0 to 65,534, and the code of a pixel without one
+  localparam longint LIMG_MAX_IDS = 65535;
+  localparam bit [15:0] LIMG_NONE = 16'hFFFF;
 
   // Frame-end status bits
   localparam int ST_TRUNCATED = 0;
@@ -61,6 +69,7 @@ package usk_ref_pkg;
     longint unsigned       area_min                    = 0;
     longint unsigned       area_max                    = 0;
     bit                    border_remove               = 0;
+    bit                    label_image                 = 0;
     int unsigned           sobel_shift                 = 0;
     bit              [8:0] morph_mask   [   2];
     int unsigned           morph_mode   [   2];
@@ -92,6 +101,7 @@ package usk_ref_pkg;
       c.area_min      = area_min;
       c.area_max      = area_max;
       c.border_remove = border_remove;
+      c.label_image   = label_image;
       c.sobel_shift   = sobel_shift;
       foreach (morph_mask[k]) begin
         c.morph_mask[k] = morph_mask[k];
@@ -264,6 +274,7 @@ package usk_ref_pkg;
     longint unsigned unlabeled;
     int unsigned     ecc_corrected;
     int unsigned     ecc_uncorrected;
+    int unsigned     ids;
     bit              reserved_zero;
   } usk_ref_end_t;
 
@@ -336,7 +347,8 @@ package usk_ref_pkg;
     e.unlabeled       = d[236:210];
     e.ecc_corrected   = d[252:237];
     e.ecc_uncorrected = d[268:253];
-    e.reserved_zero   = (d[511:269] == '0);
+    e.ids             = d[285:269];
+    e.reserved_zero   = (d[511:286] == '0);
     return e;
   endfunction
 
@@ -368,7 +380,7 @@ package usk_ref_pkg;
 
   function automatic string end_str(usk_ref_end_t e);
     return $sformatf(
-        "flags=%02h records=%0d cam=%0d set=%0d seq=%0d status=%04h W=%0d H=%0d last_row=%0d comps=%0d filtered=%0d fg=%0d unlabeled=%0d ecc=%0d/%0d",
+        "flags=%02h records=%0d cam=%0d set=%0d seq=%0d status=%04h W=%0d H=%0d last_row=%0d comps=%0d filtered=%0d fg=%0d unlabeled=%0d ecc=%0d/%0d ids=%0d",
         e.flags,
         e.records,
         e.camera,
@@ -383,7 +395,8 @@ package usk_ref_pkg;
         e.fg_pixels,
         e.unlabeled,
         e.ecc_corrected,
-        e.ecc_uncorrected
+        e.ecc_uncorrected,
+        e.ids
     );
   endfunction
 
@@ -423,6 +436,7 @@ package usk_ref_pkg;
     return s;
   endfunction
 
+  // The ids field is not compared here, because the label-image check bounds it
   function automatic string end_diff(usk_ref_end_t seen, usk_ref_end_t want);
     string s = "";
     if (seen.flags != want.flags) s = {s, $sformatf(" flags %02h/%02h", seen.flags, want.flags)};
@@ -476,6 +490,20 @@ package usk_ref_pkg;
     longint unsigned        kept_last_pixel[$        ];
     int unsigned            hist           [HIST_BINS];
     usk_ref_end_t           frame_end;
+
+    // Labeler input and component of every pixel, -1 for background
+    bit                     fg_map         [];
+    int                     comp_map       [];
+    // Index in kept of every component, -1 when the filter drops it
+    int                     kept_index     [$        ];
+    // Bounds of the IDs a label image needs: runs that touch no run of the
+    // row above, and runs whose first pixel touches none
+    longint                 min_ids;
+    longint                 max_ids;
+    // IDs are given in raster order of runs, so an ID held on row y is below
+    // ids_through[y], and an ID of component i is at least id_floor[i]
+    longint                 ids_through    [];
+    longint                 id_floor       [$        ];
 
     function new(usk_ref_ctx ctx, int unsigned camera, int unsigned set, int unsigned seq);
       this.ctx    = ctx.copy();
@@ -700,6 +728,7 @@ package usk_ref_pkg;
       // Flags, spans, quads and the filter
       kept.delete();
       kept_last_pixel.delete();
+      kept_index.delete();
       filtered = 0;
       for (int i = 0; i < n; i++) begin
         bit     border;
@@ -729,28 +758,70 @@ package usk_ref_pkg;
         drop = all_comps[i].area < ctx.area_min ||
             (ctx.area_max != 0 && all_comps[i].area > ctx.area_max) ||
             (ctx.border_remove && border);
-        if (drop) filtered++;
-        else begin
+        if (drop) begin
+          filtered++;
+          kept_index.push_back(-1);
+        end else begin
+          kept_index.push_back(kept.size());
           kept.push_back(all_comps[i]);
           kept_last_pixel.push_back(last_pixel[i]);
         end
       end
 
-      frame_end                      = '{default: 0};
-      frame_end.flags                = 8'd1;
-      frame_end.records              = kept.size();
-      frame_end.camera               = camera;
-      frame_end.set                  = set;
-      frame_end.seq                  = seq & 16'hffff;
-      frame_end.status               = status_in | (cut ? 16'h1 : 16'h0);
-      frame_end.status[ST_HISTOGRAM] = STATS_BUILT;
-      frame_end.width                = w;
-      frame_end.height               = h;
-      frame_end.last_row             = last_row;
-      frame_end.components           = n;
-      frame_end.filtered             = filtered;
-      frame_end.fg_pixels            = fg_total;
-      frame_end.reserved_zero        = 1;
+      // Runs and their contact with the row above
+      min_ids     = 0;
+      max_ids     = 0;
+      ids_through = new[h];
+      id_floor.delete();
+      for (int i = 0; i < n; i++) id_floor.push_back(-1);
+      for (int y = 0; y < h; y++) begin
+        int x;
+        x = 0;
+        while (x < w) begin
+          int start;
+          bit touch;
+          bit first_touch;
+          if (!fg[y*w+x]) begin
+            x++;
+            continue;
+          end
+          start = x;
+          while (x < w && fg[y*w+x]) x++;
+          touch       = 0;
+          first_touch = 0;
+          if (y > 0) begin
+            for (int ux = start - 1; ux <= x; ux++)
+            if (ux >= 0 && ux < w && fg[(y-1)*w+ux]) touch = 1;
+            for (int ux = start - 1; ux <= start + 1; ux++)
+            if (ux >= 0 && ux < w && fg[(y-1)*w+ux]) first_touch = 1;
+          end
+          if (id_floor[lab[y*w+start]] < 0) id_floor[lab[y*w+start]] = min_ids;
+          if (!touch) min_ids++;
+          if (!first_touch) max_ids++;
+        end
+        ids_through[y] = max_ids;
+      end
+      fg_map                           = fg;
+      comp_map                         = lab;
+
+      frame_end                        = '{default: 0};
+      frame_end.flags                  = 8'd1;
+      frame_end.records                = kept.size();
+      frame_end.camera                 = camera;
+      frame_end.set                    = set;
+      frame_end.seq                    = seq & 16'hffff;
+      frame_end.status                 = status_in | (cut ? 16'h1 : 16'h0);
+      frame_end.status[ST_HISTOGRAM]   = STATS_BUILT;
+      frame_end.width                  = w;
+      frame_end.height                 = h;
+      frame_end.last_row               = last_row;
+      frame_end.components             = n;
+      frame_end.filtered               = filtered;
+      frame_end.fg_pixels              = fg_total;
+      frame_end.reserved_zero          = 1;
+
+      // Every foreground pixel gets an ID unless the frame needs too many
+      frame_end.status[ST_LABEL_IMAGE] = LIMG_BUILT && ctx.label_image && min_ids <= LIMG_MAX_IDS;
     endfunction
 
   endclass

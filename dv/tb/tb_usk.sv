@@ -387,7 +387,7 @@ module tb_usk;
     apb.wr(set_reg(c, s, SET_ROI_ENABLE), 32'(ctx.roi_enable));
     apb.wr(set_reg(c, s, SET_AREA_MIN), 32'(ctx.area_min));
     apb.wr(set_reg(c, s, SET_AREA_MAX), 32'(ctx.area_max));
-    apb.wr(set_reg(c, s, SET_OPTIONS), {31'b0, ctx.border_remove});
+    apb.wr(set_reg(c, s, SET_OPTIONS), {30'b0, ctx.label_image, ctx.border_remove});
     sets[c][s] = ctx.copy();
   endtask
 
@@ -481,6 +481,7 @@ module tb_usk;
       next_seq[c]++;
       job.build_model();
       expected[c].push_back(job);
+      limg_prepare(job);
       case (job.fault)
         FAULT_SHORT:     expect_error(ERR_SHORT_LINE, c, job.seq, job.fault_row);
         FAULT_LONG:      expect_error(ERR_LONG_LINE, c, job.seq, job.fault_row);
@@ -735,6 +736,8 @@ module tb_usk;
           fail($sformatf("%s: record not in the script: %s", job.name, comp_str(recs[i])));
       end
     end
+    limg_check(c, job, recs, seen);
+    u_cover.frame_checked(job, seen, skipped);
     frames_checked[c]++;
     progress();
   endfunction
@@ -1089,7 +1092,7 @@ module tb_usk;
       "cuts":       test_cuts();
       "hist":       test_hist();
       "probe":      test_probe();
-      default:      fail($sformatf("no test named %s", test_name));
+      default:      test_limg(test_name);
     endcase
     final_checks();
 

@@ -30,6 +30,15 @@ module usk_tb_apb (
     $error("apb: %s", msg);
   endfunction
 
+  // Requested bus state, applied by the one driver below
+  logic [15:0] next_paddr = '0;
+  logic        next_psel = 1'b0;
+  logic        next_penable = 1'b0;
+  logic        next_pwrite = 1'b0;
+  logic [31:0] next_pwdata = '0;
+  logic [ 3:0] next_pstrb = '0;
+  logic [ 2:0] next_pprot = '0;
+
   initial begin
     paddr   = '0;
     psel    = 1'b0;
@@ -38,6 +47,20 @@ module usk_tb_apb (
     pwdata  = '0;
     pstrb   = '0;
     pprot   = '0;
+  end
+
+  // The access task only sets the requested state, and the bus follows it on
+  // the falling edge. An access that ends and the next that starts in the same
+  // time step then leave one value, whatever order the simulator gives their
+  // updates, and the design still sees every change at the next rising edge.
+  always @(negedge clk) begin
+    paddr   <= next_paddr;
+    psel    <= next_psel;
+    penable <= next_penable;
+    pwrite  <= next_pwrite;
+    pwdata  <= next_pwdata;
+    pstrb   <= next_pstrb;
+    pprot   <= next_pprot;
   end
 
   // PREADY stays low through reset
@@ -52,16 +75,16 @@ module usk_tb_apb (
     int waits;
     int limit;
     lock.get();
-    paddr   <= addr;
-    pwrite  <= write;
-    pwdata  <= write ? wdata : 32'h0;
-    pstrb   <= write ? strb : 4'h0;
-    pprot   <= 3'($urandom_range(7, 0));
-    psel    <= 1'b1;
-    penable <= 1'b0;
+    next_paddr   = addr;
+    next_pwrite  = write;
+    next_pwdata  = write ? wdata : 32'h0;
+    next_pstrb   = write ? strb : 4'h0;
+    next_pprot   = 3'($urandom_range(7, 0));
+    next_psel    = 1'b1;
+    next_penable = 1'b0;
     @(posedge clk);
-    penable <= 1'b1;
-    waits = 0;
+    next_penable = 1'b1;
+    waits        = 0;
     do begin
       @(posedge clk);
       waits++;
@@ -74,8 +97,8 @@ module usk_tb_apb (
     err   = pslverr;
     if ($isunknown(pslverr)) fail($sformatf("PSLVERR unknown at %h", addr));
     if (!write && $isunknown(prdata)) fail($sformatf("PRDATA unknown at %h", addr));
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    next_psel    = 1'b0;
+    next_penable = 1'b0;
     accesses++;
     lock.put();
   endtask

@@ -24,6 +24,7 @@ module usk_tb_axi_mem (
     output logic         bvalid,
     input  logic         bready
 );
+  import usk_tb_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -49,34 +50,61 @@ module usk_tb_axi_mem (
   int unsigned     unread_from [4];
   int unsigned     unread_to   [4];
 
+  // Label image and remap areas, each given to one frame
+  typedef struct {
+    int              kind;
+    int              camera;
+    longint unsigned base;
+    longint unsigned size;
+    longint unsigned stride;
+    longint unsigned row_bytes;
+    string           name;
+    bit              closed;
+    bit              forbidden;
+    int              outstanding;
+    int              bursts;
+    longint          max_offset;
+    longint unsigned last_aw;
+    longint unsigned last_resp;
+    int              error_resps;
+    longint unsigned error_time;
+  } area_t;
+  area_t areas         [int];
+  int    next_area = 0;
+
   // ===========================================================================
   // State
   // ===========================================================================
   typedef struct {
     logic [3:0]      id;
     longint unsigned addr;
+    int              len;
+    int              area;
+    bit              ring;
     longint unsigned when;
   } aw_t;
 
   typedef struct {
-    logic [127:0]    data[4];
-    longint unsigned when;
-  } wburst_t;
-
-  typedef struct {
     logic [3:0]      id;
     logic [1:0]      resp;
+    int              area;
     longint unsigned due;
   } resp_t;
 
   logic            [127:0] mem                 [longint unsigned];
+  logic            [ 15:0] wmask               [longint unsigned];
   longint unsigned         written_at          [longint unsigned];
   bit                      fresh               [longint unsigned];
 
+  // Write data: beats of whole bursts, then the burst in progress
   aw_t                     aw_queue            [$];
-  wburst_t                 w_queue             [$];
-  logic            [127:0] w_beats             [$];
+  logic            [127:0] w_data              [$];
+  logic            [ 15:0] w_strb              [$];
+  int                      w_counts            [$];
+  longint unsigned         w_times             [$];
+  int                      w_open = 0;
   resp_t                   pending             [$];
+  int                      b_area = -1;
   longint unsigned         cycle = 0;
   int                      errors = 0;
   int                      outstanding = 0;
@@ -92,9 +120,12 @@ module usk_tb_axi_mem (
   logic            [145:0] prev_w;
   logic                    prev_rst_n;
 
+  // The first errors are shown, and the rest only counted, so a runaway
+  // writer does not bury the log
   function void fail(string msg);
     errors++;
-    $error("axi_mem: %s", msg);
+    if (errors <= 40) $error("axi_mem: %s", msg);
+    else if (errors == 41) $error("axi_mem: further errors are counted only");
   endfunction
 
   function void add_error_range(longint unsigned low, longint unsigned high, logic [1:0] resp,
@@ -109,6 +140,66 @@ module usk_tb_axi_mem (
 
   function void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  function int add_area(int kind, int camera, longint unsigned base, longint unsigned size,
+                        longint unsigned stride, longint unsigned row_bytes, string name);
+    area_t a;
+    a.kind           = kind;
+    a.camera         = camera;
+    a.base           = base;
+    a.size           = size;
+    a.stride         = stride;
+    a.row_bytes      = row_bytes;
+    a.name           = name;
+    a.closed         = 0;
+    a.forbidden      = 0;
+    a.outstanding    = 0;
+    a.bursts         = 0;
+    a.max_offset     = -1;
+    a.last_aw        = 0;
+    a.last_resp      = 0;
+    a.error_resps    = 0;
+    a.error_time     = 0;
+    areas[next_area] = a;
+    return next_area++;
+  endfunction
+
+  // Area holding the whole span, -1 when none does
+  function int find_area(longint unsigned low, longint unsigned high);
+    foreach (areas[i]) if (low >= areas[i].base && high < areas[i].base + areas[i].size) return i;
+    return -1;
+  endfunction
+
+  // The camera's area starting closest below an address, for messages
+  function automatic string nearest_area(int camera, longint unsigned addr);
+    int best;
+    best = -1;
+    foreach (areas[i])
+    if (areas[i].camera == camera && areas[i].base <= addr &&
+        (best < 0 || areas[i].base > areas[best].base))
+      best = i;
+    if (best < 0) return "";
+    return $sformatf(
+        " (nearest: %s at %h to %h, stride %0d)",
+        areas[best].name,
+        areas[best].base,
+        areas[best].base + areas[best].size - 1,
+        areas[best].stride
+    );
+  endfunction
+
+  // Drop the data of a checked area, keeping it closed to later writes
+  function void release_area(int index);
+    longint unsigned first;
+    longint unsigned last;
+    if (!areas.exists(index)) return;
+    first = areas[index].base >> 4;
+    last  = (areas[index].base + areas[index].size - 1) >> 4;
+    for (longint unsigned word = first; word <= last; word++) begin
+      if (mem.exists(word)) mem.delete(word);
+      if (wmask.exists(word)) wmask.delete(word);
+    end
   endfunction
 
   function void set_ring(int c, longint unsigned base, int unsigned size);
@@ -143,25 +234,75 @@ module usk_tb_axi_mem (
     return 2'b00;
   endfunction
 
-  function void check_aw();
+  // Classify a burst by its address and check it against its kind
+  function automatic void check_aw(ref aw_t a);
     int              c;
     longint unsigned slot;
-    if (awlen != 8'd3) fail($sformatf("AWLEN %0d", awlen));
+    longint unsigned last;
+    a.ring = 0;
+    a.area = -1;
+    last   = awaddr + 16 * (longint'(awlen) + 1) - 1;
     if (awsize != 3'd4) fail($sformatf("AWSIZE %0d", awsize));
     if (awburst != 2'b01) fail($sformatf("AWBURST %0d", awburst));
     if (awcache != 4'b0011) fail($sformatf("AWCACHE %b", awcache));
     if (awprot != 3'b000) fail($sformatf("AWPROT %b", awprot));
-    if (awaddr[5:0] != 0) fail($sformatf("AWADDR %h not 64-byte aligned", awaddr));
+    if (awaddr[3:0] != 0) fail($sformatf("AWADDR %h not 16-byte aligned", awaddr));
+    if ((awaddr >> 12) != (last >> 12))
+      fail($sformatf("burst at %h of %0d beats crosses 4 KB", awaddr, awlen + 1));
     c = awid;
     if (c > 3) begin
       fail($sformatf("AWID %0d names no camera", awid));
       return;
     end
-    if (!ring_valid[c]) return;
-    if (awaddr < ring_base[c] || awaddr >= ring_base[c] + 64 * longint'(ring_size[c])) begin
-      fail($sformatf("AWADDR %h outside the ring of camera %0d", awaddr, c));
+
+    // Label image and remap writes
+    a.area = find_area(awaddr, last);
+    if (a.area >= 0) begin
+      if (areas[a.area].camera != c)
+        fail($sformatf(
+             "AWID %0d writes %h in the %s of camera %0d",
+             awid,
+             awaddr,
+             areas[a.area].name,
+             areas[a.area].camera
+             ));
+      if (areas[a.area].forbidden)
+        fail($sformatf(
+             "camera %0d wrote %h in the %s, which must not be written",
+             c,
+             awaddr,
+             areas[a.area].name
+             ));
+      else if (areas[a.area].closed)
+        fail($sformatf(
+             "camera %0d wrote %h in the %s after its frame was published",
+             c,
+             awaddr,
+             areas[a.area].name
+             ));
+      areas[a.area].last_aw = cycle;
+      areas[a.area].bursts++;
+      areas[a.area].outstanding++;
       return;
     end
+
+    // Records
+    if (!ring_valid[c]) return;
+    if (awaddr < ring_base[c] || awaddr >= ring_base[c] + 64 * longint'(ring_size[c])) begin
+      fail($sformatf(
+           "AWADDR %h AWLEN %0d outside the ring and areas of camera %0d%s",
+           awaddr,
+           awlen,
+           c,
+           nearest_area(
+               c, awaddr
+           )
+           ));
+      return;
+    end
+    a.ring = 1;
+    if (awlen != 8'd3) fail($sformatf("AWLEN %0d for a record", awlen));
+    if (awaddr[5:0] != 0) fail($sformatf("AWADDR %h not 64-byte aligned", awaddr));
     slot = (awaddr - ring_base[c]) / 64;
     if (unread_from[c] != unread_to[c]) begin
       bit hit;
@@ -176,6 +317,40 @@ module usk_tb_axi_mem (
              unread_to[c]
              ));
     end
+  endfunction
+
+  // One beat into an area, byte by byte under its strobes
+  function automatic void write_area_beat(int index, longint unsigned addr, logic [127:0] data,
+                                          logic [15:0] strb);
+    longint unsigned         word;
+    longint unsigned         offset;
+    longint unsigned         column;
+    logic            [127:0] keep;
+    word   = addr >> 4;
+    offset = addr - areas[index].base;
+    for (int j = 0; j < 16; j++) begin
+      if (!strb[j]) continue;
+      if (areas[index].kind == AREA_IMAGE) begin
+        column = (offset + j) % areas[index].stride;
+        if (column >= areas[index].row_bytes) begin
+          fail($sformatf(
+               "%s: byte %0d of row %0d written, past 2W = %0d",
+               areas[index].name,
+               column,
+               (offset + j) / areas[index].stride,
+               areas[index].row_bytes
+               ));
+          continue;
+        end
+      end
+      if (longint'(offset + j) > areas[index].max_offset) areas[index].max_offset = offset + j;
+    end
+    keep = '0;
+    for (int j = 0; j < 16; j++) if (strb[j]) keep[8*j+:8] = 8'hff;
+    if (!mem.exists(word)) mem[word] = '0;
+    if (!wmask.exists(word)) wmask[word] = '0;
+    mem[word]   = (mem[word] & ~keep) | (data & keep);
+    wmask[word] = wmask[word] | strb;
   endfunction
 
   // ===========================================================================
@@ -194,10 +369,15 @@ module usk_tb_axi_mem (
         if (prev_rst_n === 1'b0 && (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0))
           fail("AWVALID, WVALID or BREADY not low in reset");
         aw_queue.delete();
-        w_queue.delete();
-        w_beats.delete();
+        w_data.delete();
+        w_strb.delete();
+        w_counts.delete();
+        w_times.delete();
+        w_open = 0;
         pending.delete();
         outstanding = 0;
+        b_area      = -1;
+        areas.delete();
         awready      <= 1'b0;
         wready       <= 1'b0;
         bvalid       <= 1'b0;
@@ -227,51 +407,82 @@ module usk_tb_axi_mem (
         // Address
         if (awvalid && awready) begin
           aw_t a;
-          check_aw();
+          check_aw(a);
           a.id   = awid;
           a.addr = awaddr;
+          a.len  = int'(awlen) + 1;
           a.when = cycle;
           aw_queue.push_back(a);
           outstanding++;
         end
 
-        // Data
+        // Data, a burst ends at WLAST
         if (wvalid && wready) begin
-          if (wstrb != 16'hffff) fail($sformatf("WSTRB %h", wstrb));
-          w_beats.push_back(wdata);
-          if (wlast != (w_beats.size() == 4))
-            fail($sformatf("WLAST %0d on beat %0d", wlast, w_beats.size()));
+          w_data.push_back(wdata);
+          w_strb.push_back(wstrb);
+          w_open++;
           if (!wlast)->w_mid_burst;
-          if (wlast || w_beats.size() == 4) begin
-            wburst_t wb;
-            foreach (wb.data[k]) wb.data[k] = k < w_beats.size() ? w_beats[k] : 'x;
-            wb.when = cycle;
-            w_queue.push_back(wb);
-            w_beats.delete();
+          if (wlast || w_open == 256) begin
+            w_counts.push_back(w_open);
+            w_times.push_back(cycle);
+            w_open = 0;
           end
         end
 
         // Burst complete once both halves are in
-        while (aw_queue.size() > 0 && w_queue.size() > 0) begin
-          aw_t     a;
-          wburst_t wb;
-          resp_t   r;
+        while (aw_queue.size() > 0 && w_counts.size() > 0) begin
+          aw_t                     a;
+          resp_t                   r;
+          int                      count;
+          longint unsigned         w_when;
+          logic            [127:0] data   [$];
+          logic            [ 15:0] strb   [$];
           a      = aw_queue.pop_front();
-          wb     = w_queue.pop_front();
+          count  = w_counts.pop_front();
+          w_when = w_times.pop_front();
+          data.delete();
+          strb.delete();
+          for (int k = 0; k < count; k++) begin
+            data.push_back(w_data.pop_front());
+            strb.push_back(w_strb.pop_front());
+          end
+          if (count != a.len)
+            fail($sformatf(
+                 "burst at %h: AWLEN gives %0d beats, WLAST came on beat %0d", a.addr, a.len, count
+                 ));
           r.id   = a.id;
           r.resp = response_for(a.addr);
+          r.area = a.area;
           r.due  = cycle + $urandom_range(latency_max, latency_min);
           pending.push_back(r);
           bursts++;
+          if (a.ring)
+            foreach (strb[k]) if (strb[k] != 16'hffff) fail($sformatf("WSTRB %h", strb[k]));
           if (r.resp == 2'b00) begin
-            for (int k = 0; k < 4; k++) mem[(a.addr>>4)+k] = wb.data[k];
-            written_at[a.addr] = (a.when > wb.when) ? a.when : wb.when;
-            fresh[a.addr]      = 1;
+            if (a.area >= 0) begin
+              for (int k = 0; k < count && k < a.len; k++)
+              write_area_beat(a.area, a.addr + 16 * k, data[k], strb[k]);
+            end else begin
+              for (int k = 0; k < count && k < a.len; k++) mem[(a.addr>>4)+k] = data[k];
+              written_at[a.addr] = (a.when > w_when) ? a.when : w_when;
+              fresh[a.addr]      = 1;
+            end
           end else error_responses++;
         end
 
-        // Response, oldest first within an ID
-        if (bvalid && bready) bvalid <= 1'b0;
+        // Response, oldest first within an ID; an area notes when its last one is taken
+        if (bvalid && bready) begin
+          bvalid <= 1'b0;
+          if (b_area >= 0 && areas.exists(b_area)) begin
+            areas[b_area].outstanding--;
+            areas[b_area].last_resp = cycle;
+            if (bresp != 2'b00) begin
+              areas[b_area].error_resps++;
+              areas[b_area].error_time = cycle;
+            end
+          end
+          b_area = -1;
+        end
         if (!bvalid || bready) begin
           int pick;
           int eligible[ $];
@@ -287,6 +498,7 @@ module usk_tb_axi_mem (
             bvalid <= 1'b1;
             bid    <= pending[pick].id;
             bresp  <= pending[pick].resp;
+            b_area = pending[pick].area;
             pending.delete(pick);
             outstanding--;
           end
@@ -322,9 +534,30 @@ module usk_tb_axi_mem (
     return written_at.exists(addr) ? written_at[addr] : 0;
   endfunction
 
+  // Record slot without marking it read
+  function automatic bit [511:0] peek_slot(longint unsigned addr);
+    bit [511:0] d;
+    for (int k = 0; k < 4; k++) d[128*k+:128] = mem.exists((addr >> 4) + k) ? mem[(addr>>4)+k] : '0;
+    return d;
+  endfunction
+
+  // Halfword of an area, and whether both of its bytes were written
+  function automatic bit [15:0] read_half(longint unsigned addr, output bit written);
+    longint unsigned word;
+    int              lane;
+    word = addr >> 4;
+    lane = addr % 16;
+    if (!wmask.exists(word)) begin
+      written = 0;
+      return 16'h0;
+    end
+    written = wmask[word][lane] && wmask[word][lane+1];
+    return mem[word][8*lane+:16];
+  endfunction
+
   function bit quiet();
-    return aw_queue.size() == 0 && w_queue.size() == 0 && w_beats.size() == 0 &&
-        pending.size() == 0 && !bvalid;
+    return aw_queue.size() == 0 && w_counts.size() == 0 && w_open == 0 && pending.size() == 0 &&
+        !bvalid;
   endfunction
 
 endmodule

@@ -24,6 +24,11 @@ package usk_tb_pkg;
   localparam int ERR_SLVERR = 10;
   localparam int ERR_DECERR = 11;
   localparam int ERR_STRAY_RESP = 12;
+  localparam int ERR_LIMG_FULL = 14;
+
+  // Kinds of memory area the memory model checks
+  localparam int AREA_IMAGE = 1;
+  localparam int AREA_REMAP = 2;
   localparam int ERR_RESTART_DROP = 15;
 
   typedef enum int {
@@ -87,6 +92,14 @@ package usk_tb_pkg;
     string                  name                   = "";
     longint                 scipy        [$ ][20];
     longint unsigned        scipy_fg;
+
+    // Label image and remap areas given to the frame, -1 without them
+    bit                     limg_on                = 0;
+    longint unsigned        limg_base              = 0;
+    longint unsigned        limg_stride            = 0;
+    longint unsigned        remap_base             = 0;
+    int                     limg_area              = -1;
+    int                     remap_area             = -1;
 
     function new(int unsigned camera, int unsigned set, usk_ref_ctx ctx);
       this.camera = camera;
@@ -222,6 +235,22 @@ package usk_tb_pkg;
             for (int x = base + 2; x <= base + 9; x += 3) put(x, y, 1);
         end
       end
+    endfunction
+
+    // One pixel every step_x columns on every step_y rows
+    function void fill_dust(int step_x, int step_y);
+      fill_random(0);
+      for (int y = 0; y < int'(height); y += step_y)
+      for (int x = 0; x < int'(width); x += step_x) put(x, y, 1);
+    endfunction
+
+    // Teeth on every other column, tooth j starting on row j mod starts, all
+    // joined by a bar on the last row, so their IDs are scattered
+    function void fill_comb_scattered(int starts);
+      fill_random(0);
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++)
+      put(x, y, (y == int'(height) - 1) || (x % 2 == 0 && y >= (x / 2) % starts));
     endfunction
 
     // Directed image from the case folder: a "W H" line, then rows of . and #

@@ -7,9 +7,10 @@
 // ===========================================================================
 function automatic usk_ref_ctx make_ctx(int unsigned width, int unsigned height);
   usk_ref_ctx ctx;
-  ctx        = new();
-  ctx.width  = width;
-  ctx.height = height;
+  ctx             = new();
+  ctx.width       = width;
+  ctx.height      = height;
+  ctx.label_image = limg_pick();
   return ctx;
 endfunction
 
@@ -170,6 +171,499 @@ task automatic send_random(int c, int s, int unsigned width, int unsigned height
       )
   );
   send(job);
+endtask
+
+// ===========================================================================
+// Label image
+// ===========================================================================
+localparam logic [15:0] LIMG_BASE_LO = 16'h34;
+localparam logic [15:0] LIMG_BASE_HI = 16'h38;
+localparam logic [15:0] LIMG_STRIDE = 16'h3C;
+localparam logic [15:0] REMAP_BASE_LO = 16'h40;
+localparam logic [15:0] REMAP_BASE_HI = 16'h44;
+localparam longint unsigned REMAP_BYTES = 2 * 65536;
+localparam int LIMG_SHOWN = 8;
+
+longint unsigned limg_used                     [CAMERAS];
+usk_tb_frame     limg_jobs                     [CAMERAS] [int];
+bit              limg_full_dust = 0;
+bit              limg_watch_stop = 0;
+int              limg_frames = 0;
+int              limg_published_clear = 0;
+int              limg_published_unresolved = 0;
+longint unsigned limg_pixels = 0;
+
+// Label image on in a random half of the sets, or as +limg= says
+function automatic bit limg_pick();
+  int mode;
+  if (!LIMG_BUILT) return 0;
+  if ($value$plusargs("limg=%d", mode)) return mode != 0;
+  return 1'($urandom_range(1, 0));
+endfunction
+
+// Fresh 64-byte aligned space for one area, at a random place in a 4 KB page
+function automatic longint unsigned limg_alloc(int c, longint unsigned bytes);
+  longint unsigned base;
+  if (limg_used[c] > 64'hF000_0000) limg_used[c] = 0;
+  base         = {8'(8'h60 + c), 32'h0} + limg_used[c] + 64 * $urandom_range(63, 0);
+  limg_used[c] = ((base + bytes - {8'(8'h60 + c), 32'h0}) / 4096 + 2) * 4096;
+  return base;
+endfunction
+
+task automatic limg_write_regs(int c, longint unsigned image, longint unsigned stride,
+                               longint unsigned remap);
+  apb.wr(cam_reg(c, LIMG_BASE_LO), {image[31:6], 6'b0});
+  apb.wr(cam_reg(c, LIMG_BASE_HI), {24'b0, image[39:32]});
+  apb.wr(cam_reg(c, LIMG_STRIDE), {8'b0, stride[23:6], 6'b0});
+  apb.wr(cam_reg(c, REMAP_BASE_LO), {remap[31:6], 6'b0});
+  apb.wr(cam_reg(c, REMAP_BASE_HI), {24'b0, remap[39:32]});
+endtask
+
+// Give a frame its own areas. The registers are copied at commit, so they are
+// written once every earlier frame of the camera is in.
+task automatic limg_prepare(usk_tb_frame job);
+  int                     c;
+  longint unsigned        row_bytes;
+  longint unsigned        stride;
+  logic            [31:0] seq;
+  longint unsigned        start;
+
+  c           = job.camera;
+  job.limg_on = LIMG_BUILT && job.ctx.label_image;
+  if (!job.limg_on) return;
+  row_bytes = 2 * job.width;
+  stride    = (row_bytes + 63) / 64 * 64;
+  if ($urandom_range(1, 0)) stride += 64 * $urandom_range(3, 1);
+  job.limg_stride = stride;
+  job.limg_base   = limg_alloc(c, stride * job.height);
+  job.remap_base  = limg_alloc(c, REMAP_BYTES);
+
+  start           = cycle;
+  forever begin
+    apb.rd(cam_reg(c, CAM_SEQ), seq);
+    if (seq[15:0] == 16'(job.seq) || !rst_n) break;
+    if (cycle - start > 400_000) begin
+      fail($sformatf("camera %0d: CAM_SEQ stays %0d before seq %0d", c, seq[15:0], job.seq));
+      break;
+    end
+    repeat (4) @(posedge clk);
+  end
+  limg_write_regs(c, job.limg_base, stride, job.remap_base);
+
+  job.limg_area = mem.add_area(
+      AREA_IMAGE,
+      c,
+      job.limg_base,
+      stride * job.height,
+      stride,
+      row_bytes,
+      $sformatf(
+          "label image of camera %0d seq %0d", c, job.seq)
+  );
+  job.remap_area = mem.add_area(
+      AREA_REMAP,
+      c,
+      job.remap_base,
+      REMAP_BYTES,
+      REMAP_BYTES,
+      REMAP_BYTES,
+      $sformatf(
+          "remap table of camera %0d seq %0d", c, job.seq)
+  );
+  if (job.model.min_ids > LIMG_MAX_IDS) expect_error(ERR_LIMG_FULL, c, job.seq, 0);
+  limg_jobs[c][job.seq] = job;
+  if ($test$plusargs("limg_trace"))
+    $display(
+        "[%0d] camera %0d seq %0d %s: label image at %h stride %0d, remap at %h",
+        cycle,
+        c,
+        job.seq,
+        job.name,
+        job.limg_base,
+        stride,
+        job.remap_base
+    );
+endtask
+
+// Every write of the areas has had its response when the frame is seen
+// published, and none may follow
+function automatic void limg_close(usk_tb_frame job, string what);
+  int areas[2];
+  areas[0] = job.limg_area;
+  areas[1] = job.remap_area;
+  foreach (areas[k]) begin
+    int id;
+    id = areas[k];
+    if (!mem.areas.exists(id)) begin
+      fail($sformatf("%s: area %0d of the frame is gone", what, id));
+      continue;
+    end
+    if (mem.areas[id].outstanding != 0)
+      fail($sformatf(
+           "%s: published with %0d bursts of its %s still waiting for their response",
+           what,
+           mem.areas[id].outstanding,
+           mem.areas[id].name
+           ));
+    if (mem.areas[id].error_resps != 0)
+      fail($sformatf("%s: published after an error response in its %s", what, mem.areas[id].name));
+    mem.areas[id].closed = 1;
+  end
+endfunction
+
+// Label image and remap table of a published frame against the model
+function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t recs[$],
+                                   input usk_ref_end_t seen);
+  usk_ref_frame           m;
+  string                  what;
+  bit                     full;
+  int                     w;
+  int                     rows;
+  int                     shown;
+  int                     wrong;
+  int                     no_id;
+  longint                 fg_index;
+  longint                 blocks;
+  int                     owner      [int];
+  int                     owner_at   [int];
+  int                     entries    [int];
+  int                     comp_record[int];
+  int                     comp_id    [int];
+  int                     record_comp[int];
+  bit                     written;
+  bit              [15:0] value;
+  longint unsigned        addr;
+
+  m    = job.model;
+  what = $sformatf("camera %0d seq %0d %s", c, job.seq, job.name);
+  if (!job.limg_on) begin
+    if (seen.ids != 0) fail($sformatf("%s: ids %0d without a label image", what, seen.ids));
+    return;
+  end
+  limg_close(job, what);
+  if (job.ecc_tolerant) return;
+  full  = m.min_ids > LIMG_MAX_IDS;
+  shown = 0;
+  wrong = 0;
+
+  // The ids field
+  if (full) begin
+    if (seen.ids != LIMG_MAX_IDS)
+      fail($sformatf("%s: ids %0d in a frame that needs %0d IDs", what, seen.ids, m.min_ids));
+  end else if (seen.ids < m.min_ids || seen.ids > m.max_ids)
+    fail($sformatf(
+         "%s: ids %0d, runs that touch no run above %0d, runs whose first pixel touches none %0d",
+         what,
+         seen.ids,
+         m.min_ids,
+         m.max_ids
+         ));
+
+  // Pixels of the processed rows, and nothing below them
+  w    = job.width;
+  rows = m.frame_end.last_row + 1;
+  if (mem.areas[job.limg_area].max_offset >= longint'(rows) * longint'(job.limg_stride))
+    fail($sformatf(
+         "%s: label image written at byte %0d, past row %0d",
+         what,
+         mem.areas[job.limg_area].max_offset,
+         rows - 1
+         ));
+  no_id    = 0;
+  fg_index = 0;
+  for (int y = 0; y < rows; y++) begin
+    for (int x = 0; x < w; x++) begin
+      int    p;
+      int    i;
+      string problem;
+      p       = y * w + x;
+      addr    = job.limg_base + longint'(y) * job.limg_stride + 2 * x;
+      value   = mem.read_half(addr, written);
+      problem = "";
+      if (!written) problem = "never written";
+      else if (!m.fg_map[p]) begin
+        if (value != LIMG_NONE) problem = $sformatf("background holds %h", value);
+      end else begin
+        if (limg_full_dust && full) begin
+          if (value != (fg_index < LIMG_MAX_IDS ? 16'(fg_index) : LIMG_NONE))
+            problem = $sformatf("dust pixel %0d holds %h", fg_index, value);
+        end
+        fg_index++;
+        if (value == LIMG_NONE) begin
+          no_id++;
+          if (!full) problem = "foreground without an ID";
+        end else if (value >= seen.ids)
+          problem = $sformatf("ID %0d not below ids %0d", value, seen.ids);
+        else if (value < m.id_floor[m.comp_map[p]] || value >= m.ids_through[y])
+          problem = $sformatf(
+              "ID %0d out of raster order, its component allows %0d and up, its row below %0d",
+              value,
+              m.id_floor[m.comp_map[p]],
+              m.ids_through[y]
+          );
+        else begin
+          i = m.comp_map[p];
+          if (!owner.exists(value)) begin
+            owner[value]    = i;
+            owner_at[value] = p;
+          end else if (owner[value] != i)
+            problem = $sformatf(
+                "ID %0d also held at (%0d, %0d) by another component",
+                value,
+                owner_at[value] % w,
+                owner_at[value] / w
+            );
+        end
+      end
+      if (problem != "") begin
+        wrong++;
+        if (shown++ < LIMG_SHOWN) fail($sformatf("%s: pixel (%0d, %0d) %s", what, x, y, problem));
+        else errors++;
+      end
+    end
+  end
+  limg_pixels += longint'(rows) * w;
+  if (full && no_id == 0) fail($sformatf("%s: every pixel has an ID in a full frame", what));
+
+  // Remap table in whole 64-byte blocks
+  blocks = (longint'(seen.ids) * 2 + 63) / 64;
+  if (mem.areas[job.remap_area].max_offset >= blocks * 64)
+    fail($sformatf(
+         "%s: remap table written at byte %0d, past its %0d blocks for %0d IDs",
+         what,
+         mem.areas[job.remap_area].max_offset,
+         blocks,
+         seen.ids
+         ));
+  for (int i = 0; i < blocks * 32; i++) begin
+    value = mem.read_half(job.remap_base + 2 * i, written);
+    if (!written || (i >= int'(seen.ids) && value != LIMG_NONE)) begin
+      wrong++;
+      if (shown++ < LIMG_SHOWN)
+        fail($sformatf(
+             "%s: remap entry %0d of %0d IDs %s",
+             what,
+             i,
+             seen.ids,
+             written ? $sformatf(
+                 "holds %h", value
+             ) : "never written"
+             ));
+      else errors++;
+    end else if (i < int'(seen.ids)) begin
+      entries[i] = value;
+      if (value != LIMG_NONE && value >= recs.size()) begin
+        wrong++;
+        if (shown++ < LIMG_SHOWN)
+          fail($sformatf(
+               "%s: remap entry %0d holds %0d with %0d records", what, i, value, recs.size()));
+        else errors++;
+      end
+    end
+  end
+
+  // One record per component, found through every ID its pixels hold
+  foreach (owner[id]) begin
+    int i;
+    if (!entries.exists(id)) continue;
+    i = owner[id];
+    if (!comp_record.exists(i)) begin
+      comp_record[i] = entries[id];
+      comp_id[i]     = id;
+    end else if (comp_record[i] != entries[id]) begin
+      wrong++;
+      if (shown++ < LIMG_SHOWN)
+        fail($sformatf(
+             "%s: IDs %0d and %0d of the component at (%0d, %0d) remap to %h and %h",
+             what,
+             comp_id[i],
+             id,
+             m.all_comps[i].x_min,
+             m.all_comps[i].y_min,
+             comp_record[i],
+             entries[id]
+             ));
+      else errors++;
+    end
+  end
+  foreach (comp_record[i]) begin
+    int    r;
+    string problem;
+    r       = comp_record[i];
+    problem = "";
+    if (m.kept_index[i] < 0) begin
+      if (r != LIMG_NONE) problem = $sformatf("was dropped by the filter but remaps to %0d", r);
+    end else if (r == LIMG_NONE) problem = "was kept but remaps to ffff";
+    else if (r >= recs.size())
+      problem = $sformatf("remaps to %0d past %0d records", r, recs.size());
+    else if (record_comp.exists(r)) problem = $sformatf("shares record %0d with another", r);
+    else begin
+      record_comp[r] = i;
+      if (comp_key(recs[r]) != comp_key(m.kept[m.kept_index[i]]))
+        problem = $sformatf("remaps to record %0d, which is %s", r, comp_str(recs[r]));
+    end
+    if (problem != "") begin
+      wrong++;
+      if (shown++ < LIMG_SHOWN)
+        fail($sformatf(
+             "%s: component at x=%0d..%0d y=%0d..%0d (ID %0d) %s",
+             what,
+             m.all_comps[i].x_min,
+             m.all_comps[i].x_max,
+             m.all_comps[i].y_min,
+             m.all_comps[i].y_max,
+             comp_id[i],
+             problem
+             ));
+      else errors++;
+    end
+  end
+  if (!full && record_comp.size() != recs.size())
+    fail(
+        $sformatf(
+        "%s: %0d of %0d records are named by the remap table", what, record_comp.size(), recs.size()
+        ));
+  if (wrong > 0) $display("[%0d] %s: %0d label-image faults", cycle, what, wrong);
+
+  mem.release_area(job.limg_area);
+  mem.release_area(job.remap_area);
+  limg_frames++;
+endfunction
+
+// Label image and remap table of a frame dropped for a full ring. Without its
+// frame-end record the IDs are bounded by the model and the record indices by
+// the kept components.
+function automatic void limg_check_dropped(usk_tb_frame job);
+  usk_ref_frame        m;
+  string               what;
+  int                  w;
+  int                  rows;
+  int                  shown;
+  int                  owner      [int];
+  int                  comp_record[int];
+  int                  record_comp[int];
+  bit                  written;
+  bit           [15:0] value;
+
+  m     = job.model;
+  what  = $sformatf("camera %0d seq %0d %s (dropped)", job.camera, job.seq, job.name);
+  shown = 0;
+  if (!job.limg_on) return;
+  foreach (mem.areas[id]) begin
+    if ((id == job.limg_area || id == job.remap_area) && mem.areas[id].outstanding != 0)
+      fail($sformatf(
+           "%s: %0d bursts of the %s still unanswered",
+           what,
+           mem.areas[id].outstanding,
+           mem.areas[id].name
+           ));
+  end
+  w    = job.width;
+  rows = m.frame_end.last_row + 1;
+  for (int y = 0; y < rows; y++) begin
+    for (int x = 0; x < w; x++) begin
+      int    p;
+      string problem;
+      p       = y * w + x;
+      value   = mem.read_half(job.limg_base + longint'(y) * job.limg_stride + 2 * x, written);
+      problem = "";
+      if (!written) problem = "never written";
+      else if (!m.fg_map[p]) begin
+        if (value != LIMG_NONE) problem = $sformatf("background holds %h", value);
+      end else if (value == LIMG_NONE || value >= m.max_ids)
+        problem = $sformatf("holds %h with at most %0d IDs", value, m.max_ids);
+      else if (owner.exists(value) && owner[value] != m.comp_map[p])
+        problem = $sformatf("ID %0d also held by another component", value);
+      else begin
+        bit [15:0] entry;
+        owner[value] = m.comp_map[p];
+        entry        = mem.read_half(job.remap_base + 2 * value, written);
+        if (!written) problem = $sformatf("remap entry %0d never written", value);
+        else if (!comp_record.exists(m.comp_map[p])) comp_record[m.comp_map[p]] = entry;
+        else if (comp_record[m.comp_map[p]] != entry)
+          problem = $sformatf(
+              "remap entry %0d holds %h, another ID of its component %h",
+              value,
+              entry,
+              comp_record[m.comp_map[p]]
+          );
+      end
+      if (problem != "") begin
+        if (shown++ < LIMG_SHOWN) fail($sformatf("%s: pixel (%0d, %0d) %s", what, x, y, problem));
+        else errors++;
+      end
+    end
+  end
+  foreach (comp_record[i]) begin
+    int r;
+    r = comp_record[i];
+    if (m.kept_index[i] < 0 ? r != LIMG_NONE :
+        (r == LIMG_NONE || r >= m.kept.size() || record_comp.exists(
+            r
+        ))) begin
+      if (shown++ < LIMG_SHOWN)
+        fail($sformatf(
+             "%s: component at (%0d, %0d) %s remaps to %h",
+             what,
+             m.all_comps[i].x_min,
+             m.all_comps[i].y_min,
+             m.kept_index[i] < 0 ? "dropped by the filter" : "kept",
+             r
+             ));
+      else errors++;
+    end
+    if (r != LIMG_NONE) record_comp[r] = i;
+  end
+  limg_frames++;
+endfunction
+
+// Poll RING_HEAD back to back, and for each frame seen published compare the
+// last response of its areas with the previous poll
+task automatic limg_watch(int c);
+  logic            [ 31:0] data;
+  int unsigned             last;
+  int unsigned             head;
+  longint unsigned         previous;
+  bit              [511:0] slot;
+  usk_ref_end_t            e;
+  apb.rd(cam_reg(c, RING_HEAD), data);
+  last     = data[23:0];
+  previous = cycle;
+  while (!limg_watch_stop) begin
+    apb.rd(cam_reg(c, RING_HEAD), data);
+    head = data[23:0];
+    if (head != last && ring_size[c] != 0) begin
+      slot = mem.peek_slot(ring_base[c] + 64 * ((head + ring_size[c] - 1) % ring_size[c]));
+      e    = unpack_end(slot);
+      if (slot[1:0] == 2'd1 && limg_jobs[c].exists(e.seq)) begin
+        usk_tb_frame job;
+        int          areas [2];
+        bit          clear;
+        job      = limg_jobs[c][e.seq];
+        areas[0] = job.limg_area;
+        areas[1] = job.remap_area;
+        clear    = 1;
+        foreach (areas[k]) begin
+          if (areas[k] < 0 || !mem.areas.exists(areas[k])) continue;
+          if (mem.areas[areas[k]].outstanding != 0)
+            fail($sformatf(
+                 "camera %0d seq %0d: RING_HEAD %0d seen with %0d bursts of its %s unanswered",
+                 c,
+                 e.seq,
+                 head,
+                 mem.areas[areas[k]].outstanding,
+                 mem.areas[areas[k]].name
+                 ));
+          else if (mem.areas[areas[k]].last_resp + 2 >= previous) clear = 0;
+        end
+        if (clear) limg_published_clear++;
+        else limg_published_unresolved++;
+      end
+      last = head;
+    end
+    previous = cycle;
+    @(posedge clk);
+  end
 endtask
 
 // ===========================================================================
@@ -1705,4 +2199,476 @@ task automatic test_probe();
   end
   wait_done(20_000, "probe");
   check_error_log("probe");
+endtask
+
+// ===========================================================================
+// Label image tests by name
+// ===========================================================================
+final
+  if (limg_frames > 0)
+    $display(
+        "label image: %0d frames checked, %0d pixels, publication after the last response %0d times, unresolved within one poll %0d times",
+        limg_frames,
+        limg_pixels,
+        limg_published_clear,
+        limg_published_unresolved
+    );
+
+task automatic test_limg(string name);
+  case (name)
+    "limg_f2":     test_limg_f2();
+    "limg_s6":     test_limg_s6();
+    "limg_full":   test_limg_full();
+    "limg_slverr": test_limg_slverr();
+    "limg_regs":   test_limg_regs();
+    "limg_drop":   test_limg_drop();
+    default:       fail($sformatf("no test named %s", name));
+  endcase
+endtask
+
+// Case frame with the filter applied to the script's records
+task automatic send_case_filtered(int c, int s, string name, usk_ref_ctx base_ctx);
+  string       rows[$];
+  int unsigned w;
+  int unsigned h;
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  if (!read_case({case_dir, "/", name, ".img"}, w, h, rows)) begin
+    fail($sformatf("cannot read case %s", name));
+    return;
+  end
+  ctx        = base_ctx.copy();
+  ctx.width  = w;
+  ctx.height = h;
+  if (selected[c] == s) wait_committed(c);
+  program_set(c, s, ctx);
+  select_set(c, s);
+  job = new_frame(c, s);
+  job.load_case(rows);
+  job.name = name;
+  if (read_expected({case_dir, "/", name, ".exp"}, job.scipy, job.scipy_fg)) begin
+    job.have_scipy = 1;
+    for (int k = job.scipy.size() - 1; k >= 0; k--) begin
+      if (job.scipy[k][0] < ctx.area_min || (ctx.area_max != 0 && job.scipy[k][0] > ctx.area_max) ||
+          (ctx.border_remove && job.scipy[k][16] != 0))
+        job.scipy.delete(k);
+    end
+  end else fail($sformatf("cannot read expected records of %s", name));
+  send(job);
+endtask
+
+// ===========================================================================
+// 17 review case F2: a remap entry that could be read as an ID or a record
+// ===========================================================================
+task automatic test_limg_f2();
+  usk_ref_ctx ctx;
+  string      names[2] = '{"limg_f2", "limg_f2_late"};
+
+  limg_watch_stop = 0;
+  fork
+    limg_watch(0);
+  join_none
+
+  // Two cameras in turn, so both remap buffers are reused with stale entries
+  for (int k = 0; k < 12; k++) begin
+    int c;
+    c = k % 2;
+    if (k % 3 != 2) begin
+      ctx             = make_ctx(1, 1);
+      ctx.area_min    = 2;
+      ctx.label_image = 1;
+      send_case_filtered(c, 1 + k % 2, names[(k/2)%2], ctx);
+    end else begin
+      usk_tb_frame job;
+      ctx             = make_ctx($urandom_range(96, 8), $urandom_range(16, 2));
+      ctx.area_min    = $urandom_range(3, 0);
+      ctx.label_image = 1;
+      if (selected[c] == 3) wait_committed(c);
+      program_set(c, 3, ctx);
+      select_set(c, 3);
+      job = new_frame(c, 3);
+      job.fill_blobs(1 + job.width * job.height / 30);
+      job.name = $sformatf("between %0dx%0d", job.width, job.height);
+      send(job);
+    end
+    if (k % 4 == 3) wait_done(50_000, "limg_f2");
+  end
+  wait_done(50_000, "limg_f2");
+
+  // The same images back to back on one camera with the filter off and on
+  for (int k = 0; k < 6; k++) begin
+    ctx             = make_ctx(1, 1);
+    ctx.area_min    = k % 2 ? 2 : 0;
+    ctx.label_image = 1;
+    send_case_filtered(0, 4 + k % 2, names[k%2], ctx);
+  end
+  wait_done(50_000, "limg_f2 back to back");
+
+  // A frame without foreground gives no ID and writes no table
+  begin
+    usk_tb_frame job;
+    ctx             = make_ctx(40, 6);
+    ctx.label_image = 1;
+    program_set(1, 6, ctx);
+    select_set(1, 6);
+    job = new_frame(1, 6);
+    job.fill_random(0);
+    job.name = "no foreground";
+    send(job);
+    wait_done(50_000, "limg_f2 empty");
+  end
+  limg_watch_stop = 1;
+  check_error_log("limg_f2");
+endtask
+
+// ===========================================================================
+// 18 review case S6: scattered IDs joined by one bar at full width
+// ===========================================================================
+task automatic test_limg_s6();
+  usk_ref_ctx      ctx;
+  usk_tb_frame     job;
+  longint unsigned stalls   [2];
+  bit              bus_done;
+
+  program_ring(0, {8'h30, 32'h0}, 1024);
+  for (int on = 0; on < 2; on++) begin
+    ctx             = make_ctx(MAX_WIDTH, 36);
+    ctx.label_image = on;
+    if (!LIMG_BUILT) ctx.label_image = 0;
+    program_set(0, 1 + on, ctx);
+    select_set(0, 1 + on);
+    job = new_frame(0, 1 + on);
+    job.fill_comb_scattered(32);
+    job.hblank_min = 32;
+    job.hblank_max = 32;
+    job.vblank     = 64;
+    job.name       = $sformatf("scattered comb, label image %0d", on);
+
+    // Random backpressure, changed every few hundred cycles
+    bus_done       = 0;
+    fork
+      while (!bus_done) begin
+        set_backpressure($urandom_range(90, 40), $urandom_range(90, 40), $urandom_range(90, 40), 2,
+                         $urandom_range(60, 4));
+        repeat ($urandom_range(600, 100)) @(posedge clk);
+      end
+    join_none
+    stalls[on] = cam_stalls(0);
+    send(job);
+    wait_done(400_000, job.name);
+    stalls[on] = cam_stalls(0) - stalls[on];
+    bus_done   = 1;
+    $display("[%0d] limg_s6: %s %0dx%0d: %0d input stall cycles, %0d IDs needed", cycle, job.name,
+             job.width, job.height, stalls[on], job.model.min_ids);
+  end
+  set_backpressure(100, 100, 100, 2, 12);
+  if (stalls[1] != 0)
+    fail($sformatf(
+         "limg_s6: %0d input stall cycles with the label image on, target 0 (%0d with it off)",
+         stalls[1],
+         stalls[0]
+         ));
+  check_error_log("limg_s6");
+endtask
+
+// ===========================================================================
+// 19 more IDs than the label image holds
+// ===========================================================================
+task automatic test_limg_full();
+  usk_ref_ctx  ctx;
+  usk_tb_frame job;
+  int          height;
+
+  height = 34;
+  void'($value$plusargs("full_height=%d", height));
+  program_ring(0, {8'h31, 32'h0}, 131072);
+  ctx             = make_ctx(MAX_WIDTH, height);
+  ctx.label_image = LIMG_BUILT;
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  job = new_frame(0, 1);
+  job.fill_dust(2, 2);
+  job.name       = $sformatf("dust %0dx%0d", job.width, job.height);
+  limg_full_dust = 1;
+  send(job);
+  $display("[%0d] limg_full: %0d components, %0d IDs needed", cycle, job.model.all_comps.size(),
+           job.model.min_ids);
+  if (LIMG_BUILT && job.model.min_ids <= LIMG_MAX_IDS)
+    fail("limg_full: the frame does not overflow the IDs");
+  wait_done(2_000_000, "limg_full");
+  limg_full_dust = 0;
+  check_error_log("limg_full");
+
+  // The next frame numbers its IDs from 0 again
+  ctx             = make_ctx(256, 16);
+  ctx.label_image = LIMG_BUILT;
+  program_set(0, 2, ctx);
+  select_set(0, 2);
+  job = new_frame(0, 2);
+  job.fill_blobs(60);
+  job.name = "after the full frame";
+  send(job);
+  wait_done(50_000, "after limg_full");
+  check_error_log("after limg_full");
+endtask
+
+// ===========================================================================
+// 20 SLVERR inside one camera's label image
+// ===========================================================================
+task automatic test_limg_slverr();
+  usk_ref_ctx      ctx;
+  usk_tb_frame     job;
+  usk_tb_frame     hit;
+  usk_tb_frame     halted;
+  bit              done;
+  longint unsigned error_time;
+  longint unsigned image_addr;
+
+  set_backpressure(80, 80, 80, 2, 30);
+  done = 0;
+
+  // Cameras 0, 2 and 3 keep streaming with their label images on
+  for (int c = 0; c < CAMERAS; c++) begin
+    automatic int cc = c;
+    if (c == 1) continue;
+    fork
+      begin
+        int k;
+        k = 0;
+        while (!done) begin
+          ctx             = make_ctx($urandom_range(200, 16), $urandom_range(14, 2));
+          ctx.label_image = 1;
+          ctx.area_min    = $urandom_range(2, 0);
+          if (selected[cc] == 1 + k % 7) wait_committed(cc);
+          program_set(cc, 1 + k % 7, ctx);
+          select_set(cc, 1 + k % 7);
+          job = new_frame(cc, 1 + k % 7);
+          job.fill_blobs(1 + job.width * job.height / 30);
+          job.name = $sformatf("beside the halt %0dx%0d", job.width, job.height);
+          send(job);
+          k++;
+          while (!(cam_idle(cc) || done)) @(posedge clk);
+        end
+      end
+    join_none
+  end
+
+  // Camera 1: a good frame, then SLVERR on row 3 of the next one's image
+  ctx             = make_ctx(128, 12);
+  ctx.label_image = 1;
+  program_set(1, 1, ctx);
+  select_set(1, 1);
+  job = new_frame(1, 1);
+  job.fill_blobs(30);
+  job.name = "before the halt";
+  send(job);
+  hit = new_frame(1, 1);
+  hit.fill_blobs(30);
+  hit.may_drop  = 1;
+  hit.must_drop = 1;
+  hit.name      = "halted by its label image";
+  send(hit);
+  image_addr = hit.limg_base + 3 * hit.limg_stride;
+  mem.add_error_range(image_addr, image_addr + 2 * hit.width - 1, 2'b10, 1);
+  expect_error(ERR_SLVERR, 1, hit.seq, 0);
+  poll_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h1, 200_000, "label image SLVERR");
+  expect_reg(cam_reg(1, CAM_IRQ), 32'h4, 32'h4, "CAM_IRQ.HALT after a label image SLVERR");
+  error_time = mem.areas[hit.limg_area].error_time;
+  if (mem.areas[hit.limg_area].error_resps != 1)
+    fail($sformatf(
+         "limg_slverr: %0d error responses in the label image", mem.areas[hit.limg_area].error_resps
+         ));
+
+  // Halted: a later frame writes nothing at all
+  halted = new_frame(1, 1);
+  halted.fill_blobs(30);
+  halted.may_drop  = 1;
+  halted.must_drop = 1;
+  halted.name      = "while halted";
+  send(halted);
+  mem.areas[halted.limg_area].forbidden  = 1;
+  mem.areas[halted.remap_area].forbidden = 1;
+  while (!(halted.sent)) @(posedge clk);
+  repeat (5000) @(posedge clk);
+  begin
+    int areas[2];
+    areas[0] = hit.limg_area;
+    areas[1] = hit.remap_area;
+    foreach (areas[k]) begin
+      if (mem.areas[areas[k]].bursts > 0 && mem.areas[areas[k]].last_aw > error_time + 32)
+        fail($sformatf(
+             "limg_slverr: %s written at cycle %0d, after the error response at %0d",
+             mem.areas[areas[k]].name,
+             mem.areas[areas[k]].last_aw,
+             error_time
+             ));
+    end
+  end
+
+  // Restart, and the camera's next frame is published with its label image
+  apb.wr(cam_reg(1, CAM_CTRL), 32'h3);
+  expect_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h0, "HALTED after the restart");
+  job = new_frame(1, 1);
+  job.fill_blobs(30);
+  job.name = "after the restart";
+  send(job);
+  done = 1;
+  for (int c = 0; c < CAMERAS; c++) while (!cam_idle(c)) @(posedge clk);
+  wait_done(100_000, "limg_slverr");
+  expect_reg(cam_reg(1, CAM_DROPS), '1, 0, "CAM_DROPS after a halt");
+  set_backpressure(100, 100, 100, 2, 12);
+  check_error_log("limg_slverr");
+endtask
+
+// ===========================================================================
+// 21 label image registers
+// ===========================================================================
+task automatic test_limg_regs();
+  logic [15:0] offsets[5] = '{
+      LIMG_BASE_LO,
+      LIMG_BASE_HI,
+      LIMG_STRIDE,
+      REMAP_BASE_LO,
+      REMAP_BASE_HI
+  };
+  logic [31:0] masks[5] = '{
+      32'hFFFF_FFC0,
+      32'h0000_00FF,
+      32'h00FF_FFC0,
+      32'hFFFF_FFC0,
+      32'h0000_00FF
+  };
+  logic [31:0] written[CAMERAS][5];
+  logic [31:0] data;
+  bit err;
+  usk_ref_ctx ctx;
+  usk_tb_frame first;
+  usk_tb_frame second;
+
+  // Reset values, then values read back with reserved bits clear
+  for (int c = 0; c < CAMERAS; c++) begin
+    for (int k = 0; k < 5; k++) begin
+      apb.read(cam_reg(c, offsets[k]), data, err);
+      if (LIMG_BUILT && (err || data !== 0))
+        fail($sformatf(
+             "camera %0d register %h reads %h after reset, error %0d", c, offsets[k], data, err));
+      if (!LIMG_BUILT && (!err || data !== 0))
+        fail($sformatf(
+             "camera %0d register %h reads %h, error %0d, without the label image",
+             c,
+             offsets[k],
+             data,
+             err
+             ));
+    end
+  end
+  for (int round = 0; round < 4; round++) begin
+    for (int c = 0; c < CAMERAS; c++) begin
+      for (int k = 0; k < 5; k++) begin
+        written[c][k] = round == 0 ? '1 : (round == 1 ? '0 : $urandom);
+        apb.write(cam_reg(c, offsets[k]), written[c][k], err);
+        if (err != !LIMG_BUILT)
+          fail($sformatf("write to camera %0d register %h answered error %0d", c, offsets[k], err));
+      end
+    end
+    // Read after every camera was written, so no two registers alias
+    for (int c = 0; c < CAMERAS; c++) begin
+      for (int k = 0; k < 5; k++) begin
+        apb.read(cam_reg(c, offsets[k]), data, err);
+        if (data !== (LIMG_BUILT ? written[c][k] & masks[k] : 32'h0))
+          fail($sformatf(
+               "camera %0d register %h reads %h after %h was written",
+               c,
+               offsets[k],
+               data,
+               written[c][k]
+               ));
+      end
+    end
+  end
+  if (!LIMG_BUILT) begin
+    // The option bit asks for a label image the build does not have
+    ctx             = make_ctx(64, 8);
+    ctx.label_image = 1;
+    program_set(0, 1, ctx);
+    select_set(0, 1);
+    first = new_frame(0, 1);
+    first.fill_blobs(10);
+    first.name = "option without the label image";
+    send(first);
+    wait_done(50_000, "limg_regs");
+    check_error_log("limg_regs");
+    return;
+  end
+
+  // A write lands with the next commit: the areas of the second frame are
+  // written while the first still streams
+  limg_watch_stop = 0;
+  fork
+    limg_watch(2);
+  join_none
+  ctx             = make_ctx(160, 40);
+  ctx.label_image = 1;
+  program_set(2, 1, ctx);
+  select_set(2, 1);
+  first = new_frame(2, 1);
+  first.fill_blobs(40);
+  first.hblank_min = 80;
+  first.hblank_max = 100;
+  first.name       = "streaming while the next areas are written";
+  send(first);
+  second = new_frame(2, 1);
+  second.fill_blobs(40);
+  second.name = "after the register writes";
+  send(second);
+  if (first.sent)
+    fail("limg_regs: the first frame ended before the next areas were written, test too weak");
+  wait_done(100_000, "limg_regs");
+  limg_watch_stop = 1;
+  check_error_log("limg_regs");
+endtask
+
+// ===========================================================================
+// 22 label image of a frame dropped for a full ring
+// ===========================================================================
+task automatic test_limg_drop();
+  usk_tb_frame job;
+  usk_tb_frame dropped;
+  usk_ref_ctx  ctx;
+
+  // The third frame does not fit the ring and is dropped whole
+  program_ring(1, {8'h21, 32'h4000_0000}, 16 + 2 * HIST_RECORDS);
+  reader_pause[1] = 1;
+  while (!(reader_busy[1] == 0)) @(posedge clk);
+  ctx             = make_ctx(96, 10);
+  ctx.label_image = 1;
+  ctx.area_min    = 2;
+  program_set(1, 1, ctx);
+  select_set(1, 1);
+  for (int k = 0; k < 3; k++) begin
+    job = new_frame(1, 1);
+    put_dots(job, 5 + k);
+    for (int x = 30; x < 60; x++) job.put(x, 3 + k, 1);
+    job.put(80, 8, 1);
+    job.put(81, 9, 1);
+    job.put(90, 1, 1);
+    job.name = $sformatf("ring frame %0d", k);
+    if (k == 2) begin
+      job.may_drop  = 1;
+      job.must_drop = 1;
+      dropped       = job;
+    end
+    send(job);
+  end
+  expect_error(ERR_RING_FULL, 1, dropped.seq, 0);
+  poll_reg(cam_reg(1, CAM_DROPS), '1, 1, 100_000, "ring full");
+  while (!(dropped.sent)) @(posedge clk);
+  reader_pause[1] = 0;
+  job             = new_frame(1, 1);
+  put_dots(job, 3);
+  job.name = "after the drop";
+  send(job);
+  wait_done(100_000, "limg_drop");
+  limg_check_dropped(dropped);
+  check_error_log("limg_drop");
 endtask

@@ -159,6 +159,34 @@ def comb_bar():
     return img
 
 
+def limg_f2():
+    # IDs 0 and 2 are the arms of one U, ID 1 is a blob between them that
+    # completes first, and ID 3 is a speck for the area filter.
+    img = blank(20, 10)
+    rect(img, 1, 0, 1, 6)
+    rect(img, 10, 0, 10, 6)
+    rect(img, 1, 7, 10, 7)
+    rect(img, 5, 0, 6, 1)
+    put(img, 15, 2)
+    rect(img, 14, 5, 15, 6)
+    put(img, 18, 9)
+    return img
+
+
+def limg_f2_late():
+    # The arms start on rows 0 and 3 and the blob on row 1, and a speck on
+    # row 0 takes ID 1.
+    img = blank(24, 12)
+    rect(img, 1, 0, 1, 8)
+    rect(img, 12, 3, 12, 8)
+    rect(img, 1, 9, 12, 9)
+    rect(img, 5, 1, 7, 2)
+    put(img, 20, 0)
+    put(img, 21, 5)
+    rect(img, 16, 7, 18, 10)
+    return img
+
+
 CASES = {
     "smoke": smoke,
     "u_shape": u_shape,
@@ -172,6 +200,8 @@ CASES = {
     "odd_width_1": odd_width_1,
     "odd_width_7": odd_width_7,
     "comb_bar": comb_bar,
+    "limg_f2": limg_f2,
+    "limg_f2_late": limg_f2_late,
 }
 
 

@@ -5,6 +5,11 @@
 module tb_label;
   import usk_pkg::*;
 
+  // Counters that the image tasks and the monitors share
+  int fg_pixels;
+  int state_cycles[8];
+  int idle_waiting;
+
   // ===========================================================================
   // Settings
   // ===========================================================================
@@ -512,7 +517,6 @@ module tb_label;
   int   merges;
   int   unlabeled_seen;
   int   closed_area;
-  int   fg_pixels;
   int   err_exhausted;
   int   err_other;
   int   lost_records;
@@ -646,8 +650,6 @@ module tb_label;
   end
 
   // Cycles spent in each sweep state
-  int state_cycles [8];
-  int idle_waiting;
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -299,11 +299,13 @@ module usk_morph_tb;
           bin.valid <= 1'b0;
           repeat (idle) @(posedge clk);
         end
+        // VALID is not dropped after the handshake. The next pass drives it
+        // once in the same time step, because two updates there may be
+        // applied in either order.
         if (rst_n && taken_epoch == epoch) begin
           bin.valid <= 1'b1;
           bin.data  <= value;
           @(posedge clk iff (bin.ready || !rst_n));
-          bin.valid <= 1'b0;
         end
       end
     end
