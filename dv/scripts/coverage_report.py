@@ -2,40 +2,107 @@
 # =============================================================================
 # coverage_report.py : merge test coverage and report lines and branches
 # =============================================================================
-"""Merge the coverage data of every test and report RTL line and branch coverage.
+"""Merge the coverage data of every passing test and report RTL coverage.
 
 Lines are the source lines inside the blocks that the simulator counts. A line
 is hit when any block that holds it ran in any instance of any test. Branches
 are the simulator's branch points, one per arm of every if and else and of every
-case item, and each is hit when that arm ran in any instance of any test.
+case item, and each is hit when that arm ran in any instance of any test. Cover
+points are every cover property and covergroup bin, summed over instances.
 """
 
 import argparse
 import glob
 import os
+import re
 import subprocess
 import sys
 from collections import defaultdict
 
 
+# =============================================================================
+# Exclusions
+# =============================================================================
+class Exclusion:
+    """One entry of the exclusion list, matched against the current source."""
+
+    def __init__(self, where, path, kind, argument, reason):
+        self.where = where
+        self.path = path
+        self.kind = kind
+        self.argument = argument
+        self.reason = reason
+        self.lines = set()
+        self.points = 0
+        self.problem = ""
+
+    def describe(self):
+        return f"{self.where}: {self.path} | {self.kind} {self.argument}"
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def match_exclusion(entry):
+    """Find the source lines an entry names, or say why it names none."""
+    if not os.path.exists(entry.path):
+        entry.problem = "file not found"
+        return
+    with open(entry.path, encoding="utf-8", errors="replace") as handle:
+        source = handle.read().splitlines()
+    if entry.kind == "line":
+        wanted = squeeze(entry.argument)
+        entry.lines = {number for number, text in enumerate(source, 1) if squeeze(text) == wanted}
+        if not entry.lines:
+            entry.problem = "no line has this text"
+    elif entry.kind == "function":
+        pattern = re.compile(r"^\s*function\b.*\b" + re.escape(entry.argument) + r"\s*[(;]")
+        starts = [number for number, text in enumerate(source, 1) if pattern.search(text)]
+        if len(starts) != 1:
+            entry.problem = f"{len(starts)} functions of this name"
+            return
+        for number in range(starts[0], len(source) + 1):
+            entry.lines.add(number)
+            if re.match(r"^\s*endfunction\b", source[number - 1]):
+                break
+        else:
+            entry.problem = "function has no end"
+    else:
+        entry.problem = f"unknown kind '{entry.kind}', expected 'line' or 'function'"
+
+
 def parse_exclusions(path):
-    """Return {file: [(first, last, reason)]} from the exclusion list."""
-    exclusions = defaultdict(list)
+    """Return the entries of the list, each matched against its file."""
+    entries = []
     if not os.path.exists(path):
-        return exclusions
+        return entries
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
             fields = [field.strip() for field in text.split("|")]
-            if len(fields) != 3 or not fields[2]:
-                sys.exit(f"{path}:{number}: expected 'file | line or first-last | reason'")
-            first, _, last = fields[1].partition("-")
-            exclusions[fields[0]].append((int(first), int(last or first), fields[2]))
-    return exclusions
+            kind, _, argument = fields[1].partition(" ") if len(fields) == 3 else ("", "", "")
+            if len(fields) != 3 or not fields[2] or not argument:
+                sys.exit(f"{path}:{number}: expected 'file | line TEXT or function NAME | reason'")
+            entry = Exclusion(f"{path}:{number}", os.path.normpath(fields[0]), kind,
+                              argument.strip(), fields[2])
+            match_exclusion(entry)
+            entries.append(entry)
+    return entries
 
 
+def excluded_by(entries, path, line):
+    for entry in entries:
+        if entry.path == path and line in entry.lines:
+            return entry
+    return None
+
+
+# =============================================================================
+# Coverage data
+# =============================================================================
 def parse_points(path):
     """Yield (fields, count) for every point of a coverage data file."""
     with open(path, encoding="utf-8", errors="replace") as handle:
@@ -60,12 +127,50 @@ def line_range(fields):
     return lines or {int(fields["l"])}
 
 
-def excluded(exclusions, path, line):
-    return any(first <= line <= last for first, last, _ in exclusions.get(path, ()))
+def cover_name(fields):
+    """Name of a cover property, or covergroup.coverpoint.bin of a bin."""
+    if fields.get("t") == "covergroup":
+        return fields.get("h", fields.get("bin", "?"))
+    return fields.get("o") or f"cover line {fields.get('l')}"
+
+
+def cover_hits(inputs):
+    """Tests that hit each cover point, from each test's own data."""
+    tests = defaultdict(list)
+    for dat in inputs:
+        name = os.path.basename(os.path.dirname(dat))
+        with open(dat, encoding="utf-8", errors="replace") as handle:
+            for text in handle:
+                if "\x02user\x01" not in text and "\x02covergroup\x01" not in text:
+                    continue
+                key, _, count = text[3:].rstrip("\n").rpartition("' ")
+                if int(count) == 0:
+                    continue
+                fields = dict(item.partition("\x02")[::2] for item in key.split("\x01")[1:])
+                point = (os.path.normpath(fields.get("f", "")), int(fields.get("l", 0)),
+                         cover_name(fields))
+                if name not in tests[point]:
+                    tests[point].append(name)
+    return tests
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+def passing_tests(data):
+    """Coverage files of the tests whose result is PASS, and the others."""
+    inputs = []
+    others = []
+    for folder in sorted(glob.glob(os.path.join(data, "tests", "*"))):
+        result = os.path.join(folder, "result")
+        status = open(result, encoding="utf-8").read().split() if os.path.exists(result) else []
+        dat = os.path.join(folder, "coverage.dat")
+        if status and status[0] == "PASS" and os.path.exists(dat):
+            inputs.append(dat)
+        else:
+            others.append(" ".join(status[:2]) if status else f"NORESULT {os.path.basename(folder)}")
+    return inputs, others
 
 
 def main():
@@ -76,27 +181,29 @@ def main():
     parser.add_argument("--skip", action="append", default=["rtl/chk/"])
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=int, default=0, help="list up to N missed lines per file")
+    parser.add_argument("--tests-shown", type=int, default=4, help="tests named per cover point")
     args = parser.parse_args()
 
     # Merge
-    inputs = sorted(glob.glob(os.path.join(args.data, "tests", "*", "coverage.dat")))
+    inputs, others = passing_tests(args.data)
     if not inputs:
-        sys.exit("no coverage data found")
+        print("FAIL no passing test left coverage data")
+        return 1
     merged = os.path.join(args.data, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
     subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.data, "merged.info"), merged],
                    check=True)
 
-    # Collect points of the RTL
+    # Points of the RTL, and every cover point
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
-    users = defaultdict(int)
+    covers = defaultdict(int)
     prefix = args.rtl.rstrip("/") + "/"
     for fields, count in parse_points(merged):
         path = os.path.normpath(fields.get("f", ""))
         kind = fields.get("t", "")
         if kind not in ("line", "branch"):
-            users[(path, fields.get("l"), fields.get("page", ""), fields.get("o", ""))] += count
+            covers[(path, int(fields.get("l", 0)), cover_name(fields))] += count
             continue
         if not path.startswith(prefix) or any(path.startswith(skip) for skip in args.skip):
             continue
@@ -107,52 +214,66 @@ def main():
             arm = (int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
             branches[path][arm] += count
 
-    exclusions = parse_exclusions(args.exclusions)
-    for path in exclusions:
-        if not os.path.exists(path):
-            print(f"warning: exclusion names a missing file {path}")
+    entries = parse_exclusions(args.exclusions)
 
-    # Per file
-    sources = sorted(p for p in glob.glob(os.path.join(args.rtl, "**", "*.sv"), recursive=True)
+    # ==========================================================================
+    # Per file and per folder
+    # ==========================================================================
+    sources = sorted(os.path.normpath(p) for p in glob.glob(os.path.join(args.rtl, "**", "*.sv"),
+                                                            recursive=True)
                      if not any(os.path.normpath(p).startswith(skip) for skip in args.skip))
-    totals = [0, 0, 0, 0, 0]
+    folders = defaultdict(lambda: [0, 0, 0, 0, 0])
     empty = []
-    print(f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excl':>5}")
-    for source in sources:
-        path = os.path.normpath(source)
+    header = f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excl':>5}"
+
+    def row(name, figures):
+        hit_lines, all_lines, hit_branches, all_branches, dropped = figures
+        return (f"{name:44} {hit_lines:6}/{all_lines:<6} {percent(hit_lines, all_lines):6.1f} "
+                f"{hit_branches:6}/{all_branches:<6} {percent(hit_branches, all_branches):6.1f} "
+                f"{dropped:5}")
+
+    print(header)
+    for path in sources:
         if path not in lines and path not in branches:
             empty.append(path)
             continue
-        line_total = line_hit = branch_total = branch_hit = dropped = 0
+        figures = [0, 0, 0, 0, 0]
         missed = []
         for line, count in sorted(lines[path].items()):
-            if excluded(exclusions, path, line):
-                dropped += 1
+            entry = excluded_by(entries, path, line)
+            if entry:
+                entry.points += 1
+                figures[4] += 1
                 continue
-            line_total += 1
+            figures[1] += 1
             if count:
-                line_hit += 1
+                figures[0] += 1
             else:
                 missed.append(line)
         for (line, _, _), count in branches[path].items():
-            if excluded(exclusions, path, line):
-                dropped += 1
+            entry = excluded_by(entries, path, line)
+            if entry:
+                entry.points += 1
+                figures[4] += 1
                 continue
-            branch_total += 1
-            branch_hit += bool(count)
-        for index, value in enumerate((line_hit, line_total, branch_hit, branch_total, dropped)):
-            totals[index] += value
-        print(f"{path:44} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f} "
-              f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f} {dropped:5}")
+            figures[3] += 1
+            figures[2] += bool(count)
+        for index, value in enumerate(figures):
+            folders[os.path.dirname(path)][index] += value
+        print(row(path, figures))
         if args.missed and missed:
             shown = ", ".join(str(line) for line in missed[:args.missed])
             more = f" (+{len(missed) - args.missed})" if len(missed) > args.missed else ""
             print(f"    missed lines: {shown}{more}")
 
+    totals = [sum(figures[index] for figures in folders.values()) for index in range(5)]
+    print()
+    print(header.replace("file", "folder", 1))
+    for folder in sorted(folders):
+        print(row(folder + "/", folders[folder]))
+    print(row("total", totals))
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
-    print(f"{'total':44} {totals[0]:6}/{totals[1]:<6} {line_percent:6.1f} "
-          f"{totals[2]:6}/{totals[3]:<6} {branch_percent:6.1f} {totals[4]:5}")
 
     # Files without points hold no procedural logic or were not built by any
     # test. One that holds an always block was not measured, which fails.
@@ -160,25 +281,53 @@ def main():
     print("files without line or branch points:")
     unmeasured = []
     for path in empty:
-        with open(path) as source:
-            procedural = "always" in source.read()
+        with open(path, encoding="utf-8", errors="replace") as source:
+            procedural = re.search(r"\balways", source.read()) is not None
         if procedural:
             unmeasured.append(path)
         print(f"    {path}{'  (holds logic, not measured)' if procedural else ''}")
 
-    # Cover points
+    # ==========================================================================
+    # Exclusions
+    # ==========================================================================
     print()
-    hit = sum(1 for count in users.values() if count)
-    print(f"cover points: {hit} of {len(users)} hit")
-    for (path, line, page, comment), count in sorted(users.items()):
-        if not count:
-            print(f"    never hit: {path}:{line} {page} {comment}")
+    print(f"exclusions: {len(entries)}")
+    stale = []
+    for entry in entries:
+        if not entry.problem and entry.points == 0:
+            entry.problem = "matches source but no coverage point"
+        if entry.problem:
+            stale.append(entry)
+            print(f"    NO MATCH {entry.describe()}: {entry.problem}")
+        else:
+            first, last = min(entry.lines), max(entry.lines)
+            span = f"{first}" if first == last else f"{first}-{last}"
+            print(f"    {entry.path}:{span} {entry.kind} {entry.argument}: {entry.points} points")
+
+    # ==========================================================================
+    # Cover points
+    # ==========================================================================
+    print()
+    never = [key for key, count in covers.items() if count == 0]
+    hitters = cover_hits(inputs)
+    print(f"cover points: {len(covers) - len(never)} of {len(covers)} hit")
+    for key, count in sorted(covers.items()):
+        path, line, name = key
+        tests = hitters.get(key, [])
+        shown = " ".join(tests[:args.tests_shown])
+        if len(tests) > args.tests_shown:
+            shown += f" (+{len(tests) - args.tests_shown})"
+        print(f"    {count:9} {name:44} {path}:{line}  {'NEVER HIT' if count == 0 else shown}")
 
     print()
     print(f"tests merged: {len(inputs)}")
-    passed = line_percent >= args.minimum and branch_percent >= args.minimum and not unmeasured
+    for other in others:
+        print(f"    not merged: {other}")
+    passed = (line_percent >= args.minimum and branch_percent >= args.minimum and not unmeasured
+              and not stale and not never)
     print(f"{'PASS' if passed else 'FAIL'} line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
-          f"minimum {args.minimum:.0f}%, {len(unmeasured)} files with logic not measured")
+          f"minimum {args.minimum:.0f}%, {len(unmeasured)} files with logic not measured, "
+          f"{len(stale)} exclusions without a match, {len(never)} cover points never hit")
     return 0 if passed else 1
 
 

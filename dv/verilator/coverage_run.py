@@ -1,0 +1,357 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_run.py : build and run the test lists with coverage
+# =============================================================================
+"""Build every test of the lists under Verilator with coverage and run it.
+
+Each distinct file list, top and define set is built once. A test starts as
+soon as its build is ready, and the slowest work is started first, using the
+times of the previous run when they are there. Every test writes
+OUT/tests/NAME/coverage.dat and a one-line result.
+"""
+
+import argparse
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+# The unroll limits let the simulator unroll the SECDED position loops and fold
+# their constant function calls. At the default limits the function runs on
+# every evaluation, and the top-level tests take about thirty times as long.
+BUILD_OPTIONS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "--unroll-count", "512", "--unroll-stmts", "1000000",
+]
+
+
+class Build:
+    def __init__(self, key, flist, top, defines):
+        self.key = key
+        self.flist = flist
+        self.top = top
+        self.defines = defines
+        self.state = "waiting"
+        self.seconds = 0.0
+        self.cpu = 0.0
+        self.tests = []
+        self.size = source_size(flist)
+        self.tries = 0
+
+
+class Test:
+    def __init__(self, name, build, seed, random, plusargs):
+        self.name = name
+        self.build = build
+        self.seed = seed
+        self.random = random
+        self.plusargs = plusargs
+        self.state = "waiting"
+        self.seconds = 0.0
+        self.cpu = 0.0
+
+
+def source_size(flist):
+    """Bytes of the sources a file list names, through nested lists."""
+    total = 0
+    if not os.path.exists(flist):
+        return 0
+    with open(flist, encoding="utf-8") as handle:
+        for word in handle.read().split():
+            if word == "-f":
+                continue
+            if word.endswith(".f"):
+                total += source_size(word)
+            elif not word.startswith("+") and os.path.exists(word):
+                total += os.path.getsize(word)
+    return total
+
+
+def memory_free():
+    """Available memory in bytes, or a large figure where it cannot be read."""
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("MemAvailable:"):
+                    return int(text.split()[1]) * 1024
+    except OSError:
+        pass
+    return 1 << 40
+
+
+def read_lists(paths, builds, tests):
+    """Fill builds and tests from the test lists, first entry of a name wins."""
+    for path in paths:
+        if not os.path.exists(path):
+            sys.exit(f"no test list {path}")
+        with open(path, encoding="utf-8") as handle:
+            for text in handle:
+                fields = [field.strip() for field in text.rstrip("\n").split("|")]
+                if len(fields) < 5 or not fields[0] or fields[0].startswith("#"):
+                    continue
+                name, flist, top, seed, random = fields[:5]
+                words = shlex.split(fields[5]) if len(fields) > 5 else []
+                if name in tests:
+                    continue
+                defines = [word for word in words if word.startswith("+define+")]
+                plusargs = [word for word in words if not word.startswith("+define+")]
+                key = top + "-" + hashlib.md5(" ".join([flist] + defines).encode()).hexdigest()[:8]
+                if key not in builds:
+                    builds[key] = Build(key, flist, top, defines)
+                tests[name] = Test(name, builds[key], seed, random, plusargs)
+                builds[key].tests.append(tests[name])
+
+
+def read_times(path):
+    """Seconds per build key and test name from an earlier run."""
+    times = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for text in handle:
+                kind, name, seconds = text.split()
+                times[(kind, name)] = float(seconds)
+    return times
+
+
+def known_failures(path):
+    """Tests that the known-issues list names as failing."""
+    if not path or not os.path.exists(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+
+
+def build_command(build, out, jobs):
+    folder = os.path.join(out, "builds", build.key)
+    return [
+        "verilator", *BUILD_OPTIONS, "-j", str(jobs),
+        "-MAKEFLAGS", "-f " + os.path.abspath("dv/verilator/large_files.mk"),
+        *build.defines, "-f", build.flist, "--top-module", build.top,
+        "-Mdir", os.path.join(folder, "obj"), "-o", "../sim",
+    ]
+
+
+def test_command(test, out):
+    folder = os.path.join(out, "tests", test.name)
+    reset = "0" if test.random == "-" else "2"
+    return [
+        os.path.join(out, "builds", test.build.key, "sim"),
+        f"+verilator+seed+{test.seed}", f"+verilator+rand+reset+{reset}",
+        f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}",
+        *test.plusargs,
+    ]
+
+
+def passed(log_path, code):
+    if code != 0:
+        return False
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        lines = handle.read().splitlines()
+    return any(line.startswith("PASS") for line in lines) and \
+        not any(line.startswith("FAIL") for line in lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("out", help="output folder")
+    parser.add_argument("jobs", type=int, help="processor slots to fill")
+    parser.add_argument("lists", nargs="+", help="test lists")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--build-memory", type=float, default=6.0,
+                        help="free memory in GB that a build of the largest file list needs")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
+    parser.add_argument("--only", default="", help="run only tests whose name matches")
+    parser.add_argument("--skip", default="", help="leave out tests whose name matches")
+    parser.add_argument("--reuse", action="store_true", help="keep builds that exist")
+    parser.add_argument("--known", default="doc/known_issues.rst")
+    args = parser.parse_args()
+
+    builds = {}
+    tests = {}
+    read_lists(args.lists, builds, tests)
+    for name in list(tests):
+        if (args.only and not re.search(args.only, name)) or \
+                (args.skip and re.search(args.skip, name)):
+            tests[name].build.tests.remove(tests[name])
+            del tests[name]
+    builds = {key: build for key, build in builds.items() if build.tests}
+    known = known_failures(args.known)
+    times = read_times(os.path.join(args.out, "times.txt"))
+    for folder in ("builds", "tests"):
+        os.makedirs(os.path.join(args.out, folder), exist_ok=True)
+
+    # Slowest first: a build by its own time plus its longest test. Without
+    # earlier times a build is taken to grow with its sources, up to about
+    # twenty minutes of processor time for the whole top level.
+    largest = max(build.size for build in builds.values()) or 1
+
+    def test_cost(test):
+        return times.get(("test", test.name), 60.0)
+
+    def build_cost(build):
+        own = times.get(("build", build.key), 1200.0 * build.size / largest)
+        return own + max(test_cost(t) for t in build.tests)
+
+    pending_builds = sorted(builds.values(), key=build_cost, reverse=True)
+
+    # Memory that running builds have not taken yet, as they grow over minutes
+    def memory_held():
+        held = 0.0
+        for _, item, _, _, started in running.values():
+            if isinstance(item, Build) and time.time() - started < 600:
+                held += args.build_memory * (1 << 30) * item.size / largest / 2
+        return held
+    ready_tests = []
+    running = {}
+    free = args.jobs
+    start = time.time()
+
+    def launch(item, command, log_path, slots):
+        nonlocal free
+        handle = open(log_path, "w", encoding="utf-8")
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        running[process.pid] = (process, item, handle, slots, time.time())
+        free -= slots
+
+    # ==========================================================================
+    # Schedule
+    # ==========================================================================
+    while pending_builds or ready_tests or running:
+        # Longest remaining path first: a build counts with its longest test.
+        # A build of a large file list also waits for free memory, because the
+        # compiler was seen to be killed with several of them at once.
+        ready_tests.sort(key=test_cost, reverse=True)
+        while free >= 1 and (pending_builds or ready_tests):
+            build = pending_builds[0] if pending_builds else None
+            if build:
+                need = args.build_memory * (1 << 30) * build.size / largest
+                if running and memory_free() < need + memory_held():
+                    build = None
+            # Builds hold at most half the slots while tests wait, so a first
+            # run without earlier times still runs tests as builds finish
+            building = sum(slots for _, item, _, slots, _ in running.values()
+                           if isinstance(item, Build))
+            if build and ready_tests and building >= args.jobs // 2:
+                build = None
+            if build and (not ready_tests or build_cost(build) >= test_cost(ready_tests[0])):
+                pending_builds.pop(0)
+                folder = os.path.join(args.out, "builds", build.key)
+                if args.reuse and os.access(os.path.join(folder, "sim"), os.X_OK):
+                    build.state = "reused"
+                    print(f"reused {build.key}", flush=True)
+                    ready_tests.extend(build.tests)
+                    ready_tests.sort(key=test_cost, reverse=True)
+                    continue
+                slots = min(args.build_jobs, free)
+                subprocess.run(["rm", "-rf", folder], check=True)
+                os.makedirs(folder)
+                build.state = "building"
+                launch(build, build_command(build, args.out, slots),
+                       os.path.join(folder, "build.log"), slots)
+            elif ready_tests:
+                test = ready_tests.pop(0)
+                folder = os.path.join(args.out, "tests", test.name)
+                subprocess.run(["rm", "-rf", folder], check=True)
+                os.makedirs(folder)
+                launch(test, ["timeout", str(args.timeout)] + test_command(test, args.out),
+                       os.path.join(folder, "sim.log"), 1)
+            else:
+                break
+
+        if not running:
+            if pending_builds and not ready_tests:
+                time.sleep(5)
+            continue
+        pid, status, usage = os.wait4(-1, 0)
+        if pid not in running:
+            continue
+        process, item, handle, slots, started = running.pop(pid)
+        handle.close()
+        free += slots
+        code = os.waitstatus_to_exitcode(status)
+        item.seconds = time.time() - started
+        item.cpu = usage.ru_utime + usage.ru_stime
+        if isinstance(item, Build):
+            folder = os.path.join(args.out, "builds", item.key)
+            if code == 0 and os.access(os.path.join(folder, "sim"), os.X_OK):
+                item.state = "built"
+                print(f"built  {item.key} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu, "
+                      f"{len(item.tests)} tests)", flush=True)
+                ready_tests.extend(item.tests)
+            elif item.tries == 0 and "Killed signal" in open(
+                    os.path.join(folder, "build.log"), encoding="utf-8", errors="replace").read():
+                item.tries += 1
+                item.state = "waiting"
+                print(f"retry  {item.key} (compiler killed, memory)", flush=True)
+                pending_builds.insert(0, item)
+            else:
+                item.state = "failed"
+                print(f"FAILED {item.key} (log {folder}/build.log)", flush=True)
+                for test in item.tests:
+                    test.state = "NOTRUN"
+                    folder = os.path.join(args.out, "tests", test.name)
+                    os.makedirs(folder, exist_ok=True)
+                    with open(os.path.join(folder, "result"), "w", encoding="utf-8") as result:
+                        result.write(f"NOTRUN {test.name} (build {item.key} failed)\n")
+        else:
+            folder = os.path.join(args.out, "tests", item.name)
+            log_path = os.path.join(folder, "sim.log")
+            item.state = "PASS" if passed(log_path, code) else "FAIL"
+            note = " known issue" if item.state == "FAIL" and item.name in known else ""
+            line = f"{item.state:6} {item.name} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu"
+            line += f", exit {code}, log {log_path}{note})" if item.state == "FAIL" else ")"
+            print(line, flush=True)
+            with open(os.path.join(folder, "result"), "w", encoding="utf-8") as result:
+                result.write(line + "\n")
+
+    # ==========================================================================
+    # Summary
+    # ==========================================================================
+    elapsed = time.time() - start
+    with open(os.path.join(args.out, "times.txt"), "w", encoding="utf-8") as handle:
+        for build in builds.values():
+            if build.state == "built":
+                handle.write(f"build {build.key} {build.seconds:.1f}\n")
+            elif ("build", build.key) in times:
+                handle.write(f"build {build.key} {times[('build', build.key)]:.1f}\n")
+        for test in tests.values():
+            seconds = test.seconds if test.state in ("PASS", "FAIL") else \
+                times.get(("test", test.name))
+            if seconds is not None:
+                handle.write(f"test {test.name} {seconds:.1f}\n")
+
+    results = sorted(tests.values(), key=lambda t: t.name)
+    with open(os.path.join(args.out, "results.txt"), "w", encoding="utf-8") as handle:
+        for test in results:
+            with open(os.path.join(args.out, "tests", test.name, "result"), encoding="utf-8") as r:
+                handle.write(r.read())
+
+    # Processor time does not grow with other load on the machine, unlike wall time
+    build_cpu = sum(b.cpu for b in builds.values())
+    test_cpu = sum(t.cpu for t in tests.values())
+    with open(os.path.join(args.out, "timing.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"wall time {elapsed:.0f} s on {args.jobs} slots, load average "
+                     f"{os.getloadavg()[0]:.1f} at the end\n")
+        handle.write(f"processor time: {len(builds)} builds {build_cpu:.0f} s, "
+                     f"{len(tests)} tests {test_cpu:.0f} s\n")
+        handle.write("slowest tests (wall, processor):\n")
+        for test in sorted(tests.values(), key=lambda t: t.cpu, reverse=True)[:12]:
+            handle.write(f"    {test.name:28} {test.seconds:6.0f} s {test.cpu:6.0f} s\n")
+        handle.write("slowest builds (wall, processor):\n")
+        for build in sorted(builds.values(), key=lambda b: b.cpu, reverse=True)[:8]:
+            handle.write(f"    {build.key:28} {build.seconds:6.0f} s {build.cpu:6.0f} s  "
+                         f"{' '.join(build.defines)}\n")
+
+    failed = [t for t in tests.values() if t.state != "PASS"]
+    unexpected = [t for t in failed if t.name not in known]
+    print(f"{len(tests) - len(failed)} passed, {len(failed)} failed "
+          f"({len(failed) - len(unexpected)} known), wall time {elapsed:.0f} s", flush=True)
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
