@@ -39,6 +39,7 @@ UNITS = [
     ("gray_stage",    r"rtl/gray/",                                "gray",           "gray"),
     ("morph",         r"rtl/morph/",                               "morph",          "morph"),
     ("histogram",     r"rtl/hist/",                                "-",              "-"),
+    ("label_image",   r"rtl/limg/",                                "limg",           "-"),
 ]
 
 EXCLUDED_DIRS = ("rtl/pkg/", "rtl/if/", "rtl/chk/", "rtl/top/")
