@@ -95,33 +95,39 @@ The table below lists every finding.
      - A row of V pairs whose right arm is older waits for the whole
        newest-first replay although no chain exists.
      - Only a lookup whose target was merged later waits.
-     - ``core_v_pairs`` and ``core_tp_v_pairs`` with stall counts
-     - Passes; stalls measured
+     - ``core_v_pairs``, ``core_tp_v_pairs`` and ``core_lab_v_pairs`` with
+       stall counts
+     - Records exact and zero input stall with the labeler alone; a lookup
+       still waits until the flatten has written its label's root (known
+       issue)
    * - R7
      - Serious
      - A full-density comb needs two log appends and four table accesses per
        clock, more than the single-port banks give.
-     - Planned: two log entries per word and bank slots shared through
-       short queues. Built: one-read-one-write table arrays and one merge
-       per clock, which keeps records exact at about half the rate.
-     - ``core_tp_comb`` and ``top_throughput``
-     - Records exact; zero-stall target missed
+     - Two log entries per word, two merges and two lookups of each level
+       per clock. The table arrays are built as two-write copies of
+       one-read-one-write arrays instead of single-port banks with queues.
+     - ``core_tp_comb``, ``core_lab_comb`` and ``top_throughput``
+     - Zero input stalls on the comb at width 8,192; table organization
+       differs from the plan (known issue)
    * - R8
      - Serious
      - A staircase comb chains 4,095 merges, and a newest-first replay at one
        entry per clock stalls the input for one to two lines.
      - Planned: block replay of eight chained entries per clock. Built: a
-       root array, newest-first replay of one entry per clock, and a run
+       root array, newest-first replay of two entries per clock, and a run
        FIFO of 1,024 runs.
-     - ``core_tp_stair`` (1,023-merge chain) with stalls reported
-     - Records exact; stalls measured
+     - ``core_tp_stair`` and ``core_lab_stair`` (1,023-merge chain) with
+       stalls reported; staircase of ``top_throughput``
+     - Zero input stalls; flatten slower than planned (known issue)
    * - R9
      - Serious
      - Nested arches with round-robin label allocation put every arch in one
        feature bank, 168% of that bank's cycles.
      - The free list is chosen by an LFSR among non-empty lists.
-     - ``core_tp_arches``
-     - Records exact; bank occupancy not reported
+     - ``core_tp_arches`` and ``core_lab_arches`` with new labels per bank
+       reported
+     - Passes; the busiest feature bank takes 14% of its cycles
    * - R10
      - Serious
      - Dense dust needs 63 bytes per clock of records on a 16-byte bus, so
@@ -218,15 +224,18 @@ The table below lists every finding.
        run to the line end, and the input stalls for about 480 cycles.
      - Open runs go out as pieces and progress markers at least every 16
        beats, and upper runs retire as the scan passes them.
-     - Run encoder unit test (two-sided comb stream); ``core_tp_comb2``
-     - Records exact; zero-stall target missed
+     - Run encoder unit test (two-sided comb stream); ``core_tp_comb2``,
+       ``core_lab_comb2`` and the two-sided comb of ``top_throughput``
+     - Zero sweep stalls with the labeler alone; 44 input stall cycles for
+       the whole block (known issue)
    * - S6
      - Serious
      - Label image on: a comb of scattered IDs joined by one bar needs 4,095
        single remap writes in one row, far beyond the bus.
      - The remap table is collected on chip and burst at frame end.
-     - Scattered-ID comb with the label image on
-     - Not built (no label image)
+     - ``top_limg_s6`` (scattered-ID comb at width 8,192, remap table
+       checked); label-image unit test at 4,096 runs per row
+     - Passes with zero input stalls and the remap table exact
    * - F1
      - Serious
      - A next frame arriving while two injected rows are still to come waits
@@ -241,8 +250,9 @@ The table below lists every finding.
      - A 16-bit remap entry cannot tell an ID from a record index, so two
        blobs merge or one splits, and a filtered speck keeps a stale value.
      - Entries carry a kind bit, and every completed root is written.
-     - Remap table check with the label image on
-     - Not built (no label image)
+     - ``top_limg_f2`` and the label-image unit test (ID 2 merged into 0
+       while ID 1 completes first, filtered speck)
+     - Passes
    * - F3
      - Serious
      - A one-pixel blob on the last row of an 8,192-wide frame followed by a
@@ -266,9 +276,11 @@ The table below lists every finding.
      - A staircase of 4,095 chained merges in a log of two entries per
        single-port word takes 2,048 cycles to flatten.
      - Planned: log and root array banked four ways, eight entries per
-       clock. Built: one entry per clock.
-     - ``core_tp_stair``
-     - Records exact; flatten replays one entry per clock, stalls measured
+       clock. Built: two entries per clock.
+     - ``core_tp_stair`` and ``core_lab_stair``, flatten cycles reported
+     - Still open: the 1,023-merge chain flattens in 517 cycles, two
+       entries per clock, so a 4,095-merge chain needs about 2,050 (known
+       issue)
    * - F6
      - Serious
      - A blob can leave on the bus before a short line below it reveals the
