@@ -17,8 +17,9 @@ every test. Each test has a fixed seed and is listed in ``dv/tests.list``.
 2 Tests by Area
 ===============
 
-The table below maps each area to its tests. Rows marked as planned belong
-to parts that are not built yet.
+The table below maps each area to its tests. Top-level tests run in the
+minimal build (``top_*``), in the default build (``top_default_*`` and
+``top_limg_*``) and in the builds ``stages`` and ``stats``.
 
 .. list-table::
    :header-rows: 1
@@ -49,15 +50,21 @@ to parts that are not built yet.
    * - Labeling core
      - U shapes, both-sided merges, diagonal chains, rings, inverted T,
        three bars, square then empty row, recycled labels, V pairs, review
-       case S3, wide frame then narrow, exhaustion, random start state
-     - ``label*``, ``core_*``
+       case S3, wide frame then narrow, exhaustion, random start state, two
+       merges into one root in one clock, a run pair sharing an upper run, a
+       lane-0 merge forwarded to lane 1, and every dense pattern with the
+       feature store decoupled and any input stall failing the test
+     - ``label*``, ``core_*``, ``core_lanes``, ``core_lab_*``
    * - Feature store and filter
      - Merge chains, back-to-back merges, truncation rule, filter, ECC
-       injection, per-frame ECC counts
-     - ``feat*``, ``top_faults``, ``top_stages_cuts``
+       injection, per-frame ECC counts, two operations per clock on comb and
+       dust rows, provisional IDs up to and past 65,535
+     - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``top_faults``,
+       ``top_stages_cuts``
    * - Histogram
-     - Back-to-back frames, both buffers held, reset in mid-frame
-     - ``hist*``
+     - Back-to-back frames, both buffers held, reset in mid-frame, a commit
+       in the first cycle after reset
+     - ``hist*``, ``hist_first*``
    * - Record DMA and rings
      - Ring full mid-frame, SLVERR and DECERR then restart, stray
        responses, reset mid-burst, frame end behind many records
@@ -73,12 +80,19 @@ to parts that are not built yet.
    * - Error injection
      - Single and double bits into every protected memory
      - ``label_inject*``, ``feat``, ``top_inject``
-   * - Label image (planned)
-     - A comb of scattered IDs joined by one bar with zero input stalls and
-       the remap table checked (review S6). IDs 0 and 2 of one blob merged
-       while ID 1 completes first, and a speck dropped by the filter (review
-       F2)
-     - none yet
+   * - Label image
+     - Every pixel and remap entry of every published frame checked against
+       the reference model, a comb of scattered IDs joined by one bar with
+       zero input stalls (review S6), IDs 0 and 2 of one blob merged while
+       ID 1 completes first and a speck dropped by the filter (review F2),
+       more than 65,535 IDs, SLVERR inside a label image, a frame dropped
+       for a full ring, registers in both builds, frame ends that arrive
+       after the next frame's first row, and frames with no foreground
+     - ``limg*``, ``dma_limg_random``, ``top_limg_*``, ``top_default_*``
+   * - Synthesized netlist
+     - One top-level test on the synthesized top, and every control output
+       known after reset from an unknown state
+     - ``make gls``, ``make gls-reset``
 
 3 Cover Points
 ==============

@@ -720,7 +720,9 @@ task automatic test_smoke();
   apb.wr(set_reg(3, 7, SET_OPTIONS), 32'h1);
   expect_reg(set_reg(3, 7, SET_OPTIONS), '1, 32'h1, "SET_OPTIONS");
   apb.wr(set_reg(3, 7, SET_ROI_X + 16'h38), '1);
-  expect_reg(set_reg(3, 7, SET_ROI_X + 16'h38), '1, 32'h1FFF_1FFF, "SET_ROI_X(7)");
+  // A build narrower than 8,192 keeps fewer x bits
+  expect_reg(set_reg(3, 7, SET_ROI_X + 16'h38), '1,
+             {3'b0, 13'(MAX_WIDTH - 1), 3'b0, 13'(MAX_WIDTH - 1)}, "SET_ROI_X(7)");
   apb.wr(set_reg(3, 7, SET_ROI_Y), 32'h0011_0022);
   expect_reg(set_reg(3, 7, SET_ROI_Y), '1, 32'h0011_0022, "SET_ROI_Y(0)");
   apb.wr(set_reg(3, 7, SET_MORPH), '1);
