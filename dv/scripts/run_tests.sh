@@ -14,8 +14,11 @@ mkdir -p "$out"
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4 random=$5 args=$6
   local log="$out/$name.log"
+  # The wall-clock limit only stops a hung simulator, because each test's
+  # cycle watchdog catches a hung design. The longest tests take many
+  # minutes on a loaded two-core machine.
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-600}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" $args >"$log" 2>&1
+  timeout "${TEST_TIMEOUT:-1800}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" $args >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     echo "PASS $name" >"$out/$name.result"
