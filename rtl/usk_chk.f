@@ -27,3 +27,5 @@ rtl/chk/usk_label_image_bind.sv
 rtl/chk/usk_regs_bind.sv
 rtl/chk/usk_gray_morph_bind.sv
 rtl/chk/usk_hist_bind.sv
+rtl/chk/usk_ram_banked_chk.sv
+rtl/chk/usk_ram_banked_bind.sv
