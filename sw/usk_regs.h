@@ -97,6 +97,7 @@
 #define USK_MEM_MERGE_LOG             2u
 #define USK_MEM_FEATURE               3u
 #define USK_MEM_FREE_LIST             4u
+#define USK_MEM_RUN_MARKS             5u
 
 #define USK_ERR_SHORT_LINE            1u
 #define USK_ERR_LONG_LINE             2u

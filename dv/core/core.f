@@ -15,6 +15,8 @@ rtl/if/usk_limg_if.sv
 rtl/chk/usk_fifo_chk.sv
 rtl/chk/usk_skid_chk.sv
 rtl/chk/usk_prim_bind.sv
+rtl/chk/usk_ram_banked_chk.sv
+rtl/chk/usk_ram_banked_bind.sv
 rtl/chk/usk_labeler_chk.sv
 rtl/chk/usk_equiv_table_chk.sv
 rtl/chk/usk_label_bind.sv

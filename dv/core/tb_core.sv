@@ -484,6 +484,136 @@ module tb_core;
   endtask
 
   // ===========================================================================
+  // Rightmost-run table errors
+  // ===========================================================================
+  // With +test=watch the testbench arms injections into the labeler's
+  // rightmost-run reads, one at a time. A double-bit error poisons the
+  // component whose upper run was read, found here by flood fill from that
+  // run in the frame, and every component must still come out once.
+  bit          watch_mode;
+  bit          watch_injecting;
+  usk_inject_t mark_inject;
+  int          mark_singles;
+  int          mark_doubles;
+  int          mark_corrected;
+  int          mark_detected;
+  int          mark_lost;
+  int          mark_logged;
+  int          mark_poisoned;
+  int          mark_filtered;
+  int          watch_closes;
+  int          end_corrected;
+  int          end_uncorrected;
+  int          watch_leaves;
+  int          watch_cancels;
+
+  function automatic void poison_component(int slot, int x0, int y0);
+    core_frame f = slot_frame[slot];
+    bit        seen                 [];
+    int        todo                 [$ ];
+    longint    area;
+    longint    sum_x;
+    longint    sum_y;
+    int        x_min;
+    int        x_max;
+    int        y_min;
+    int        y_max;
+    if (!f.pixel(x0, y0)) begin
+      fail($sformatf("%s: lost mark on background at %0d,%0d", f.name, x0, y0));
+      return;
+    end
+    seen  = new[f.width * f.height];
+    area  = 0;
+    sum_x = 0;
+    sum_y = 0;
+    x_min = x0;
+    x_max = x0;
+    y_min = y0;
+    y_max = y0;
+    todo.push_back(y0 * f.width + x0);
+    seen[y0*f.width+x0] = 1'b1;
+    while (todo.size() > 0) begin
+      int i = todo.pop_front();
+      int x = i % f.width;
+      int y = i / f.width;
+      area++;
+      sum_x += x;
+      sum_y += y;
+      if (x < x_min) x_min = x;
+      if (x > x_max) x_max = x;
+      if (y < y_min) y_min = y;
+      if (y > y_max) y_max = y;
+      for (int dy = -1; dy <= 1; dy++) begin
+        for (int dx = -1; dx <= 1; dx++) begin
+          if (f.pixel(x + dx, y + dy) && !seen[(y+dy)*f.width+x+dx]) begin
+            seen[(y+dy)*f.width+x+dx] = 1'b1;
+            todo.push_back((y + dy) * f.width + x + dx);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < expected_recs[slot].size(); k++) begin
+      usk_comp_rec_t r = expected_recs[slot][k];
+      if (r.area == area && r.x_min == x_min && r.x_max == x_max && r.y_min == y_min &&
+          r.y_max == y_max && r.sum_x == sum_x && r.sum_y == sum_y) begin
+        if (!r.flags.poisoned) mark_poisoned++;
+        r.flags.poisoned       = 1'b1;
+        expected_recs[slot][k] = r;
+        return;
+      end
+    end
+    mark_filtered++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && watch_mode) begin
+      if (u_labeler.u_upper.last_ecc_corr) mark_corrected++;
+      if (u_labeler.u_upper.last_ecc_uncorr) mark_detected++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_labeler.u_upper.stage_valid[5][lane] && u_labeler.u_upper.mark_lost[lane]) begin
+          mark_lost++;
+          poison_component(int'(u_labeler.up_slot),
+                           int'(u_labeler.u_upper.stage_run[5][lane].x_start),
+                           int'(u_labeler.up_row));
+        end
+      end
+      if (u_labeler.u_retire.watch_full) fail("watch list full");
+      watch_closes += $countones(u_labeler.u_retire.u_watch.close_valid);
+      watch_leaves += $countones(u_labeler.u_retire.u_watch.leaves);
+      for (int index = 0; index < 8; index++) begin
+        if (u_labeler.u_retire.u_watch.entry[index].valid &&
+            u_labeler.u_retire.u_watch.closed[index])
+          watch_cancels++;
+      end
+    end
+  end
+
+  // One injection at a time, disarmed when its ECC event shows
+  task automatic drive_mark_injections();
+    int unsigned code_w = secded_code_w(usk_label_pkg::RUN_IDX_W);
+    mark_inject = '0;
+    while (watch_mode) begin
+      repeat ($urandom_range(40, 120)) @(posedge clk);
+      if (!watch_injecting) break;
+      mark_inject.mem = MEM_MARK;
+      mark_inject.double_bit = $urandom_range(0, 3) != 0;
+      mark_inject.bit_a = 10'($urandom_range(0, code_w - 1));
+      mark_inject.bit_b = 10'((int'(mark_inject.bit_a) + $urandom_range(1, code_w - 1)) % code_w);
+      mark_inject.arm = 1'b1;
+      @(posedge clk);
+      while (watch_injecting && !u_labeler.u_upper.last_ecc_corr &&
+             !u_labeler.u_upper.last_ecc_uncorr) begin
+        @(posedge clk);
+      end
+      if (u_labeler.u_upper.last_ecc_corr || u_labeler.u_upper.last_ecc_uncorr) begin
+        if (mark_inject.double_bit) mark_doubles++;
+        else mark_singles++;
+      end
+      mark_inject.arm = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
   // Record sink and checks
   // ===========================================================================
   always @(posedge clk) begin
@@ -591,7 +721,12 @@ module tb_core;
       diff = {diff, $sformatf(" fg_pixels %0d/%0d", got.fg_pixels, want.fg_pixels)};
     if (got.unlabeled != want.unlabeled)
       diff = {diff, $sformatf(" unlabeled %0d/%0d", got.unlabeled, want.unlabeled)};
-    if (got.ecc_corrected != 0 || got.ecc_uncorrected != 0) diff = {diff, " ecc counts"};
+    if (watch_mode) begin
+      end_corrected += got.ecc_corrected;
+      end_uncorrected += got.ecc_uncorrected;
+    end else if (got.ecc_corrected != 0 || got.ecc_uncorrected != 0) begin
+      diff = {diff, " ecc counts"};
+    end
     if (got.reserved != 0) diff = {diff, " reserved bits"};
     if (diff != "") fail($sformatf("%s: frame-end record differs in (seen/want)%s", f.name, diff));
   endfunction
@@ -651,7 +786,7 @@ module tb_core;
   // inside the table, so only a second release is caught here.
   bit     label_out  [LABELS];
   // New labels per feature-store bank (label bits 2:0)
-  longint bank_allocs[8];
+  longint bank_allocs[     8];
   longint frees_seen;
   longint dones_seen;
 
@@ -714,11 +849,15 @@ module tb_core;
         end
       end
       if (label_err.valid) begin
-        if (!exhaust_mode || label_err.err.code != ERR_EXHAUSTED)
+        if (watch_mode && label_err.err.code == ERR_ECC_DOUBLE &&
+            label_err.err.detail == 16'(MEM_MARK))
+          mark_logged++;
+        else if (!exhaust_mode || label_err.err.code != ERR_EXHAUSTED)
           fail($sformatf(
                "labeler error code %0d detail %0d", label_err.err.code, label_err.err.detail));
       end
-      if (table_ecc_corr || table_ecc_uncorr || store_ecc_corr || store_ecc_uncorr)
+      // The table also counts the rightmost-run table's events
+      if ((!watch_mode && (table_ecc_corr || table_ecc_uncorr)) || store_ecc_corr || store_ecc_uncorr)
         fail($sformatf(
              "ECC event without injection: table %b%b store %b%b, labeler on %s",
              table_ecc_corr,
@@ -1334,6 +1473,15 @@ module tb_core;
       "lanes": begin
         build_lanes(list);
       end
+      "watch": begin
+        watch_mode = 1'b1;
+        build_u_shape(list);
+        build_both_sides(list);
+        build_rings(list);
+        build_random(list);
+        list.push_back(comb_frame("watch_comb", 256, 4, 2));
+        list.push_back(checker_frame("watch_checker", 96, 8));
+      end
       "dust": begin
         core_frame f;
         // Far more records than the record queue holds, drained slowly
@@ -1411,8 +1559,41 @@ module tb_core;
         $display("%s:", list[i].name);
         list[i].show();
       end
+    if (watch_mode) begin
+      force u_labeler.u_upper.inject = mark_inject;
+      watch_injecting = 1'b1;
+      fork
+        drive_mark_injections();
+      join_none
+    end
     send_frames(list);
     wait_done();
+    if (watch_mode) begin
+      watch_injecting = 1'b0;
+      while (mark_inject.arm) @(posedge clk);
+      $display(
+          "STATS %s: %0d single and %0d double injections, %0d corrected, %0d detected, %0d logged",
+          test_name, mark_singles, mark_doubles, mark_corrected, mark_detected, mark_logged);
+      $display("STATS %s: %0d marks lost, %0d records poisoned, %0d hits on filtered components",
+               test_name, mark_lost, mark_poisoned, mark_filtered);
+      if (mark_corrected != mark_singles || mark_detected != mark_doubles)
+        fail("rightmost-run ECC events do not match the injections");
+      if (mark_logged != mark_detected) fail("a rightmost-run double-bit error was not logged");
+      // Frame-end records count the events of their frame's time, and the
+      // last injections may fall after the last frame end
+      $display("STATS %s: frame-end records count %0d corrected and %0d uncorrected", test_name,
+               end_corrected, end_uncorrected);
+      if (end_corrected == 0 || end_corrected > mark_corrected || end_uncorrected == 0 ||
+          end_uncorrected > mark_detected)
+        fail("frame-end ECC counts do not follow the injections");
+      $display("STATS %s: watched roots %0d completed, %0d continued, %0d completed by their mark",
+               test_name, watch_closes, watch_leaves, watch_cancels);
+      if (mark_lost != mark_detected) fail("a detected error did not drop its mark");
+      if (watch_closes == 0 || watch_leaves == 0 || watch_cancels == 0)
+        fail("a watch list outcome was never seen");
+      if (mark_doubles < 20 || mark_singles < 5 || mark_poisoned < 10)
+        fail("too few rightmost-run injections");
+    end
 
     // A normal frame after exhaustion must come out exact
     if (exhaust_mode) begin
@@ -1437,6 +1618,20 @@ module tb_core;
     gap_pct         = 0;
     rec_ready_pct   = 70;
     exhaust_mode    = 1'b0;
+    watch_mode      = 1'b0;
+    mark_singles    = 0;
+    mark_doubles    = 0;
+    mark_corrected  = 0;
+    mark_detected   = 0;
+    mark_lost       = 0;
+    mark_logged     = 0;
+    mark_poisoned   = 0;
+    mark_filtered   = 0;
+    watch_closes    = 0;
+    end_corrected   = 0;
+    end_uncorrected = 0;
+    watch_leaves    = 0;
+    watch_cancels   = 0;
     enc_opts        = '{lazy: 1'b0, piece_pct: 0, marker_pct: 0};
     watchdog_cycles = 2000000;
     stall_cycles    = 200000;

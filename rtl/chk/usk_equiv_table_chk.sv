@@ -16,6 +16,20 @@ module usk_equiv_table_chk
     input logic [        1:0]              flat_root_merged,
     input logic                            flat_start,
     input logic [        1:0]              flat_stored,
+    // Merges and the queues' hold
+    input logic [        1:0]              merge_valid,
+    input logic                            merge_hold,
+    // Link reads left out, and the merged bits their answers find
+    input logic [        1:0]              link_req,
+    input logic [        1:0]              link_read,
+    input logic [        1:0]              link_merged,
+    // First-level answers and the merged bits of the previous row
+    input logic [        1:0]              root_asked,
+    input logic [        1:0]              root_merged,
+    input logic [        1:0][LABEL_W-1:0] root_parent,
+    input logic [        1:0]              root_poison,
+    input logic [        1:0]              root_wait,
+    input logic [ LABELS-1:0]              merged_prev,
     // Free list traffic
     input logic [        1:0]              release_valid,
     input logic [        1:0][LABEL_W-1:0] release_label,
@@ -98,6 +112,39 @@ module usk_equiv_table_chk
                      release_label[lane] != done_label)
     else fail("usk_equiv_table: one label returned twice in a cycle");
   end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+  // A link read is left out only for a label that its answer shows unmerged.
+  // Every first-level answer that neither waits nor is poisoned names a root
+  // of the previous row, whether it came from the link entry, the root array
+  // or the answer cache.
+  logic [1:0] root_answered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      root_answered <= '0;
+    end else begin
+      root_answered <= root_asked;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
+    a_link_skip :
+    assert property (link_req[lane] && !link_read[lane] |=> !link_merged[lane])
+    else fail("usk_equiv_table: link read left out for a merged label");
+
+    a_root_is_root :
+    assert property (root_answered[lane] && root_merged[lane] && !root_wait[lane] &&
+                     !root_poison[lane] |-> !merged_prev[root_parent[lane]])
+    else fail("usk_equiv_table: first-level answer is not a root");
+  end
+
+  // Merges may follow a rising merge_hold for two cycles only
+  a_merge_hold :
+  assert property (merge_hold && $past(merge_hold) && $past(merge_hold, 2) |-> merge_valid == '0)
+  else fail("usk_equiv_table: merge presented while the queues hold");
 
   a_flat_pair :
   assert property (flat_we[0] && flat_we[1] |-> flat_waddr[0] != flat_waddr[1])

@@ -24,21 +24,36 @@ bind usk_labeler usk_labeler_chk u_labeler_chk (
     .loser_label      (eqt.flat_loser)
 );
 
+// Flatten results are taken as they are resolved, a cycle before their
+// registered write
 bind usk_equiv_table usk_equiv_table_chk u_equiv_table_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .flat_we(flat_we),
-    .flat_waddr(flat_waddr),
-    .flat_wparent(flat_wparent),
-    .flat_wrank(flat_wrank),
+    .flat_we({u_flatten.u_replay.out_valid}),
+    .flat_waddr({u_flatten.u_replay.resolved[1].source, u_flatten.u_replay.resolved[0].source}),
+    .flat_wparent(u_flatten.u_replay.root),
+    .flat_wrank(u_flatten.u_replay.root_rank),
     .flat_entry_rank({
-      u_flatten.u_replay.stage2_entry[1].rank, u_flatten.u_replay.stage2_entry[0].rank
+      u_flatten.u_replay.stage3_entry[1].rank, u_flatten.u_replay.stage3_entry[0].rank
     }),
-    .flat_root_merged({merged_prev[flat_wparent[1]], merged_prev[flat_wparent[0]]}),
+    .flat_root_merged({
+      merged_prev[u_flatten.u_replay.root[1]], merged_prev[u_flatten.u_replay.root[0]]
+    }),
     .flat_start(swap),
     .flat_stored({
-      u_flatten.u_replay.stage2_entry[1].stored, u_flatten.u_replay.stage2_entry[0].stored
+      u_flatten.u_replay.stage3_entry[1].stored, u_flatten.u_replay.stage3_entry[0].stored
     }),
+    .merge_valid(eqt.merge_valid),
+    .merge_hold(eqt.merge_hold),
+    .link_req(eqt.link_req),
+    .link_read(u_link.read),
+    .link_merged(u_link.stage_merged),
+    .root_asked(u_root.stage_valid),
+    .root_merged(eqt.root_merged),
+    .root_parent(eqt.root_parent),
+    .root_poison(eqt.root_poison),
+    .root_wait(eqt.root_wait),
+    .merged_prev(merged_prev),
     .release_valid(release_valid),
     .release_label(release_label),
     .done_valid(free.valid),

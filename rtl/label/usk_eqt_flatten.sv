@@ -5,7 +5,10 @@
 module usk_eqt_flatten
   import usk_pkg::*;
   import usk_label_pkg::*;
-(
+#(
+    parameter int unsigned GROUP_W = 4,
+    parameter int unsigned GROUP   = 2 ** GROUP_W
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     // Merges of the current row, lane 0 older, in creation order
@@ -19,16 +22,19 @@ module usk_eqt_flatten
     output logic                     row_ready,
     output logic                     swap,
     output logic                     active,
-    // Merged bits of the flatten targets, in the row being flattened
-    output logic [ 1:0][LABEL_W-1:0] merged_label,
-    input  logic [ 1:0]              merged_bit,
-    // Root array reads, answered one cycle later, newer entry on port 1
+    // Merged and written bits around the flatten targets, in the row being
+    // flattened, picked by the targets' high bits
+    output logic [ 1:0][LABEL_W-1:0] group_label,
+    input  logic [ 1:0][  GROUP-1:0] merged_group,
+    input  logic [ 1:0][  GROUP-1:0] written_group,
+    // Root array reads, answered one cycle later, newer entry in half 1
+    input  logic                     table_hold,
     output logic [ 1:0]              table_re,
     output logic [ 1:0][LABEL_W-1:0] table_raddr,
     input  logic [ 1:0][LABEL_W-1:0] table_parent,
     input  logic [ 1:0][ RANK_W-1:0] table_rank,
-    input  logic [ 1:0]              table_poison,
-    // Root array writes of flattened roots
+    input  logic [ 1:0]              table_lost,
+    // Root array writes of flattened roots, registered
     output logic [ 1:0]              table_we,
     output logic [ 1:0][LABEL_W-1:0] table_waddr,
     output logic [ 1:0][LABEL_W-1:0] table_wparent,
@@ -57,7 +63,8 @@ module usk_eqt_flatten
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  // Each log word holds two entries, the older one in the low half
+  // Each log word holds two entries, the older one in the low half, and each
+  // entry is kept in two codewords, the first in the low half
   localparam int unsigned LOG_DEPTH = MAX_WIDTH;
   localparam int unsigned LOG_WORDS = LOG_DEPTH / 2;
   localparam int unsigned WORD_ADDR_W = $clog2(LOG_WORDS);
@@ -66,8 +73,7 @@ module usk_eqt_flatten
   localparam int unsigned WORD_CNT_W = WORD_ADDR_W + 1;
   localparam int unsigned LOG_W = $bits(usk_eqt_log_t);
   localparam int unsigned LOG_CODE_W = secded_code_w(LOG_W);
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_CNT_W = 4;
+  localparam int unsigned ENTRY_CODE_W = 2 * LOG_CODE_W;
 
   // Three logs rotate: one is written by the sweep, one is flattened while
   // the next row is swept, and one gives its sources back to the free lists.
@@ -145,14 +151,13 @@ module usk_eqt_flatten
 
   logic                                             stage1_valid;
   logic         [WORD_ADDR_W-1:0]                   stage1_word;
-  logic                                             lookup_valid;
-  logic                                             stage2_valid;
-  logic         [  OUT_CNT_W-1:0]                   out_count;
+  logic                                             replay_room;
+  logic                                             replay_idle;
   logic         [            1:0]                   drop_now;
   logic                                             release_start_early;
   logic                                             release_start_late;
-  logic         [ LOG_ADDR_W-1:0]                   stage2_index_high;
-  logic         [ LOG_ADDR_W-1:0]                   stage2_index_low;
+  logic         [ LOG_ADDR_W-1:0]                   drop_index_high;
+  logic         [ LOG_ADDR_W-1:0]                   drop_index_low;
 
   // ===========================================================================
   // Merge logs
@@ -162,9 +167,10 @@ module usk_eqt_flatten
   logic         [       LOGS-1:0]                   log_en;
   logic         [       LOGS-1:0]                   log_we;
   logic         [       LOGS-1:0][ WORD_ADDR_W-1:0] log_addr;
-  logic         [       LOGS-1:0][2*LOG_CODE_W-1:0] log_rdata;
+  logic         [       LOGS-1:0][4*LOG_CODE_W-1:0] log_rdata;
   usk_eqt_log_t [            1:0]                   append_entry;
-  logic         [            1:0][  LOG_CODE_W-1:0] word_code;
+  logic         [            1:0][  LOG_CODE_W-1:0] entry_code;
+  logic         [            1:0][ENTRY_CODE_W-1:0] word_code;
   usk_eqt_log_t [            1:0]                   word_entry;
   logic                                             word_write;
   logic                                             hold_valid;
@@ -219,8 +225,10 @@ module usk_eqt_flatten
         .DATA_W(LOG_W)
     ) u_log_enc (
         .data(word_entry[half]),
-        .code(word_code[half])
+        .code(entry_code[half])
     );
+
+    assign word_code[half] = {2{entry_code[half]}};
   end
 
   always_comb begin
@@ -244,7 +252,7 @@ module usk_eqt_flatten
 
   for (genvar bank = 0; bank < LOGS; bank++) begin : g_log
     usk_ram_sp #(
-        .WIDTH(2 * LOG_CODE_W),
+        .WIDTH(4 * LOG_CODE_W),
         .DEPTH(LOG_WORDS)
     ) u_log (
         .clk  (clk),
@@ -259,29 +267,32 @@ module usk_eqt_flatten
   // ===========================================================================
   // Log decoders
   // ===========================================================================
-  // An injection goes to the flatten read when both are read in one cycle. An
-  // entry with a double-bit error is dropped, because its labels cannot be
-  // trusted for a table write or a release.
-  logic         [1:0]                 flat_single;
-  logic         [1:0]                 flat_double;
-  logic         [1:0]                 free_single;
-  logic         [1:0]                 free_double;
-  logic                               inject_flat;
-  logic                               inject_free;
-  logic         [1:0][LOG_CODE_W-1:0] flat_code;
-  logic         [1:0][LOG_CODE_W-1:0] free_code;
-  usk_eqt_log_t [1:0]                 flat_entry;
+  // An injection goes to the flatten read when both are read in one cycle,
+  // and it flips bits of the low entry's first codeword. An entry whose two
+  // codewords both fail is dropped, because its labels cannot be trusted
+  // for a table write or a release.
+  logic         [1:0][             1:0] flat_single;
+  logic         [1:0][             1:0] flat_double;
+  logic         [1:0][             1:0] free_single;
+  logic         [1:0][             1:0] free_double;
+  logic         [1:0]                   flat_lost;
+  logic         [1:0]                   free_lost;
+  logic                                 inject_flat;
+  logic                                 inject_free;
+  logic         [1:0][ENTRY_CODE_W-1:0] flat_code;
+  logic         [1:0][ENTRY_CODE_W-1:0] free_code;
+  usk_eqt_log_t [1:0]                   flat_entry;
   // Release needs only the source and stored fields of its log
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_eqt_log_t [1:0]                 free_entry;
+  usk_eqt_log_t [1:0]                   free_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [1:0]                 stage1_live;
-  logic         [1:0]                 release_live;
+  logic         [1:0]                   stage1_live;
+  logic         [1:0]                   release_live;
 
   // Bank numbers run 0 to 2 only
   always_comb begin
-    logic [2*LOG_CODE_W-1:0] flat_word;
-    logic [2*LOG_CODE_W-1:0] free_word;
+    logic [4*LOG_CODE_W-1:0] flat_word;
+    logic [4*LOG_CODE_W-1:0] free_word;
     case (flat_bank)
       2'd0:    flat_word = log_rdata[0];
       2'd1:    flat_word = log_rdata[1];
@@ -301,24 +312,28 @@ module usk_eqt_flatten
   assign inject_taken = inject_flat || inject_free;
 
   for (genvar half = 0; half < 2; half++) begin : g_log_dec
-    usk_secded_dec #(
+    usk_eqt_pick #(
         .DATA_W(LOG_W)
-    ) u_flat_dec (
-        .code       (flat_code[half]),
-        .inject_mask((inject_flat && (half == 0)) ? inject_bits[LOG_CODE_W-1:0] : '0),
-        .data       (flat_entry[half]),
-        .single     (flat_single[half]),
-        .double     (flat_double[half])
+    ) u_flat_pick (
+        .code         (flat_code[half]),
+        .inject_first ((inject_flat && (half == 0)) ? inject_bits[LOG_CODE_W-1:0] : '0),
+        .inject_second('0),
+        .data         (flat_entry[half]),
+        .single       (flat_single[half]),
+        .double       (flat_double[half]),
+        .lost         (flat_lost[half])
     );
 
-    usk_secded_dec #(
+    usk_eqt_pick #(
         .DATA_W(LOG_W)
-    ) u_free_dec (
-        .code       (free_code[half]),
-        .inject_mask((inject_free && (half == 0)) ? inject_bits[LOG_CODE_W-1:0] : '0),
-        .data       (free_entry[half]),
-        .single     (free_single[half]),
-        .double     (free_double[half])
+    ) u_free_pick (
+        .code         (free_code[half]),
+        .inject_first ((inject_free && (half == 0)) ? inject_bits[LOG_CODE_W-1:0] : '0),
+        .inject_second('0),
+        .data         (free_entry[half]),
+        .single       (free_single[half]),
+        .double       (free_double[half]),
+        .lost         (free_lost[half])
     );
   end
 
@@ -326,11 +341,19 @@ module usk_eqt_flatten
   logic stage1_high;
   logic release_high;
 
-  assign stage1_live = {stage1_valid && stage1_high, stage1_valid};
+  assign stage1_live  = {stage1_valid && stage1_high, stage1_valid};
   assign release_live = {release_stage && release_high, release_stage};
 
-  assign log_corr = |(stage1_live & flat_single) || |(release_live & free_single);
-  assign log_uncorr = |(stage1_live & flat_double) || |(release_live & free_double);
+  always_comb begin
+    log_corr   = 1'b0;
+    log_uncorr = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      if (stage1_live[half] && |flat_single[half]) log_corr = 1'b1;
+      if (release_live[half] && |free_single[half]) log_corr = 1'b1;
+      if (stage1_live[half] && |flat_double[half]) log_uncorr = 1'b1;
+      if (release_live[half] && |free_double[half]) log_uncorr = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Flatten sequencing
@@ -338,16 +361,15 @@ module usk_eqt_flatten
   // A flatten starts when the sweep has ended its row and the flatten before
   // has finished. The next row may be swept at once, into the next log.
   assign start = start_pending && !busy && !late_job.valid && !hold_valid;
-  assign flat_issue = busy && (flat_left != '0) &&
-      ((out_count + OUT_CNT_W'(stage1_valid) + OUT_CNT_W'(lookup_valid) +
-        OUT_CNT_W'(stage2_valid)) < OUT_CNT_W'(OUT_DEPTH));
-  assign finish = busy && (flat_left == '0) && !stage1_valid && !lookup_valid &&
-      !stage2_valid && (out_count == '0) && !early_job.valid;
+  assign flat_issue = busy && (flat_left != '0) && replay_room;
+  assign finish = busy && (flat_left == '0) && !stage1_valid && replay_idle && !early_job.valid;
   assign bank_busy = (release_active && (bank_rel == bank_cur)) ||
       (early_job.valid && (early_job.bank == bank_cur)) ||
       (late_job.valid && (late_job.bank == bank_cur));
 
-  assign row_ready = !start_pending && !row_done && !bank_busy;
+  // The sweep ignores row_ready in the cycle of its row_done, so that input
+  // is left out here
+  assign row_ready = !start_pending && !bank_busy;
   assign swap = start;
   assign active = busy || start_pending;
 
@@ -419,7 +441,7 @@ module usk_eqt_flatten
       if (|drop_now) begin
         if (bad_cur || (drop_now == 2'b11)) bad_cur_many <= 1'b1;
         bad_cur       <= 1'b1;
-        bad_cur_index <= drop_now[1] ? stage2_index_high : stage2_index_low;
+        bad_cur_index <= drop_now[1] ? drop_index_high : drop_index_low;
       end
 
       if (finish) begin
@@ -497,7 +519,7 @@ module usk_eqt_flatten
     for (int half = 0; half < 2; half++) begin
       logic skip;
       skip = rel_bad && (rel_bad_many || (rel_bad_index == {release_word, 1'(half)}));
-      release_valid[half] = release_live[half] && !free_double[half] && !skip &&
+      release_valid[half] = release_live[half] && !free_lost[half] && !skip &&
           (free_entry[half].stored == release_stored);
       release_label[half] = free_entry[half].source;
     end
@@ -506,36 +528,39 @@ module usk_eqt_flatten
   // ===========================================================================
   // Flatten pipeline
   // ===========================================================================
-  usk_eqt_replay u_replay (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .stage1_valid     (stage1_valid),
-      .stage1_live      (stage1_live),
-      .stage1_word      (stage1_word),
-      .flat_entry       (flat_entry),
-      .flat_double      (flat_double),
-      .merged_label     (merged_label),
-      .merged_bit       (merged_bit),
-      .table_re         (table_re),
-      .table_raddr      (table_raddr),
-      .table_parent     (table_parent),
-      .table_rank       (table_rank),
-      .table_poison     (table_poison),
-      .table_we         (table_we),
-      .table_waddr      (table_waddr),
-      .table_wparent    (table_wparent),
-      .table_wrank      (table_wrank),
-      .flat_valid       (flat_valid),
-      .flat_ready       (flat_ready),
-      .flat_winner      (flat_winner),
-      .flat_loser       (flat_loser),
-      .flat_poison      (flat_poison),
-      .lookup_valid     (lookup_valid),
-      .stage2_valid     (stage2_valid),
-      .out_count        (out_count),
-      .drop_now         (drop_now),
-      .stage2_index_high(stage2_index_high),
-      .stage2_index_low (stage2_index_low)
+  usk_eqt_replay #(
+      .GROUP_W(GROUP_W)
+  ) u_replay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .word_valid     (stage1_valid),
+      .word_live      (stage1_live),
+      .word_lost      (flat_lost),
+      .word_index     (stage1_word),
+      .word_entry     (flat_entry),
+      .word_room      (replay_room),
+      .group_label    (group_label),
+      .merged_group   (merged_group),
+      .written_group  (written_group),
+      .hold           (table_hold),
+      .table_re       (table_re),
+      .table_raddr    (table_raddr),
+      .table_parent   (table_parent),
+      .table_rank     (table_rank),
+      .table_lost     (table_lost),
+      .table_we       (table_we),
+      .table_waddr    (table_waddr),
+      .table_wparent  (table_wparent),
+      .table_wrank    (table_wrank),
+      .flat_valid     (flat_valid),
+      .flat_ready     (flat_ready),
+      .flat_winner    (flat_winner),
+      .flat_loser     (flat_loser),
+      .flat_poison    (flat_poison),
+      .idle           (replay_idle),
+      .drop_now       (drop_now),
+      .drop_index_high(drop_index_high),
+      .drop_index_low (drop_index_low)
   );
 
 endmodule

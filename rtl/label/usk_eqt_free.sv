@@ -48,6 +48,8 @@ module usk_eqt_free
   localparam int unsigned REL_DEPTH = 8;
   localparam int unsigned REL_PTR_W = 3;
   localparam int unsigned REL_CNT_W = 4;
+  localparam int unsigned RET_DEPTH = 2;
+  localparam int unsigned RET_CNT_W = 2;
   localparam int unsigned LFSR_W = 16;
   localparam int unsigned FETCH = 2;
 
@@ -76,7 +78,7 @@ module usk_eqt_free
   // ===========================================================================
   // Merged labels wait here, because two of them can name one list. Each
   // clock the first two go back when their lists differ, else only the
-  // first. A returned root waits when a release uses its list.
+  // first.
   logic [REL_DEPTH-1:0][LABEL_W-1:0] rel_mem;
   logic [REL_PTR_W-1:0]              rel_head;
   logic [REL_PTR_W-1:0]              rel_tail;
@@ -86,6 +88,9 @@ module usk_eqt_free
   logic [  LABEL_W-1:0]              rel_first;
   logic [  LABEL_W-1:0]              rel_second;
   logic [    LISTS-1:0]              rel_lists;
+  logic [RET_CNT_W-1:0]              returned_count;
+  logic [RET_DEPTH-1:0][LABEL_W-1:0] returned_label;
+  logic                              returned_push;
 
   assign merged_room = rel_count <= REL_CNT_W'(REL_DEPTH - 4);
   assign rel_first   = rel_mem[rel_head];
@@ -132,13 +137,37 @@ module usk_eqt_free
       push[rel_second[LIST_SEL_W-1:0]]       = 1'b1;
       push_entry[rel_second[LIST_SEL_W-1:0]] = rel_second[LABEL_W-1:LIST_SEL_W];
     end
-    if (done_valid && done_ready) begin
-      push[done_label[LIST_SEL_W-1:0]]       = 1'b1;
-      push_entry[done_label[LIST_SEL_W-1:0]] = done_label[LABEL_W-1:LIST_SEL_W];
+    if (returned_push) begin
+      push[returned_label[0][LIST_SEL_W-1:0]]       = 1'b1;
+      push_entry[returned_label[0][LIST_SEL_W-1:0]] = returned_label[0][LABEL_W-1:LIST_SEL_W];
     end
   end
 
-  assign done_ready = !rel_lists[done_label[LIST_SEL_W-1:0]];
+  // Returned roots pass through a two-entry queue, so that ready comes from
+  // a register, and the head waits there while a release uses its list
+  logic [RET_CNT_W-1:0] returned_next;
+
+  assign returned_push = (returned_count != '0) && !rel_lists[returned_label[0][LIST_SEL_W-1:0]];
+  assign done_ready    = returned_count != RET_CNT_W'(RET_DEPTH);
+  assign returned_next = returned_count - RET_CNT_W'(returned_push);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returned_count <= '0;
+    end else begin
+      returned_count <= returned_next + RET_CNT_W'(done_valid && done_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < RET_DEPTH; index++) begin
+      if (done_valid && done_ready && (RET_CNT_W'(index) == returned_next)) begin
+        returned_label[index] <= done_label;
+      end else if (returned_push && (index < RET_DEPTH - 1)) begin
+        returned_label[index] <= returned_label[index+1];
+      end
+    end
+  end
 
   // ===========================================================================
   // List choice

@@ -18,13 +18,20 @@ module usk_equiv_table
   // Entry format
   // ===========================================================================
   // The table is kept as two arrays. The link array holds the target that a
-  // current-row merge wrote, for link lookups. The root array holds the root
-  // that the flatten wrote, for root lookups of the next row. Each takes two
-  // writes and two reads per clock, and each has one writer, so the flatten
-  // of one row and the merges of the next never meet on a write port.
+  // current-row merge wrote, for link lookups and for the first-level
+  // lookups of the next row. The root array holds the root that the flatten
+  // wrote. Each has one writer, so the flatten of one row and the merges of
+  // the next never meet on a write. Every entry is kept in two codewords.
   localparam int unsigned PORTS = 2;
   localparam int unsigned DATA_W = LABEL_W + RANK_W;
   localparam int unsigned CODE_W = secded_code_w(DATA_W);
+  localparam int unsigned WORD_W = 2 * CODE_W;
+  localparam int unsigned READS = 8;
+  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
+  localparam int unsigned GROUP_W = (LABEL_W > 6) ? 4 : 2;
+  localparam int unsigned GROUP = 2 ** GROUP_W;
+  localparam int unsigned QUEUE = 16;
+  localparam int unsigned SLACK = 8;
 
   typedef struct packed {
     logic [LABEL_W-1:0] parent;
@@ -77,20 +84,20 @@ module usk_equiv_table
   // ===========================================================================
   // Error injection
   // ===========================================================================
-  // An armed injection waits for the next read of a written entry, so that
+  // An armed injection waits for the next read of a live entry, so that
   // every injection is decoded and counted. The bit choice is static while
   // armed, so the mask is registered to keep its compares off the decoders.
   logic              inject_arm_q;
-  logic              pending_root;
-  logic              pending_link;
+  logic              pending_first;
+  logic              pending_second;
   logic              pending_log;
   logic              pending_free;
   logic              log_taken;
   logic              free_taken;
   logic [      63:0] inject_bits;
   logic [CODE_W-1:0] inject_mask;
-  logic [ PORTS-1:0] root_read_live;
-  logic [ PORTS-1:0] link_read_live;
+  logic [ READS-1:0] read_live;
+  logic [ READS-1:0] read_inject;
 
   always_ff @(posedge clk) begin
     for (int position = 0; position < 64; position++) begin
@@ -100,20 +107,21 @@ module usk_equiv_table
   end
 
   assign inject_mask = inject_bits[CODE_W-1:0];
+  assign eqt.inject  = inject;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inject_arm_q <= 1'b0;
-      pending_root <= 1'b0;
-      pending_link <= 1'b0;
-      pending_log  <= 1'b0;
-      pending_free <= 1'b0;
+      inject_arm_q   <= 1'b0;
+      pending_first  <= 1'b0;
+      pending_second <= 1'b0;
+      pending_log    <= 1'b0;
+      pending_free   <= 1'b0;
     end else begin
       inject_arm_q <= inject.arm;
-      if (inject.arm && !inject_arm_q && (inject.mem == MEM_EQUIV)) pending_root <= 1'b1;
-      else if (|root_read_live) pending_root <= 1'b0;
-      if (inject.arm && !inject_arm_q && (inject.mem == MEM_PARENT)) pending_link <= 1'b1;
-      else if (|link_read_live) pending_link <= 1'b0;
+      if (inject.arm && !inject_arm_q && (inject.mem == MEM_EQUIV)) pending_first <= 1'b1;
+      else if (|read_live) pending_first <= 1'b0;
+      if (inject.arm && !inject_arm_q && (inject.mem == MEM_PARENT)) pending_second <= 1'b1;
+      else if (|read_live) pending_second <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_LOG)) pending_log <= 1'b1;
       else if (log_taken) pending_log <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_FREE)) pending_free <= 1'b1;
@@ -121,266 +129,198 @@ module usk_equiv_table
     end
   end
 
+  // The lowest live read of the cycle takes a pending injection
+  logic [READS-1:0][CODE_W-1:0] inject_first;
+  logic [READS-1:0][CODE_W-1:0] inject_second;
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int read = 0; read < READS; read++) begin
+      read_inject[read]   = read_live[read] && !taken;
+      taken               = taken || read_live[read];
+      inject_first[read]  = (read_inject[read] && pending_first) ? inject_mask : '0;
+      inject_second[read] = (read_inject[read] && pending_second) ? inject_mask : '0;
+    end
+  end
+
   // ===========================================================================
-  // Root array, written by the flatten
+  // Merges, to every link copy
   // ===========================================================================
+  entry_t [PORTS-1:0]             merge_entry;
+  logic   [PORTS-1:0][CODE_W-1:0] merge_code;
+  logic   [PORTS-1:0][WORD_W-1:0] merge_word;
+
+  for (genvar lane = 0; lane < PORTS; lane++) begin : g_merge_enc
+    assign merge_entry[lane] = '{parent: eqt.merge_target[lane], rank: eqt.merge_rank[lane]};
+
+    usk_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_enc (
+        .data(merge_entry[lane]),
+        .code(merge_code[lane])
+    );
+
+    assign merge_word[lane] = {2{merge_code[lane]}};
+  end
+
+  // ===========================================================================
+  // Link lookups
+  // ===========================================================================
+  logic            link_hold;
+  logic [1:0][1:0] link_single;
+  logic [1:0][1:0] link_double;
+
+  usk_eqt_link #(
+      .QUEUE(QUEUE),
+      .SLACK(SLACK)
+  ) u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .merge_valid  (eqt.merge_valid),
+      .merge_source (eqt.merge_source),
+      .merge_code   (merge_word),
+      .hold         (link_hold),
+      .link_req     (eqt.link_req),
+      .link_label   (eqt.link_label),
+      .merged_cur   (merged_cur),
+      .link_merged  (eqt.link_merged),
+      .link_parent  (eqt.link_parent),
+      .link_rank    (eqt.link_rank),
+      .link_poison  (eqt.link_poison),
+      .read_live    (read_live[1:0]),
+      .inject_first (inject_first[1:0]),
+      .inject_second(inject_second[1:0]),
+      .read_single  (link_single),
+      .read_double  (link_double)
+  );
+
+  // ===========================================================================
+  // Root array and root lookups
+  // ===========================================================================
+  // Flatten writes are registered in the flatten, and encoded here on their
+  // way to the root array
   logic   [PORTS-1:0]              flat_re;
   logic   [PORTS-1:0][LABEL_W-1:0] flat_raddr;
   logic   [PORTS-1:0]              flat_we;
   logic   [PORTS-1:0][LABEL_W-1:0] flat_waddr;
   logic   [PORTS-1:0][LABEL_W-1:0] flat_wparent;
   logic   [PORTS-1:0][ RANK_W-1:0] flat_wrank;
-  logic   [PORTS-1:0][ CODE_W-1:0] root_wcode;
-  logic   [PORTS-1:0]              root_re;
-  logic   [PORTS-1:0][LABEL_W-1:0] root_raddr;
-  logic   [PORTS-1:0][ CODE_W-1:0] root_code;
-  entry_t [PORTS-1:0]              root_entry;
-  logic   [PORTS-1:0]              root_single;
-  logic   [PORTS-1:0]              root_double;
+  logic   [PORTS-1:0][LABEL_W-1:0] flat_parent;
+  logic   [PORTS-1:0][ RANK_W-1:0] flat_rank;
+  logic   [PORTS-1:0]              flat_lost;
   entry_t [PORTS-1:0]              root_wentry;
+  logic   [PORTS-1:0][ CODE_W-1:0] root_wcode;
+  logic   [PORTS-1:0][ WORD_W-1:0] root_wword;
+  logic                            lookup_hold;
+  logic                            root_hold;
+  logic   [      5:0][        1:0] root_single;
+  logic   [      5:0][        1:0] root_double;
 
-  logic   [PORTS-1:0]              root_stage_valid;
-  logic   [PORTS-1:0]              root_stage_merged;
-  logic   [PORTS-1:0]              root_stage_written;
-  logic   [PORTS-1:0]              root_stage_busy;
-  logic   [PORTS-1:0]              root_stage_collide;
-  logic   [PORTS-1:0]              flat_stage_valid;
-  logic   [PORTS-1:0]              flat_stage_written;
-  logic   [PORTS-1:0]              root_inject;
-
-  // Flatten writes are registered on their way to the root array, which
-  // keeps the read, decode and encode of one entry out of a single cycle. The
-  // flatten forwards the writes that are still waiting here.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      root_write <= '0;
-    end else begin
-      root_write <= flat_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < PORTS; lane++) begin
-      root_waddr[lane]  <= flat_waddr[lane];
-      root_wentry[lane] <= '{parent: flat_wparent[lane], rank: flat_wrank[lane]};
-    end
-  end
+  assign root_write = flat_we;
+  assign root_waddr = flat_waddr;
 
   for (genvar lane = 0; lane < PORTS; lane++) begin : g_root_enc
+    assign root_wentry[lane] = '{parent: flat_wparent[lane], rank: flat_wrank[lane]};
+
     usk_secded_enc #(
         .DATA_W(DATA_W)
-    ) u_root_enc (
+    ) u_enc (
         .data(root_wentry[lane]),
         .code(root_wcode[lane])
     );
+
+    assign root_wword[lane] = {2{root_wcode[lane]}};
   end
 
-  // The flatten has priority on each read port. A lookup that meets a
-  // flatten read on its port is answered with root_wait and repeated.
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      root_re[port]    = flat_re[port] || eqt.root_req[port];
-      root_raddr[port] = flat_re[port] ? flat_raddr[port] : eqt.root_label[port];
-    end
-  end
-
-  usk_label_lvt #(
-      .WIDTH(CODE_W),
-      .DEPTH(LABELS),
-      .READS(PORTS)
-  ) u_root_array (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (root_write),
-      .waddr(root_waddr),
-      .wdata(root_wcode),
-      .re   (root_re),
-      .raddr(root_raddr),
-      .rdata(root_code)
+  usk_eqt_root #(
+      .QUEUE  (QUEUE),
+      .SLACK  (SLACK),
+      .GROUP_W(GROUP_W)
+  ) u_root (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .merge_valid  (eqt.merge_valid),
+      .merge_source (eqt.merge_source),
+      .merge_code   (merge_word),
+      .link_hold    (lookup_hold),
+      .root_we      (root_write),
+      .root_waddr   (root_waddr),
+      .root_wcode   (root_wword),
+      .root_hold    (root_hold),
+      .flat_re      (flat_re),
+      .flat_raddr   (flat_raddr),
+      .flat_parent  (flat_parent),
+      .flat_rank    (flat_rank),
+      .flat_lost    (flat_lost),
+      .root_req     (eqt.root_req),
+      .root_label   (eqt.root_label),
+      .merged_prev  (merged_prev),
+      .flat_written (flat_written),
+      .busy         (flat_active),
+      .swap         (swap),
+      .root_merged  (eqt.root_merged),
+      .root_parent  (eqt.root_parent),
+      .root_rank    (eqt.root_rank),
+      .root_poison  (eqt.root_poison),
+      .root_wait    (eqt.root_wait),
+      .read_live    (read_live[7:2]),
+      .inject_first (inject_first[7:2]),
+      .inject_second(inject_second[7:2]),
+      .read_single  (root_single),
+      .read_double  (root_double)
   );
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      root_read_live[port] = (root_stage_valid[port] && root_stage_merged[port] &&
-                              root_stage_written[port] && !root_stage_collide[port]) ||
-          flat_stage_valid[port];
-    end
-    root_inject[0] = pending_root && root_read_live[0];
-    root_inject[1] = pending_root && root_read_live[1] && !root_read_live[0];
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_root_dec
-    usk_secded_dec #(
-        .DATA_W(DATA_W)
-    ) u_root_dec (
-        .code       (root_code[port]),
-        .inject_mask(root_inject[port] ? inject_mask : '0),
-        .data       (root_entry[port]),
-        .single     (root_single[port]),
-        .double     (root_double[port])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      root_stage_valid   <= '0;
-      root_stage_merged  <= '0;
-      root_stage_written <= '0;
-      root_stage_busy    <= '0;
-      root_stage_collide <= '0;
-      flat_stage_valid   <= '0;
-      flat_stage_written <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        root_stage_valid[port]   <= eqt.root_req[port];
-        root_stage_merged[port]  <= merged_prev[eqt.root_label[port]];
-        root_stage_written[port] <= flat_written[eqt.root_label[port]];
-        root_stage_busy[port]    <= flat_active;
-        root_stage_collide[port] <= flat_re[port];
-        flat_stage_valid[port]   <= flat_re[port];
-        flat_stage_written[port] <= flat_written[flat_raddr[port]];
-      end
-    end
-  end
-
-  // Root lookup answers, registered. A label merged in the flattened row
-  // waits until the flatten has written its root.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eqt.root_merged <= '0;
-      eqt.root_parent <= '0;
-      eqt.root_rank   <= '0;
-      eqt.root_poison <= '0;
-      eqt.root_wait   <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        if (root_stage_valid[port]) begin
-          logic waits;
-          waits = root_stage_merged[port] && (root_stage_collide[port] ||
-                                              (!root_stage_written[port] && root_stage_busy[port]));
-          eqt.root_merged[port] <= root_stage_merged[port];
-          eqt.root_parent[port] <= root_entry[port].parent;
-          eqt.root_rank[port] <= root_entry[port].rank;
-          eqt.root_wait[port] <= waits;
-          eqt.root_poison[port] <= root_stage_merged[port] && !waits &&
-              (root_double[port] || !root_stage_written[port]);
-        end
-      end
-    end
-  end
 
   assign eqt.flat_active = flat_active;
 
-  // ===========================================================================
-  // Link array, written by the merges of the current row
-  // ===========================================================================
-  entry_t [PORTS-1:0]             link_wentry;
-  logic   [PORTS-1:0][CODE_W-1:0] link_wcode;
-  logic   [PORTS-1:0][CODE_W-1:0] link_code;
-  entry_t [PORTS-1:0]             link_entry;
-  logic   [PORTS-1:0]             link_single;
-  logic   [PORTS-1:0]             link_double;
-  logic   [PORTS-1:0]             link_stage_valid;
-  logic   [PORTS-1:0]             link_stage_merged;
-  logic   [PORTS-1:0]             link_inject;
-
-  for (genvar lane = 0; lane < PORTS; lane++) begin : g_link_enc
-    assign link_wentry[lane] = '{parent: eqt.merge_target[lane], rank: eqt.merge_rank[lane]};
-
-    usk_secded_enc #(
-        .DATA_W(DATA_W)
-    ) u_link_enc (
-        .data(link_wentry[lane]),
-        .code(link_wcode[lane])
-    );
-  end
-
-  usk_label_lvt #(
-      .WIDTH(CODE_W),
-      .DEPTH(LABELS),
-      .READS(PORTS)
-  ) u_link_array (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (eqt.merge_valid),
-      .waddr(eqt.merge_source),
-      .wdata(link_wcode),
-      .re   (eqt.link_req),
-      .raddr(eqt.link_label),
-      .rdata(link_code)
-  );
-
-  always_comb begin
-    link_read_live = link_stage_valid & link_stage_merged;
-    link_inject[0] = pending_link && link_read_live[0];
-    link_inject[1] = pending_link && link_read_live[1] && !link_read_live[0];
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_link_dec
-    usk_secded_dec #(
-        .DATA_W(DATA_W)
-    ) u_link_dec (
-        .code       (link_code[port]),
-        .inject_mask(link_inject[port] ? inject_mask : '0),
-        .data       (link_entry[port]),
-        .single     (link_single[port]),
-        .double     (link_double[port])
-    );
-  end
-
+  // Merges keep coming for three cycles after a copy holds: one here and two
+  // in the labeler, which the copies' slack covers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_stage_valid  <= '0;
-      link_stage_merged <= '0;
+      eqt.merge_hold <= 1'b0;
     end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        link_stage_valid[port]  <= eqt.link_req[port];
-        link_stage_merged[port] <= merged_cur[eqt.link_label[port]];
-      end
-    end
-  end
-
-  // Link lookup answers, registered
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eqt.link_merged <= '0;
-      eqt.link_parent <= '0;
-      eqt.link_rank   <= '0;
-      eqt.link_poison <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        eqt.link_merged[port] <= link_read_live[port];
-        eqt.link_parent[port] <= link_entry[port].parent;
-        eqt.link_rank[port]   <= link_entry[port].rank;
-        eqt.link_poison[port] <= link_read_live[port] && link_double[port];
-      end
+      eqt.merge_hold <= link_hold || lookup_hold;
     end
   end
 
   // ===========================================================================
   // Error pulses
   // ===========================================================================
-  logic corr_event;
-  logic uncorr_event;
-  logic log_corr;
-  logic log_uncorr;
-  logic list_corr;
-  logic list_uncorr;
+  logic [  READS-1:0][1:0] read_single;
+  logic [  READS-1:0][1:0] read_double;
+  logic                    corr_event;
+  logic [MEM_IDS-1:0]      double_event;
+  logic                    log_corr;
+  logic                    log_uncorr;
+  logic                    list_corr;
+  logic                    list_uncorr;
 
-  assign corr_event = |(root_read_live & root_single) || |(link_read_live & link_single) ||
-      log_corr || list_corr;
-  assign uncorr_event = |(root_read_live & root_double) || |(link_read_live & link_double) ||
-      log_uncorr || list_uncorr;
+  assign read_single = {root_single, link_single};
+  assign read_double = {root_double, link_double};
+
+  always_comb begin
+    corr_event   = log_corr || list_corr || eqt.mark_corr;
+    double_event = '0;
+    for (int read = 0; read < READS; read++) begin
+      if (read_live[read]) begin
+        if (|read_single[read]) corr_event = 1'b1;
+        if (read_double[read][0]) double_event[MEM_EQUIV] = 1'b1;
+        if (read_double[read][1]) double_event[MEM_PARENT] = 1'b1;
+      end
+    end
+    double_event[MEM_LOG]  = log_uncorr;
+    double_event[MEM_FREE] = list_uncorr;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ecc_corr       <= 1'b0;
       ecc_uncorr     <= 1'b0;
-      eqt.ecc_double <= 1'b0;
+      eqt.ecc_double <= '0;
     end else begin
       ecc_corr       <= corr_event;
-      ecc_uncorr     <= uncorr_event;
-      eqt.ecc_double <= uncorr_event;
+      ecc_uncorr     <= (|double_event) || eqt.mark_uncorr;
+      eqt.ecc_double <= double_event;
     end
   end
 
@@ -390,36 +330,64 @@ module usk_equiv_table
   logic [PORTS-1:0]              release_valid;
   logic [PORTS-1:0][LABEL_W-1:0] release_label;
   logic                          release_room;
-  logic [PORTS-1:0][LABEL_W-1:0] flat_merged_label;
-  logic [PORTS-1:0]              flat_merged_bit;
-  logic [PORTS-1:0]              flat_table_poison;
+  logic [PORTS-1:0]              append_valid;
+  logic [PORTS-1:0][LABEL_W-1:0] append_source;
+  logic [PORTS-1:0][LABEL_W-1:0] append_target;
+  logic [PORTS-1:0][ RANK_W-1:0] append_rank;
+  logic [PORTS-1:0][LABEL_W-1:0] flat_group;
+  logic [PORTS-1:0][  GROUP-1:0] flat_merged_group;
+  logic [PORTS-1:0][  GROUP-1:0] flat_written_group;
 
   always_comb begin
     for (int lane = 0; lane < PORTS; lane++) begin
-      flat_merged_bit[lane]   = merged_prev[flat_merged_label[lane]];
-      flat_table_poison[lane] = root_double[lane] || !flat_stage_written[lane];
+      flat_merged_group[lane] = merged_prev[{
+        flat_group[lane][LABEL_W-1:GROUP_W], GROUP_W'(0)
+      }+:GROUP];
+      flat_written_group[lane] = flat_written[{
+        flat_group[lane][LABEL_W-1:GROUP_W], GROUP_W'(0)
+      }+:GROUP];
     end
   end
 
-  usk_eqt_flatten u_flatten (
+  // A merge's stored flag comes a cycle after the merge, so the merge log
+  // takes the merges a cycle late
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      append_valid <= '0;
+    end else begin
+      append_valid <= eqt.merge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    append_source <= eqt.merge_source;
+    append_target <= eqt.merge_target;
+    append_rank   <= eqt.merge_rank;
+  end
+
+  usk_eqt_flatten #(
+      .GROUP_W(GROUP_W)
+  ) u_flatten (
       .clk           (clk),
       .rst_n         (rst_n),
-      .append_valid  (eqt.merge_valid),
-      .append_source (eqt.merge_source),
-      .append_target (eqt.merge_target),
-      .append_rank   (eqt.merge_rank),
+      .append_valid  (append_valid),
+      .append_source (append_source),
+      .append_target (append_target),
+      .append_rank   (append_rank),
       .append_stored (eqt.merge_stored),
       .row_done      (eqt.row_done),
       .row_ready     (eqt.row_ready),
       .swap          (swap),
       .active        (flat_active),
-      .merged_label  (flat_merged_label),
-      .merged_bit    (flat_merged_bit),
+      .group_label   (flat_group),
+      .merged_group  (flat_merged_group),
+      .written_group (flat_written_group),
+      .table_hold    (root_hold),
       .table_re      (flat_re),
       .table_raddr   (flat_raddr),
-      .table_parent  ({root_entry[1].parent, root_entry[0].parent}),
-      .table_rank    ({root_entry[1].rank, root_entry[0].rank}),
-      .table_poison  (flat_table_poison),
+      .table_parent  (flat_parent),
+      .table_rank    (flat_rank),
+      .table_lost    (flat_lost),
       .table_we      (flat_we),
       .table_waddr   (flat_waddr),
       .table_wparent (flat_wparent),

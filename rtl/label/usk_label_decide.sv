@@ -15,12 +15,10 @@ module usk_label_decide
     input  logic            [          2:0]             touch1,
     input  logic            [LAB_LANES-1:0]             lane_work,
     input  logic                                        lane1_cont,
-    // Stored bits of the running label and the slot roots
-    input  logic            [          3:0]             stored_cand,
-    // Merges, their source ranks and stored bits
+    // Merges, their source ranks and the candidate each source is
     output usk_lab_merges_t                             decision,
     output logic            [LAB_LANES-1:0][RANK_W-1:0] source_rank,
-    output logic            [LAB_LANES-1:0]             stored_pick,
+    output logic            [LAB_LANES-1:0][       3:0] source_pick,
     // Lowest-ranked root of each lane's group
     output usk_lab_star_t                               min_a,
     output usk_lab_star_t                               min_b,
@@ -116,7 +114,7 @@ module usk_label_decide
     int unsigned slot;
     decision    = '0;
     source_rank = '0;
-    stored_pick = '0;
+    source_pick = '0;
     slot        = 0;
     for (int c = 0; c < CANDS; c++) begin
       if (first[c] && !lowest[c] && (slot < LAB_LANES)) begin
@@ -129,8 +127,8 @@ module usk_label_decide
           decision[slot].target = min_b.label;
           decision[slot].rank   = min_b.rank;
         end
-        source_rank[slot] = cand[c].rank;
-        stored_pick[slot] = stored_cand[c];
+        source_rank[slot]    = cand[c].rank;
+        source_pick[slot][c] = 1'b1;
         slot++;
       end
     end

@@ -30,6 +30,7 @@ module usk_label_retire
     output usk_lab_tally_t  [LAB_LANES-1:0]              add_tally,
     output logic            [LAB_LANES-1:0]              close_valid,
     output logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label,
+    output logic                                         watch_full,
     output logic                                         empty
 );
 
@@ -266,16 +267,69 @@ module usk_label_retire
 
   assign drain = go && retiring && (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0);
 
+  // An upper run that keeps its root but lost its mark sends a poisoned add,
+  // tally or not, so the root's record is poisoned before any merge moves it
+  logic [LAB_LANES-1:0] lost;
+
   always_comb begin
     tally_take = 2'd0;
     for (int lane = 0; lane < LAB_LANES; lane++) begin
+      lost[lane] = retire[lane] && head[lane].poison && (head[lane].root != NO_LABEL);
       if ((retire[lane] || drain) && tally_valid[lane]) tally_take = 2'(lane + 1);
-      add_valid[lane] = retire[lane] && tally_valid[lane] && (head[lane].root != NO_LABEL) &&
-          ((tally_data[lane].q1 != '0) || (tally_data[lane].q2 != '0));
+      add_valid[lane] = (retire[lane] && tally_valid[lane] && (head[lane].root != NO_LABEL) &&
+                         ((tally_data[lane].q1 != '0) || (tally_data[lane].q2 != '0))) || lost[lane];
       add_run[lane] = head[lane];
-      add_tally[lane] = tally_data[lane];
+      add_tally[lane] = tally_valid[lane] ? tally_data[lane] : '0;
     end
   end
+
+  // ===========================================================================
+  // Watch list
+  // ===========================================================================
+  // Once every upper run of the row has retired, the watched roots that did
+  // not continue complete through the close queue
+  logic [LAB_LANES-1:0]              head_continued;
+  logic                              row_swept;
+  logic [          1:0]              watch_room;
+  logic [LAB_LANES-1:0]              watch_close;
+  logic [LAB_LANES-1:0][LABEL_W-1:0] watch_close_root;
+  logic                              watch_empty;
+  logic [          1:0]              watch_push;
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      head_continued[lane] = continued[head[lane].root];
+    end
+  end
+
+  assign row_swept = retiring && (pass_q == 2'd0) && (stored == '0) && (head_count == '0) &&
+      (read_count_q == 2'd0);
+
+  always_comb begin
+    logic [CLOSE_CNT_W:0] room;
+    room       = (CLOSE_CNT_W + 1)'(CLOSE_DEPTH) - (CLOSE_CNT_W + 1)'(close_count);
+    watch_room = room > (CLOSE_CNT_W + 1)'(1) ? 2'd2 : 2'(room);
+  end
+
+  usk_label_watch u_watch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .watch_valid    (lost),
+      .watch_root     ({head[1].root, head[0].root}),
+      .watch_continued(head_continued),
+      .touch_valid    (touch_q),
+      .touch_root     (touch_root),
+      .closed_valid   (closes),
+      .closed_root    ({head[1].root, head[0].root}),
+      .row_swept      (row_swept),
+      .close_room     (watch_room),
+      .close_valid    (watch_close),
+      .close_root     (watch_close_root),
+      .full           (watch_full),
+      .empty          (watch_empty)
+  );
+
+  assign watch_push = 2'(watch_close[0]) + 2'(watch_close[1]);
 
   // ===========================================================================
   // Close queue
@@ -303,18 +357,23 @@ module usk_label_retire
       close_wr    <= '0;
       close_count <= '0;
     end else begin
-      close_wr    <= close_wr + CLOSE_PTR_W'(close_push);
-      close_rd    <= close_rd + CLOSE_PTR_W'(close_pop);
-      close_count <= close_count + CLOSE_CNT_W'(close_push) - CLOSE_CNT_W'(close_pop);
+      close_wr <= close_wr + CLOSE_PTR_W'(close_push) + CLOSE_PTR_W'(watch_push);
+      close_rd <= close_rd + CLOSE_PTR_W'(close_pop);
+      close_count <= close_count + CLOSE_CNT_W'(close_push) + CLOSE_CNT_W'(watch_push) -
+          CLOSE_CNT_W'(close_pop);
     end
   end
 
+  // Watched roots complete only after every retirement of the row, so they
+  // never share a cycle with the marked runs' closes
   always_ff @(posedge clk) begin
     if (closes[0]) close_mem[close_wr] <= head[0].root;
     if (closes[1]) close_mem[close_wr+CLOSE_PTR_W'(closes[0])] <= head[1].root;
+    if (watch_close[0]) close_mem[close_wr] <= watch_close_root[0];
+    if (watch_close[1]) close_mem[close_wr+CLOSE_PTR_W'(1)] <= watch_close_root[1];
   end
 
   assign empty = (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0) &&
-      (close_count == '0) && tally_empty;
+      (close_count == '0) && tally_empty && watch_empty;
 
 endmodule

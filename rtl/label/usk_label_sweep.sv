@@ -40,6 +40,8 @@ module usk_label_sweep
     input  logic            [          3:0][  LABEL_W-1:0] alloc_label,
     input  logic                                           alloc_dry,
     output logic            [          1:0]                alloc_take,
+    // Table queues full, so no merge may be decided
+    input  logic                                           merge_hold,
     // Retirement and feature operations
     input  logic                                           go,
     input  logic                                           retire_empty,
@@ -398,7 +400,7 @@ module usk_label_sweep
     lane_work[0] = lane0_piece;
     lane_work[1] = lane1_go && lane1_piece;
 
-    if (!sweeping || !go || hold) begin
+    if (!sweeping || !go || hold || merge_hold) begin
       takes        = 2'd0;
       passes_total = 2'd0;
       touch0       = '0;
@@ -501,7 +503,9 @@ module usk_label_sweep
   logic                                       has_a;
   logic                                       has_b;
   logic          [    CANDS-1:0]              stored_cand;
-  logic          [LAB_LANES-1:0]              stored_pick;
+  logic          [LAB_LANES-1:0][  CANDS-1:0] source_pick;
+  logic          [LAB_LANES-1:0][  CANDS-1:0] source_pick_q;
+  logic          [    CANDS-1:0]              stored_cand_q;
 
   // Stored bits are written a cycle late, so the pending writes are
   // forwarded
@@ -538,10 +542,9 @@ module usk_label_sweep
       .touch1     (touch1),
       .lane_work  (lane_work),
       .lane1_cont (lane1_cont),
-      .stored_cand(stored_cand),
       .decision   (decision),
       .source_rank(source_rank),
-      .stored_pick(stored_pick),
+      .source_pick(source_pick),
       .min_a      (min_a),
       .min_b      (min_b),
       .has_a      (has_a),
@@ -550,11 +553,23 @@ module usk_label_sweep
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      merge_q      <= '0;
-      merge_stored <= '0;
+      merge_q       <= '0;
+      source_pick_q <= '0;
     end else begin
-      merge_q      <= decision;
-      merge_stored <= stored_pick;
+      merge_q       <= decision;
+      source_pick_q <= source_pick;
+    end
+  end
+
+  // The stored bits are picked a cycle after the merges they belong to,
+  // which keeps the bitmap reads off the decision
+  always_ff @(posedge clk) begin
+    stored_cand_q <= stored_cand;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      merge_stored[lane] = |(source_pick_q[lane] & stored_cand_q);
     end
   end
 

@@ -28,7 +28,12 @@ module usk_label_upper
     // Upper runs in column order, oldest in lane 0
     output logic           [LAB_LANES-1:0]                upper_valid,
     input  logic           [          1:0]                upper_take,
-    output usk_lab_upper_t [LAB_LANES-1:0]                upper_data
+    output usk_lab_upper_t [LAB_LANES-1:0]                upper_data,
+    // Rightmost-run table queues, error injection and ECC events
+    output logic                                          last_hold,
+    input  usk_inject_t                                   inject = '0,
+    output logic                                          last_ecc_corr,
+    output logic                                          last_ecc_uncorr
 );
 
   // ===========================================================================
@@ -126,37 +131,64 @@ module usk_label_upper
   // Of two runs with one label written together, only the later one counts
   localparam int unsigned LAST_DEPTH = 2 * LABELS;
   localparam int unsigned LAST_ADDR_W = LABEL_W + 1;
+  localparam int unsigned LAST_CODE_W = secded_code_w(RUN_IDX_W);
+  localparam int unsigned LAST_BANKS = 8;
+  localparam int unsigned LAST_QUEUE = 8;
+  localparam int unsigned LAST_SLACK = 4;
 
   logic [LAB_LANES-1:0]                  last_we;
   logic [LAB_LANES-1:0][LAST_ADDR_W-1:0] last_waddr;
-  logic [LAB_LANES-1:0][  RUN_IDX_W-1:0] last_wdata;
+  logic [LAB_LANES-1:0][LAST_CODE_W-1:0] last_wcode;
   logic [LAB_LANES-1:0]                  last_re;
   logic [LAB_LANES-1:0][LAST_ADDR_W-1:0] last_raddr;
-  logic [LAB_LANES-1:0][  RUN_IDX_W-1:0] last_rdata;
+  logic [LAB_LANES-1:0][LAST_CODE_W-1:0] last_rcode;
+  logic [LAB_LANES-1:0]                  last_copy_hold;
 
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       last_we[lane]    = write_valid[lane] && (write_entry[lane].label != NO_LABEL);
       last_waddr[lane] = {parity, write_entry[lane].label};
-      last_wdata[lane] = write_index[lane];
     end
     if (write_valid[1] && (write_entry[1].label == write_entry[0].label)) last_we[0] = 1'b0;
   end
 
-  usk_label_lvt #(
-      .WIDTH(RUN_IDX_W),
-      .DEPTH(LAST_DEPTH),
-      .READS(LAB_LANES)
-  ) u_last (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (last_we),
-      .waddr(last_waddr),
-      .wdata(last_wdata),
-      .re   (last_re),
-      .raddr(last_raddr),
-      .rdata(last_rdata)
-  );
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_last_enc
+    usk_secded_enc #(
+        .DATA_W(RUN_IDX_W)
+    ) u_enc (
+        .data(write_index[lane]),
+        .code(last_wcode[lane])
+    );
+  end
+
+  // One copy per read lane, both written by every run
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_last
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    usk_ram_banked #(
+        .WIDTH(LAST_CODE_W),
+        .DEPTH(LAST_DEPTH),
+        .BANKS(LAST_BANKS),
+        .READS(1),
+        .QUEUE(LAST_QUEUE),
+        .SLACK(LAST_SLACK)
+    ) u_last (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .we   (last_we),
+        .waddr(last_waddr),
+        .wdata(last_wcode),
+        .hold (last_copy_hold[lane]),
+        .re   (last_re[lane]),
+        .raddr(last_raddr[lane]),
+        .grant(grant),
+        .rdata(last_rcode[lane])
+    );
+  end
+
+  assign last_hold = |last_copy_hold;
 
   // ===========================================================================
   // Prefetch pipeline
@@ -291,6 +323,75 @@ module usk_label_upper
   end
 
   // ===========================================================================
+  // Rightmost-run decode and error injection
+  // ===========================================================================
+  // Only a read for a root that stays in the pipeline is decoded and counted.
+  // An armed injection takes the next such read, lane 0 first.
+  logic                                  inject_arm_q;
+  logic                                  inject_pending;
+  logic [LAST_CODE_W-1:0]                inject_mask;
+  logic [  LAB_LANES-1:0]                read_live;
+  logic [  LAB_LANES-1:0]                stage5_live;
+  logic [  LAB_LANES-1:0]                stage5_inject;
+  logic [  LAB_LANES-1:0][RUN_IDX_W-1:0] last_index;
+  logic [  LAB_LANES-1:0]                last_single;
+  logic [  LAB_LANES-1:0]                last_double;
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      read_live[lane] = keep4[lane] && (root[lane] != NO_LABEL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int position = 0; position < LAST_CODE_W; position++) begin
+      inject_mask[position] <= (inject.bit_a == 10'(position)) ||
+          (inject.double_bit && (inject.bit_b == 10'(position)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_arm_q   <= 1'b0;
+      inject_pending <= 1'b0;
+      stage5_live    <= '0;
+      stage5_inject  <= '0;
+    end else begin
+      inject_arm_q     <= inject.arm;
+      stage5_live      <= read_live;
+      stage5_inject[0] <= inject_pending && read_live[0];
+      stage5_inject[1] <= inject_pending && read_live[1] && !read_live[0];
+      if (inject.arm && !inject_arm_q && (inject.mem == MEM_MARK)) begin
+        inject_pending <= 1'b1;
+      end else if (|read_live) begin
+        inject_pending <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_last_dec
+    usk_secded_dec #(
+        .DATA_W(RUN_IDX_W)
+    ) u_dec (
+        .code       (last_rcode[lane]),
+        .inject_mask(stage5_inject[lane] ? inject_mask : '0),
+        .data       (last_index[lane]),
+        .single     (last_single[lane]),
+        .double     (last_double[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_ecc_corr   <= 1'b0;
+      last_ecc_uncorr <= 1'b0;
+    end else begin
+      last_ecc_corr   <= |(stage5_live & last_single);
+      last_ecc_uncorr <= |(stage5_live & last_double);
+    end
+  end
+
+  // ===========================================================================
   // Output queue
   // ===========================================================================
   usk_lab_upper_t [OUT_DEPTH-1:0] out_mem;
@@ -299,6 +400,12 @@ module usk_label_upper
   usk_lab_upper_t [LAB_LANES-1:0] push_data;
   logic           [          1:0] push_count;
 
+  // A root whose mark cannot be read keeps its label and goes out unmarked
+  // and poisoned, which puts it on the retirement's watch list
+  logic           [LAB_LANES-1:0] mark_lost;
+
+  assign mark_lost = stage5_live & last_double;
+
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       push_data[lane].x_start = stage_run[5][lane].x_start;
@@ -306,8 +413,8 @@ module usk_label_upper
       push_data[lane].root = stage5_root[lane];
       push_data[lane].rank = stage5_rank[lane];
       push_data[lane].marked  = (stage5_root[lane] != NO_LABEL) &&
-          (last_rdata[lane] == stage_index[5][lane]);
-      push_data[lane].poison = stage5_poison[lane];
+          (last_index[lane] == stage_index[5][lane]) && !mark_lost[lane];
+      push_data[lane].poison = stage5_poison[lane] || mark_lost[lane];
     end
     push_count = 2'(stage_valid[5][0]) + 2'(stage_valid[5][1]);
   end

@@ -68,9 +68,11 @@ module usk_label_window
 
   assign upper_take = load_count;
 
+  // A run without a root asks for label 0, which is never merged, so the
+  // request does not wait for the root's compare
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      link_req[lane]   = (load_count > 2'(lane)) && (upper_data[lane].root != NO_LABEL);
+      link_req[lane]   = load_count > 2'(lane);
       link_label[lane] = upper_data[lane].root;
     end
   end

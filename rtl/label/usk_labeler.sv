@@ -61,27 +61,35 @@ module usk_labeler
   logic           [LAB_LANES-1:0]                run_we;
   logic           [LAB_LANES-1:0][RUN_IDX_W-1:0] run_index;
   usk_lab_run_t   [LAB_LANES-1:0]                run_entry;
+  logic                                          last_hold;
+  logic                                          mark_uncorr;
 
   usk_label_upper u_upper (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .run_we     (run_we),
-      .run_index  (run_index),
-      .run_entry  (run_entry),
-      .parity     (parity),
-      .row_start  (upper_start),
-      .row_count  (upper_count),
-      .root_req   (eqt.root_req),
-      .root_label (eqt.root_label),
-      .root_merged(eqt.root_merged),
-      .root_parent(eqt.root_parent),
-      .root_rank  (eqt.root_rank),
-      .root_poison(eqt.root_poison),
-      .root_wait  (eqt.root_wait),
-      .upper_valid(upper_valid),
-      .upper_take (upper_take),
-      .upper_data (upper_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run_we         (run_we),
+      .run_index      (run_index),
+      .run_entry      (run_entry),
+      .parity         (parity),
+      .row_start      (upper_start),
+      .row_count      (upper_count),
+      .root_req       (eqt.root_req),
+      .root_label     (eqt.root_label),
+      .root_merged    (eqt.root_merged),
+      .root_parent    (eqt.root_parent),
+      .root_rank      (eqt.root_rank),
+      .root_poison    (eqt.root_poison),
+      .root_wait      (eqt.root_wait),
+      .upper_valid    (upper_valid),
+      .upper_take     (upper_take),
+      .upper_data     (upper_data),
+      .last_hold      (last_hold),
+      .inject         (eqt.inject),
+      .last_ecc_corr  (eqt.mark_corr),
+      .last_ecc_uncorr(mark_uncorr)
   );
+
+  assign eqt.mark_uncorr = mark_uncorr;
 
   // ===========================================================================
   // Upper-run window
@@ -122,6 +130,23 @@ module usk_labeler
   // ===========================================================================
   // Sweep
   // ===========================================================================
+  // The table's hold is registered once more here, which keeps its wire off
+  // the merge decision, and its queues leave room for the merges decided
+  // meanwhile. The rightmost-run table's hold also stops the sweep, because
+  // every finished run writes that table.
+  logic merge_hold;
+  logic table_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_hold <= 1'b0;
+    end else begin
+      table_hold <= eqt.merge_hold;
+    end
+  end
+
+  assign merge_hold = table_hold || last_hold;
+
   logic                                       go;
   logic                                       retire_empty;
   logic                                       end_pending;
@@ -172,6 +197,7 @@ module usk_labeler
       .alloc_label      (eqt.alloc_label),
       .alloc_dry        (eqt.alloc_dry),
       .alloc_take       (eqt.alloc_take),
+      .merge_hold       (merge_hold),
       .go               (go),
       .retire_empty     (retire_empty),
       .end_pending      (end_pending),
@@ -205,6 +231,7 @@ module usk_labeler
   usk_lab_tally_t  [LAB_LANES-1:0]              add_tally;
   logic            [LAB_LANES-1:0]              close_valid;
   logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label;
+  logic                                         watch_full;
 
   usk_label_retire u_retire (
       .clk        (clk),
@@ -227,12 +254,22 @@ module usk_labeler
       .add_tally  (add_tally),
       .close_valid(close_valid),
       .close_label(close_label),
+      .watch_full (watch_full),
       .empty      (retire_empty)
   );
 
   // ===========================================================================
   // Feature operations, frame ends and errors
   // ===========================================================================
+  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
+
+  logic [MEM_IDS-1:0] ecc_double;
+
+  always_comb begin
+    ecc_double           = eqt.ecc_double;
+    ecc_double[MEM_MARK] = mark_uncorr;
+  end
+
   usk_label_ops u_ops (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -260,7 +297,8 @@ module usk_labeler
       .featop_ready(featop.ready),
       .featop_data (featop.data),
       .slot_info   (slots.info),
-      .ecc_double  (eqt.ecc_double),
+      .ecc_double  (ecc_double),
+      .watch_full  (watch_full),
       .err_valid   (err.valid),
       .err_data    (err.err)
   );
@@ -268,16 +306,20 @@ module usk_labeler
   // ===========================================================================
   // Throughput counters
   // ===========================================================================
-  // Read by testbenches: input stall cycles and rows swept since reset
+  // Read by testbenches: input stall cycles, sweep cycles held for full
+  // table queues and rows swept since reset
   logic [31:0] stall_cycles;
+  logic [31:0] merge_hold_cycles;
   logic [31:0] rows_swept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stall_cycles <= '0;
-      rows_swept   <= '0;
+      stall_cycles      <= '0;
+      merge_hold_cycles <= '0;
+      rows_swept        <= '0;
     end else begin
       if (input_stalled) stall_cycles <= stall_cycles + 32'd1;
+      if (sweeping && merge_hold) merge_hold_cycles <= merge_hold_cycles + 32'd1;
       if (row_release) rows_swept <= rows_swept + 32'd1;
     end
   end

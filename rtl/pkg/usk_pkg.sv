@@ -511,9 +511,10 @@ package usk_pkg;
     MEM_PARENT = 3'd1,
     MEM_LOG    = 3'd2,
     MEM_FEAT   = 3'd3,
-    MEM_FREE   = 3'd4
+    MEM_FREE   = 3'd4,
+    MEM_MARK   = 3'd5
   } usk_mem_e;
-  localparam int unsigned MEMS = 5;
+  localparam int unsigned MEMS = 6;
 
   typedef struct packed {
     logic       arm;

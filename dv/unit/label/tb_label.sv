@@ -7,7 +7,7 @@ module tb_label;
 
   // Counters that the image tasks and the monitors share
   int fg_pixels;
-  int state_cycles[8];
+  int state_cycles [8];
   int idle_waiting;
 
   // ===========================================================================
@@ -89,12 +89,28 @@ module tb_label;
   );
 
   // Error injection like the register block: armed until the first ECC
-  // event of the table, then cleared
-  int inject_mode;
-  int injections;
-  int corrected;
-  int uncorrected;
-  int inject_wait;
+  // event of the table, then cleared. Mode 1 flips one bit and mode 2 two
+  // bits of one codeword. Mode 3 arms two double-bit injections back to
+  // back, into the first and the second codeword of the table, so that
+  // one read can take both and lose the entry.
+  int       inject_mode;
+  int       injections;
+  int       corrected;
+  int       uncorrected;
+  int       inject_wait;
+  int       inject_step;
+  usk_mem_e inject_last;
+  int       both_lost;
+
+  localparam int INJECT_MEMS = 5;
+  usk_mem_e inject_mem_list[INJECT_MEMS] = '{MEM_EQUIV, MEM_PARENT, MEM_LOG, MEM_FREE, MEM_MARK};
+  int inject_width[INJECT_MEMS] = '{
+      secded_code_w(LABEL_W + RANK_W),
+      secded_code_w(LABEL_W + RANK_W),
+      secded_code_w(2 * LABEL_W + RANK_W + 1),
+      secded_code_w(LABEL_W - 3),
+      secded_code_w(usk_label_pkg::RUN_IDX_W)
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -102,31 +118,63 @@ module tb_label;
       if (inject.arm) injections--;
       inject      <= '0;
       inject_wait <= 0;
+      inject_step <= 0;
     end else begin
       if (ecc_corr) corrected++;
       if (ecc_uncorr) uncorrected++;
-      if (inject.arm && (ecc_corr || ecc_uncorr)) begin
+      if (u_table.pending_first && u_table.pending_second && (|u_table.read_live)) both_lost++;
+      if (inject_mode == 3) begin
+        // Two arm edges, two cycles apart, then wait for both to be taken
+        int pair_bit;
+        pair_bit = $urandom_range(inject_width[0] - 1);
+        inject_step <= inject_step + 1;
+        case (inject_step)
+          0:
+          if ((frames_ended < frames_sent) && inject_wait > 40) begin
+            inject.arm <= 1'b1;
+            inject.mem <= MEM_EQUIV;
+            inject.double_bit <= 1'b1;
+            inject.bit_a <= 10'(pair_bit);
+            inject.bit_b <= 10'((pair_bit + 1 + $urandom_range(
+                inject_width[0] - 2
+            )) % inject_width[0]);
+            injections++;
+          end else begin
+            inject_step <= 0;
+            inject_wait <= inject_wait + 1;
+          end
+          1: inject.arm <= 1'b0;
+          2: begin
+            inject.arm <= 1'b1;
+            inject.mem <= MEM_PARENT;
+            injections++;
+          end
+          3: inject.arm <= 1'b0;
+          default: begin
+            if (!u_table.pending_first && !u_table.pending_second) begin
+              inject_step <= 0;
+              inject_wait <= 0;
+            end else begin
+              inject_step <= inject_step;
+            end
+          end
+        endcase
+      end else if (inject.arm && (ecc_corr || ecc_uncorr)) begin
         inject.arm <= 1'b0;
-      end else if (!inject.arm && inject_mode != 0 && stream.size() > 0) begin
+      end else if (!inject.arm && inject_mode != 0 && (frames_ended < frames_sent)) begin
         inject_wait <= inject_wait + 1;
         if (inject_wait > 40) begin
-          usk_mem_e mems[4] = '{MEM_EQUIV, MEM_PARENT, MEM_LOG, MEM_FREE};
-          int widths[4] = '{
-              secded_code_w(LABEL_W + RANK_W),
-              secded_code_w(LABEL_W + RANK_W),
-              secded_code_w(2 * LABEL_W + RANK_W),
-              secded_code_w(LABEL_W - 3)
-          };
           int pick, bit_a, bit_b;
           pick  = $urandom_range(inject_mems - 1);
-          bit_a = $urandom_range(widths[pick] - 1);
-          bit_b = (bit_a + 1 + $urandom_range(widths[pick] - 2)) % widths[pick];
+          bit_a = $urandom_range(inject_width[pick] - 1);
+          bit_b = (bit_a + 1 + $urandom_range(inject_width[pick] - 2)) % inject_width[pick];
           inject_wait       <= 0;
           inject.arm        <= 1'b1;
-          inject.mem        <= mems[pick];
+          inject.mem        <= inject_mem_list[pick];
           inject.double_bit <= (inject_mode == 2);
           inject.bit_a      <= 10'(bit_a);
           inject.bit_b      <= 10'(bit_b);
+          inject_last       <= inject_mem_list[pick];
           injections++;
           if (verbose) $display("%0t inject mem %0d bits %0d %0d", $time, pick, bit_a, bit_b);
         end
@@ -465,6 +513,15 @@ module tb_label;
     for (int x = 0; x < w; x++) img[h-1][x] = 1'b1;
   endtask
 
+  // Teeth under a bar that meets an older column last, so the flatten reads
+  // the roots of the teeth's target from the root array
+  task automatic late_root(int w, int h);
+    clear(w, h);
+    for (int y = 0; y < h; y++) img[y][w-1] = 1'b1;
+    for (int y = 1; y < h - 1; y++) for (int x = 0; x < w - 2; x += 2) img[y][x] = 1'b1;
+    for (int x = 0; x < w; x++) img[h-1][x] = 1'b1;
+  endtask
+
   task automatic checkerboard(int w, int h);
     clear(w, h);
     for (int y = 0; y < h; y++) for (int x = 0; x < w; x++) img[y][x] = ((x + y) % 2 == 0);
@@ -521,10 +578,22 @@ module tb_label;
   int   err_other;
   int   lost_records;
 
+  // Every uncorrectable error is logged with the memory that was injected
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
-      if (err.err.code == ERR_EXHAUSTED) err_exhausted++;
-      else err_other++;
+      if (err.err.code == ERR_EXHAUSTED) begin
+        err_exhausted++;
+      end else begin
+        err_other++;
+        if (err.err.code != ERR_ECC_DOUBLE) begin
+          fail($sformatf("error code %0d logged", err.err.code));
+        end else if (inject_mode == 2 && err.err.detail != 16'(inject_last)) begin
+          fail($sformatf("ECC_DOUBLE detail %0d, memory %0d injected", err.err.detail, inject_last
+               ));
+        end else if (inject_mode == 3 && err.err.detail > 16'(MEM_PARENT)) begin
+          fail($sformatf("ECC_DOUBLE detail %0d, memories 0 and 1 injected", err.err.detail));
+        end
+      end
     end
   end
 
@@ -730,7 +799,9 @@ module tb_label;
         staircase(MAX_W, 64);
         gen_frame(MAX_W, 64, 2, 1'b0);
         two_sided_comb(MAX_W, 8);
-        gen_frame(MAX_W, 8, 3, 1'b1);
+        gen_frame(MAX_W, 8, 3, 1'b0);
+        late_root(MAX_W, 6);
+        gen_frame(MAX_W, 6, 0, 1'b1);
       end
       default: begin
         arch_chain(32, 9);
@@ -770,6 +841,9 @@ module tb_label;
         two_sided_comb(64, 9);
         gen_frame(64, 9, slot, 1'b0);
         slot = (slot + 1) % SLOTS;
+        late_root(64, 6);
+        gen_frame(64, 6, slot, 1'b1);
+        slot = (slot + 1) % SLOTS;
         // Wide frame, then a narrow one
         random_image(160, 6, 40);
         img[5][80] = 1'b1;
@@ -795,7 +869,7 @@ module tb_label;
     if (!$value$plusargs("maxw=%d", max_w)) max_w = 160;
     if (!$value$plusargs("inject=%d", inject_mode)) inject_mode = 0;
     if (!$value$plusargs("mems=%d", inject_mems)) inject_mems = 2;
-    expect_overflow = (test_sel == 2) || (inject_mode == 2);
+    expect_overflow = (test_sel == 2) || (inject_mode == 3);
     errors          = 0;
     rst_n           = 1'b0;
     build_tests();
@@ -829,15 +903,16 @@ module tb_label;
     repeat (50) @(posedge clk);
     if (frames_ended != frames_sent)
       fail($sformatf("only %0d of %0d frames ended", frames_ended, frames_sent));
-    // A double-bit error drops the run or merge it hits, so its record can stay
-    // open. Those losses are counted, not failed.
+    // An entry lost in both codewords drops the run or merge it hits, so its
+    // record can stay open. Those losses are counted, not failed.
     for (int l = 0; l < LABELS; l++) begin
-      if (record[l].live && inject_mode == 2) lost_records++;
+      if (record[l].live && inject_mode == 3) lost_records++;
       else if (record[l].live) fail($sformatf("label %0d still live after the last frame", l));
     end
-    if (inject_mode == 2) begin
-      $display("records left open %0d, area lost %0d", lost_records,
-               fg_pixels - closed_area - unlabeled_seen);
+    if (inject_mode == 3) begin
+      $display("entries lost in both codewords %0d, records left open %0d, area lost %0d",
+               both_lost, lost_records, fg_pixels - closed_area - unlabeled_seen);
+      if (both_lost == 0) fail("no read took both injections");
     end else if (closed_area + unlabeled_seen != fg_pixels) begin
       fail($sformatf(
            "closed area %0d plus unlabeled %0d differs from %0d foreground pixels",

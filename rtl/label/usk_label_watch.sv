@@ -1,0 +1,168 @@
+// =============================================================================
+// usk_label_watch.sv : watch list of roots whose mark was lost
+// =============================================================================
+
+module usk_label_watch
+  import usk_pkg::*;
+  import usk_label_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 8
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    // Retiring upper runs whose root lost its mark, with the root's continued
+    // bit as the bitmap holds it in the same cycle
+    input  logic [LAB_LANES-1:0]              watch_valid,
+    input  logic [LAB_LANES-1:0][LABEL_W-1:0] watch_root,
+    input  logic [LAB_LANES-1:0]              watch_continued,
+    // Roots touched by the current row, as the bitmap takes them
+    input  logic [          2:0]              touch_valid,
+    input  logic [          2:0][LABEL_W-1:0] touch_root,
+    // Roots completed by their marked run
+    input  logic [LAB_LANES-1:0]              closed_valid,
+    input  logic [LAB_LANES-1:0][LABEL_W-1:0] closed_root,
+    // Every upper run of the row has retired, and room in the close queue
+    input  logic                              row_swept,
+    input  logic [          1:0]              close_room,
+    output logic [LAB_LANES-1:0]              close_valid,
+    output logic [LAB_LANES-1:0][LABEL_W-1:0] close_root,
+    output logic                              full,
+    output logic                              empty
+);
+
+  typedef struct packed {
+    logic               valid;
+    logic [LABEL_W-1:0] root;
+    logic               continued;
+  } entry_t;
+
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  entry_t [ENTRIES-1:0] entry;
+
+  // ===========================================================================
+  // Touches and completions seen this cycle
+  // ===========================================================================
+  logic   [ENTRIES-1:0] touched;
+  logic   [ENTRIES-1:0] closed;
+
+  always_comb begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      touched[index] = 1'b0;
+      closed[index]  = 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        if (touch_valid[slot] && touch_root[slot] == entry[index].root) touched[index] = 1'b1;
+      end
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if (closed_valid[lane] && closed_root[lane] == entry[index].root) closed[index] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Joins
+  // ===========================================================================
+  // A root joins once. Lane 1 takes the next free entry after lane 0's.
+  logic [LAB_LANES-1:0]              join_new;
+  logic [LAB_LANES-1:0]              join_continued;
+  logic [LAB_LANES-1:0][INDEX_W-1:0] join_index;
+  logic [LAB_LANES-1:0]              join_ok;
+  logic [  ENTRIES-1:0]              free_left;
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      join_new[lane]       = watch_valid[lane];
+      join_continued[lane] = watch_continued[lane];
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (entry[index].valid && entry[index].root == watch_root[lane]) join_new[lane] = 1'b0;
+      end
+      for (int other = 0; other < LAB_LANES; other++) begin
+        if (closed_valid[other] && closed_root[other] == watch_root[lane]) join_new[lane] = 1'b0;
+      end
+      for (int slot = 0; slot < 3; slot++) begin
+        if (touch_valid[slot] && touch_root[slot] == watch_root[lane]) join_continued[lane] = 1'b1;
+      end
+    end
+    if (watch_valid[0] && watch_root[1] == watch_root[0]) join_new[1] = 1'b0;
+
+    for (int index = 0; index < ENTRIES; index++) free_left[index] = !entry[index].valid;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      join_ok[lane]    = 1'b0;
+      join_index[lane] = '0;
+      for (int index = ENTRIES - 1; index >= 0; index--) begin
+        if (free_left[index]) begin
+          join_ok[lane]    = join_new[lane];
+          join_index[lane] = INDEX_W'(index);
+        end
+      end
+      if (join_ok[lane]) free_left[join_index[lane]] = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Row end
+  // ===========================================================================
+  // Roots that continued leave the list, the rest complete two a clock
+  logic [ENTRIES-1:0] completes;
+  logic [ENTRIES-1:0] leaves;
+
+  always_comb begin
+    int taken;
+    taken       = 0;
+    completes   = '0;
+    leaves      = '0;
+    close_valid = '0;
+    close_root  = '0;
+    if (row_swept) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (entry[index].valid && (entry[index].continued || touched[index])) begin
+          leaves[index] = 1'b1;
+        end else if (entry[index].valid && taken < int'(close_room)) begin
+          completes[index]   = 1'b1;
+          close_valid[taken] = 1'b1;
+          close_root[taken]  = entry[index].root;
+          taken              = taken + 1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int index = 0; index < ENTRIES; index++) entry[index].valid <= 1'b0;
+    end else begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (touched[index]) entry[index].continued <= 1'b1;
+        if (closed[index] || completes[index] || leaves[index]) entry[index].valid <= 1'b0;
+      end
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if (join_ok[lane]) begin
+          entry[join_index[lane]] <= '{
+              valid: 1'b1,
+              root: watch_root[lane],
+              continued: join_continued[lane]
+          };
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full <= 1'b0;
+    end else begin
+      full <= |(join_new & ~join_ok);
+    end
+  end
+
+  always_comb begin
+    empty = 1'b1;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (entry[index].valid) empty = 1'b0;
+    end
+  end
+
+endmodule
