@@ -1044,6 +1044,7 @@ module tb_usk;
   // Tests
   // ===========================================================================
   `include "usk_tb_tests.svh"
+  `include "usk_tb_tests_cover.svh"
 
   // ===========================================================================
   // Main
@@ -1092,7 +1093,11 @@ module tb_usk;
       "cuts":       test_cuts();
       "hist":       test_hist();
       "probe":      test_probe();
-      default:      test_limg(test_name);
+      default: begin
+        bit found;
+        test_cover(test_name, found);
+        if (!found) test_limg(test_name);
+      end
     endcase
     final_checks();
 
