@@ -1,3 +1,4 @@
 -f rtl/usk.f
 -f rtl/usk_chk.f
 -f dv/tb/tb.f
+dv/tb/usk_tb_encoder_probe.sv

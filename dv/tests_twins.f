@@ -11,3 +11,4 @@ formal/usk_feat_formal_chk.sv
 formal/usk_label_formal_chk.sv
 rtl/chk/usk_formal_bind.sv
 -f dv/tb/tb.f
+dv/tb/usk_tb_encoder_probe.sv

@@ -45,6 +45,16 @@ package usk_ref_pkg;
   localparam int ST_LABEL_IMAGE = 7;
   localparam int ST_DROPPED = 8;
 
+  // Memories of the injection register, and their codeword widths
+  localparam int MEM_TABLE_FIRST = 0;
+  localparam int MEM_TABLE_SECOND = 1;
+  localparam int MEM_MERGE_LOG = 2;
+  localparam int MEM_FEATURES = 3;
+  localparam int MEM_FREE_LISTS = 4;
+  localparam int MEM_RUN_MARKS = 5;
+  localparam int INJECT_MEMORIES = 6;
+  localparam int CODEWORD_BITS[INJECT_MEMORIES] = '{46, 46, 60, 72, 15, 18};
+
   // ===========================================================================
   // Context set as programmed
   // ===========================================================================
@@ -504,17 +514,22 @@ package usk_ref_pkg;
     // ids_through[y], and an ID of component i is at least id_floor[i]
     longint                 ids_through    [];
     longint                 id_floor       [$        ];
+    // Kept records that a double-bit memory error may poison, and how many
+    // of them at most
+    bit                     poison_may     [$        ];
+    int unsigned            poison_limit;
 
     function new(usk_ref_ctx ctx, int unsigned camera, int unsigned set, int unsigned seq);
-      this.ctx    = ctx.copy();
-      this.camera = camera;
-      this.set    = set;
-      this.seq    = seq;
-      gray        = new[ctx.width * ctx.height];
-      cut         = 0;
-      cut_row     = 0;
-      cut_col     = 0;
-      status_in   = 0;
+      this.ctx     = ctx.copy();
+      this.camera  = camera;
+      this.set     = set;
+      this.seq     = seq;
+      gray         = new[ctx.width * ctx.height];
+      cut          = 0;
+      cut_row      = 0;
+      cut_col      = 0;
+      status_in    = 0;
+      poison_limit = 0;
     endfunction
 
     function void set_cut(int unsigned row, int unsigned col);
@@ -822,6 +837,25 @@ package usk_ref_pkg;
 
       // Every foreground pixel gets an ID unless the frame needs too many
       frame_end.status[ST_LABEL_IMAGE] = LIMG_BUILT && ctx.label_image && min_ids <= LIMG_MAX_IDS;
+
+      poison_may.delete();
+      foreach (kept[i]) poison_may.push_back(0);
+      poison_limit = 0;
+    endfunction
+
+    // An injection that may take effect while this frame is processed. The
+    // table and merge log keep every entry twice and the free lists only lose
+    // the label read, so those leave every record exact. A double-bit error
+    // in the feature store poisons the record whose word was read, and one in
+    // the rightmost-run table the record of the root whose mark was read,
+    // which still completes exactly once. Either read can fall on any
+    // component of the frame, so each record may be the one.
+    function void allow_injection(int unsigned memory, bit double_bit);
+      foreach (poison_may[i]) poison_may[i] = 0;
+      poison_limit = 0;
+      if (!double_bit || (memory != MEM_FEATURES && memory != MEM_RUN_MARKS)) return;
+      foreach (poison_may[i]) poison_may[i] = 1;
+      poison_limit = 1;
     endfunction
 
   endclass

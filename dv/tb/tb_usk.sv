@@ -293,11 +293,12 @@ module tb_usk;
   longint unsigned         ecc_uncorrected_seen = 0;
   longint unsigned         poisoned_seen = 0;
 
-  // Latency figures
+  // Latency figures, from the run encoder input and from the block input
   bit                      measure_latency = 0;
   longint unsigned         latency_max = 0;
   longint unsigned         latency_sum = 0;
   longint unsigned         latency_count = 0;
+  longint unsigned         input_latency_max = 0;
 
   function void fail(string msg);
     errors++;
@@ -457,7 +458,7 @@ module tb_usk;
   endfunction
 
   function automatic void expect_error(int code, int c, int seq, int detail, bit any_seq = 0,
-                                       bit any_detail = 0);
+                                       bit any_detail = 0, bit any_camera = 0);
     err_entry_t e;
     e.code       = code;
     e.camera     = c;
@@ -465,6 +466,7 @@ module tb_usk;
     e.detail     = detail;
     e.any_seq    = any_seq;
     e.any_detail = any_detail;
+    e.any_camera = any_camera;
     expected_errors.push_back(e);
   endfunction
 
@@ -529,18 +531,68 @@ module tb_usk;
     return k;
   endfunction
 
+  // The frame as the run encoder took it. Frames are measured one at a time,
+  // so it is the oldest one the probe holds.
+  function automatic usk_tb_encoder_frame latency_frame(usk_tb_frame job);
+    usk_tb_encoder_frame encoder;
+    if (!encoder_probed) begin
+      fail("latency: the run encoder input is not probed, so no latency can be measured");
+      return null;
+    end
+    if (encoder_frames.size() == 0) begin
+      fail($sformatf("latency: %s never reached the run encoder", job.name));
+      return null;
+    end
+    encoder = encoder_frames.pop_front();
+    if (encoder.row_end.num() != job.height)
+      fail($sformatf(
+           "latency: the run encoder took %0d rows of %s, which has %0d",
+           encoder.row_end.num(),
+           job.name,
+           job.height
+           ));
+    return encoder;
+  endfunction
+
+  // Latency of one record from the cycle its component's last pixel entered
+  // the run encoder, and for comparison from the cycle it entered the block
+  function automatic void record_latency(usk_tb_frame job, usk_tb_encoder_frame encoder,
+                                         longint unsigned pixel, longint unsigned written);
+    int              row;
+    int              beat;
+    int              key;
+    longint unsigned latency;
+    if (encoder == null) return;
+    row  = pixel / job.width;
+    beat = (pixel % job.width) / 4;
+    key  = encoder_key(row, beat);
+    if (!encoder.beat_time.exists(key)) begin
+      fail($sformatf("latency: no run encoder time for row %0d beat %0d of %s", row, beat, job.name
+           ));
+      return;
+    end
+    latency = written - encoder.beat_time[key];
+    latency_sum += latency;
+    latency_count++;
+    if (latency > latency_max) latency_max = latency;
+    latency = written - job.beat_time[row*job.beats_per_line()+beat];
+    if (latency > input_latency_max) input_latency_max = latency;
+  endfunction
+
   function automatic void check_frame(int c, input usk_ref_comp_t recs[$],
                                       input longint unsigned times[$], input bit [511:0] hist[$],
                                       input usk_ref_end_t seen);
-    usk_tb_frame     job;
-    usk_ref_end_t    want;
-    string           diff;
-    int              skipped;
-    int              wanted    [bit [511:0]];
-    longint unsigned last_pixel[bit [511:0]] [$];
-    int              shown;
-    usk_ref_comp_t   extra     [$];
-    usk_ref_comp_t   missing   [$];
+    usk_tb_frame         job;
+    usk_ref_end_t        want;
+    string               diff;
+    int                  skipped;
+    int                  wanted       [bit [511:0]];
+    longint unsigned     last_pixel   [bit [511:0]] [$];
+    int                  shown;
+    usk_ref_comp_t       extra        [$];
+    usk_ref_comp_t       missing      [$];
+    usk_tb_encoder_frame encoder;
+    int                  missing_index[$];
 
     // Frames before the one seen were dropped, which only some may be
     skipped = -1;
@@ -567,8 +619,7 @@ module tb_usk;
            "camera %0d seq %0d %s: published although it had to be dropped", c, job.seq, job.name));
     want                    = job.model.frame_end;
     want.status[ST_DROPPED] = (skipped > 0);
-    // Under injection the ECC counts are summed by the test, and poisoned
-    // records may carry any value
+    // Under injection the ECC counts are summed by the test
     if (job.ecc_tolerant) begin
       ecc_corrected_seen += seen.ecc_corrected;
       ecc_uncorrected_seen += seen.ecc_uncorrected;
@@ -620,6 +671,7 @@ module tb_usk;
     end
 
     // Component records as a multiset
+    if (measure_latency) encoder = latency_frame(job);
     foreach (job.model.kept[i]) begin
       bit [511:0] k;
       k = comp_key(job.model.kept[i]);
@@ -633,17 +685,7 @@ module tb_usk;
       if (wanted.exists(k) && wanted[k] > 0) begin
         wanted[k]--;
         records_checked++;
-        if (measure_latency && job.beat_time.size() > 0) begin
-          longint unsigned pixel;
-          longint unsigned beat;
-          longint unsigned latency;
-          pixel   = last_pixel[k].pop_front();
-          beat    = (pixel / job.width) * job.beats_per_line() + (pixel % job.width) / 4;
-          latency = times[i] - job.beat_time[beat];
-          latency_sum += latency;
-          latency_count++;
-          if (latency > latency_max) latency_max = latency;
-        end
+        if (measure_latency) record_latency(job, encoder, last_pixel[k].pop_front(), times[i]);
       end else extra.push_back(recs[i]);
     end
     foreach (job.model.kept[i]) begin
@@ -652,21 +694,34 @@ module tb_usk;
       if (wanted[k] > 0) begin
         wanted[k]--;
         missing.push_back(job.model.kept[i]);
+        missing_index.push_back(i);
       end
+    end
+
+    // A poisoned record may carry any value, so it stands for one expected
+    // record that the model allows to be poisoned
+    for (int i = extra.size() - 1; i >= 0; i--) begin
+      int pair;
+      if (!extra[i].flags[4] || job.poisoned >= int'(job.model.poison_limit)) continue;
+      pair = -1;
+      foreach (missing[m]) begin
+        if (job.model.poison_may[missing_index[m]]) begin
+          pair = m;
+          if (missing[m].x_min == extra[i].x_min && missing[m].y_min == extra[i].y_min) break;
+        end
+      end
+      if (pair < 0) continue;
+      $display("[%0d] camera %0d seq %0d %s: poisoned record (seen/expected):%s", cycle, c,
+               job.seq, job.name, comp_diff(extra[i], missing[pair], check_gray));
+      job.poisoned++;
+      poisoned_seen++;
+      extra.delete(i);
+      missing.delete(pair);
+      missing_index.delete(pair);
     end
 
     // Pair a wrong record with the expected one of the same box to show the fields
     shown = 0;
-    if (job.ecc_tolerant) begin
-      int poisoned;
-      poisoned = 0;
-      foreach (extra[i]) if (extra[i].flags[4]) poisoned++;
-      if (poisoned > 0 && poisoned >= missing.size()) begin
-        poisoned_seen += poisoned;
-        extra.delete();
-        missing.delete();
-      end
-    end
     foreach (extra[i]) begin
       int pair;
       pair = -1;
@@ -962,7 +1017,8 @@ module tb_usk;
       bit found;
       found = 0;
       foreach (expected_errors[k]) begin
-        if (expected_errors[k].code == seen[i].code && expected_errors[k].camera == seen[i].camera &&
+        if (expected_errors[k].code == seen[i].code &&
+            (expected_errors[k].any_camera || expected_errors[k].camera == seen[i].camera) &&
             (expected_errors[k].any_seq || expected_errors[k].seq == seen[i].seq) &&
             (expected_errors[k].any_detail || expected_errors[k].detail == seen[i].detail)) begin
           expected_errors.delete(k);
@@ -1075,24 +1131,25 @@ module tb_usk;
     end
 
     case (test_name)
-      "smoke":      test_smoke();
-      "corners":    test_corners();
-      "random":     test_random();
-      "contexts":   test_contexts();
-      "faults":     test_faults();
-      "ring":       test_ring();
-      "reset":      test_reset();
-      "idle":       test_idle();
-      "throughput": test_throughput();
-      "single":     test_single();
-      "inject":     test_inject();
-      "gray":       test_gray();
-      "morph":      test_morph();
-      "switch":     test_switch();
-      "lone":       test_lone();
-      "cuts":       test_cuts();
-      "hist":       test_hist();
-      "probe":      test_probe();
+      "smoke":       test_smoke();
+      "corners":     test_corners();
+      "random":      test_random();
+      "contexts":    test_contexts();
+      "faults":      test_faults();
+      "ring":        test_ring();
+      "reset":       test_reset();
+      "idle":        test_idle();
+      "throughput":  test_throughput();
+      "single":      test_single();
+      "inject":      test_inject();
+      "stair_chain": test_stair_chain();
+      "gray":        test_gray();
+      "morph":       test_morph();
+      "switch":      test_switch();
+      "lone":        test_lone();
+      "cuts":        test_cuts();
+      "hist":        test_hist();
+      "probe":       test_probe();
       default: begin
         bit found;
         test_cover(test_name, found);

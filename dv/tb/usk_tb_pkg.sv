@@ -20,6 +20,7 @@ package usk_tb_pkg;
   localparam int ERR_EARLY_SOF = 4;
   localparam int ERR_EXTRA_LINE = 5;
   localparam int ERR_TIMEOUT = 6;
+  localparam int ERR_ECC_DOUBLE = 7;
   localparam int ERR_RING_FULL = 9;
   localparam int ERR_SLVERR = 10;
   localparam int ERR_DECERR = 11;
@@ -48,6 +49,7 @@ package usk_tb_pkg;
     int detail;
     bit any_seq;
     bit any_detail;
+    bit any_camera;
   } err_entry_t;
 
   // ===========================================================================
@@ -87,6 +89,10 @@ package usk_tb_pkg;
     bit                     may_drop               = 0;
     bit                     must_drop              = 0;
     bit                     ecc_tolerant           = 0;
+    // Injection armed while the frame runs, memory -1 for none
+    int                     inject_memory          = -1;
+    bit                     inject_double          = 0;
+    int                     poisoned               = 0;
     usk_ref_frame           model;
     bit                     have_scipy             = 0;
     string                  name                   = "";
@@ -253,6 +259,86 @@ package usk_tb_pkg;
       put(x, y, (y == int'(height) - 1) || (x % 2 == 0 && y >= (x / 2) % starts));
     endfunction
 
+    // Foreground with a gray value that follows the position, cheaper than
+    // put() on frames of millions of pixels
+    function void mark(int x, int y);
+      if (x < 0 || y < 0 || x >= int'(width) || y >= int'(height)) return;
+      gray[y*width+x] = 12'(FG_LOW + (x * 7 + y * 13) % (FG_HIGH - FG_LOW + 1));
+    endfunction
+
+    function void clear();
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++) gray[y*width+x] = 12'((x * 5 + y * 3) % FG_LOW);
+    endfunction
+
+    // Error injection frame of 128 x 40, mirrored when asked. Its merged
+    // labels are looked up again on the rows below each merge.
+    function void fill_inject(bit mirror, int unsigned specks);
+      clear();
+
+      // U whose younger arm goes on below the run that joins the arms
+      for (int y = 0; y < 30; y++) inject_mark(37, y, mirror);
+      for (int y = 2; y < 40; y++)
+      for (int x = 1; x <= (y < 30 ? 3 : 2); x++) inject_mark(x, y, mirror);
+      for (int x = 4; x <= 37; x++) inject_mark(x, 30, mirror);
+
+      // Smaller U inside, with specks
+      for (int y = 4; y < 21; y++) begin
+        inject_mark(8, y, mirror);
+        inject_mark(30, y, mirror);
+      end
+      for (int x = 8; x <= 30; x++) inject_mark(x, 21, mirror);
+      for (int y = 22; y < 28; y++) inject_mark(19, y, mirror);
+      for (int y = 6; y < 18; y += 3) for (int x = 12; x <= 26; x += 4) inject_mark(x, y, mirror);
+
+      // Teeth each older than the one on their left, joined pairwise by
+      // seven runs of one row, with a stem under each run
+      for (int k = 0; k < 8; k++)
+      for (int y = 9 - k; y < 20; y++) inject_mark(44 + 4 * k, y, mirror);
+      for (int k = 0; k < 7; k++) begin
+        for (int x = 45 + 4 * k; x <= 47 + 4 * k; x++) inject_mark(x, 20, mirror);
+        for (int y = 21; y < 25; y++) inject_mark(46 + 4 * k, y, mirror);
+      end
+      for (int x = 46; x <= 70; x++) inject_mark(x, 25, mirror);
+      for (int y = 26; y < 32; y++) inject_mark(58, y, mirror);
+
+      // The same teeth under one bar, with checkerboard rows below
+      for (int k = 0; k < 8; k++)
+      for (int y = 8 - k; y < 21; y++) inject_mark(88 + 4 * k, y, mirror);
+      for (int x = 86; x <= 120; x++) inject_mark(x, 21, mirror);
+      for (int y = 22; y < 26; y++)
+      for (int x = 86; x <= 120; x++) if ((x + y) % 2 == 0) inject_mark(x, y, mirror);
+      for (int y = 26; y < 40; y++) inject_mark(100, y, mirror);
+
+      // Specks
+      repeat (specks)
+      inject_mark(44 + 2 * $urandom_range(20, 0), 34 + 2 * $urandom_range(2, 0), mirror);
+    endfunction
+
+    function void inject_mark(int x, int y, bit mirror);
+      mark(mirror ? int'(width) - 1 - x : x, y);
+    endfunction
+
+    // Tooth k starts on row steps - 1 - k, so each tooth is older than the one
+    // on its left, and the pixels between the teeth on row steps chain
+    // steps - 1 merges. The stems below them look up every label of the chain.
+    // Split, only the first label is looked up, by one pixel, and the dense
+    // rows are stripes of their own after an empty row, so no row below adds
+    // to the chain's component.
+    function void fill_stair_chain(int steps, int dense, bit split);
+      clear();
+      for (int k = 0; k < steps; k++) for (int y = steps - 1 - k; y < steps; y++) mark(2 * k, y);
+      for (int k = 0; k + 1 < steps; k++) mark(2 * k + 1, steps);
+      if (split) begin
+        mark(1, steps + 1);
+        for (int y = steps + 3; y < steps + 3 + dense; y++)
+        for (int x = 0; x < int'(width); x += 2) mark(x, y);
+      end else begin
+        for (int y = steps + 1; y <= steps + dense; y++)
+        for (int k = 0; k + 1 < steps; k++) mark(2 * k + 1, y);
+      end
+    endfunction
+
     // Directed image from the case folder: a "W H" line, then rows of . and #
     function void load_case(string rows[$]);
       for (int y = 0; y < int'(height); y++) begin
@@ -289,8 +375,36 @@ package usk_tb_pkg;
       endcase
       model.status_in = status;
       model.compute();
+      if (inject_memory >= 0) model.allow_injection(inject_memory, inject_double);
     endfunction
   endclass
+
+  // ===========================================================================
+  // Run encoder input
+  // ===========================================================================
+  // One frame as the run encoder takes it: the cycle each row's last beat is
+  // accepted, the cycles each row's beats wait there, and with beat times on,
+  // the cycle of every beat
+  class usk_tb_encoder_frame;
+    int unsigned     slot;
+    longint unsigned row_end[int];
+    longint unsigned held[int];
+    longint unsigned beat_time[int];
+
+    function new(int unsigned slot);
+      this.slot = slot;
+    endfunction
+  endclass
+
+  function automatic int encoder_key(int unsigned row, int unsigned beat);
+    return int'(row) * 2048 + int'(beat);
+  endfunction
+
+  // Filled by the probe bound into the run encoder
+  bit encoder_probed = 0;
+  bit encoder_beat_times = 0;
+  usk_tb_encoder_frame encoder_frames[$];
+  longint unsigned encoder_held = 0;
 
   // ===========================================================================
   // Case files

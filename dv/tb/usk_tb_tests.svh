@@ -341,7 +341,7 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
     return;
   end
   limg_close(job, what);
-  if (job.ecc_tolerant) return;
+  if (m.poison_limit > 0) return;
   full  = m.min_ids > LIMG_MAX_IDS;
   shown = 0;
   wrong = 0;
@@ -721,8 +721,8 @@ task automatic test_smoke();
   expect_reg(set_reg(3, 7, SET_OPTIONS), '1, 32'h1, "SET_OPTIONS");
   apb.wr(set_reg(3, 7, SET_ROI_X + 16'h38), '1);
   // A build narrower than 8,192 keeps fewer x bits
-  expect_reg(set_reg(3, 7, SET_ROI_X + 16'h38), '1,
-             {3'b0, 13'(MAX_WIDTH - 1), 3'b0, 13'(MAX_WIDTH - 1)}, "SET_ROI_X(7)");
+  expect_reg(set_reg(3, 7, SET_ROI_X + 16'h38), '1, {
+             3'b0, 13'(MAX_WIDTH - 1), 3'b0, 13'(MAX_WIDTH - 1)}, "SET_ROI_X(7)");
   apb.wr(set_reg(3, 7, SET_ROI_Y), 32'h0011_0022);
   expect_reg(set_reg(3, 7, SET_ROI_Y), '1, 32'h0011_0022, "SET_ROI_Y(0)");
   apb.wr(set_reg(3, 7, SET_MORPH), '1);
@@ -1404,10 +1404,32 @@ endtask
 // ===========================================================================
 // 9 throughput
 // ===========================================================================
+// A record is four W beats and the memory model takes a beat on bus percent
+// of the cycles, so one line time carries line_time * bus / 100 beats, less
+// the label image row when the frame has one. A pattern fits the bus when the
+// records of the components that end on one row fit in the rest, and only
+// then must every record meet the latency bound.
+function automatic int most_records_on_one_row(usk_tb_frame job);
+  int per_row[int];
+  int most;
+  most = 0;
+  foreach (job.model.kept[i]) begin
+    int row;
+    row = job.model.kept[i].y_max;
+    if (per_row.exists(row)) per_row[row]++;
+    else per_row[row] = 1;
+    if (per_row[row] > most) most = per_row[row];
+  end
+  return most;
+endfunction
+
 task automatic test_throughput();
   int width;
   int bus;
+  int unsigned line_time;
   int unsigned bound;
+  int burst;
+  bit fits;
   usk_tb_frame job;
   longint unsigned stalls;
   string patterns[$] = '{
@@ -1427,8 +1449,10 @@ task automatic test_throughput();
   void'($value$plusargs("tp_bus=%d", bus));
   set_backpressure(bus, bus, bus, 2, 40);
   program_ring(0, {8'h30, 32'h0}, 16384);
-  measure_latency = 1;
-  bound           = 2 * ((width + 3) / 4 + 32) + 256;
+  measure_latency    = 1;
+  encoder_beat_times = 1;
+  line_time          = (width + 3) / 4 + 32;
+  bound              = 2 * line_time + 256;
   foreach (patterns[p]) begin
     program_set(0, 1 + p, make_ctx(width, heights[p]));
     select_set(0, 1 + p);
@@ -1459,17 +1483,134 @@ task automatic test_throughput();
     job.vblank     = 64;
     job.name       = patterns[p];
     stalls         = cam_stalls(0);
+    encoder_frames.delete();
     send(job);
     wait_done(200_000, patterns[p]);
+    burst = most_records_on_one_row(job);
+    fits = 100 * (4 * longint'(burst) + (job.limg_on ? (2 * width + 15) / 16 : 0)) <=
+        longint'(line_time) * bus;
     $display(
-        "[%0d] throughput %s %0dx%0d: %0d input stall cycles, %0d records, latency max %0d mean %0d, bound %0d",
+        "[%0d] throughput %s %0dx%0d: %0d input stall cycles, %0d records, latency from the run encoder input max %0d mean %0d against %0d, from the block input max %0d, %0d records end on one row, %s",
         cycle, patterns[p], width, job.height, cam_stalls(0) - stalls, job.model.kept.size(),
-        latency_max, latency_count ? latency_sum / latency_count : 0, bound);
-    latency_max   = 0;
-    latency_sum   = 0;
-    latency_count = 0;
+        latency_max, latency_count ? latency_sum / latency_count : 0, bound, input_latency_max,
+        burst, fits ? "within the bus bandwidth" : "beyond the bus bandwidth");
+    if (fits && latency_count != job.model.kept.size())
+      fail($sformatf(
+           "throughput %s: latency measured for %0d of %0d records",
+           patterns[p],
+           latency_count,
+           job.model.kept.size()
+           ));
+    if (fits && latency_max > bound)
+      fail($sformatf(
+           "throughput %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
+           patterns[p],
+           latency_max,
+           bound
+           ));
+    latency_max       = 0;
+    latency_sum       = 0;
+    latency_count     = 0;
+    input_latency_max = 0;
   end
+  measure_latency    = 0;
+  encoder_beat_times = 0;
   check_error_log("throughput");
+endtask
+
+// ===========================================================================
+// Staircase of chained merges
+// ===========================================================================
+// The chain row links steps - 1 labels in one chain, and the row below looks
+// them up while the flatten resolves it. The wait shows as the run encoder
+// input falling behind the block input, and it must never reach the input as
+// a stall. With +stair_split the dense rows are stripes of their own, so the
+// wait is seen apart from the cost of adding every run to one component.
+task automatic test_stair_chain();
+  int                  steps;
+  int                  dense;
+  int                  bus;
+  int                  bpl;
+  int                  first_dense;
+  bit                  split;
+  usk_ref_ctx          ctx;
+  usk_tb_frame         job;
+  usk_tb_encoder_frame encoder;
+  longint unsigned     stalls;
+  longint unsigned     lag;
+  longint unsigned     chain_lag;
+  longint unsigned     lookup_lag;
+  longint unsigned     dense_lag;
+  longint unsigned     stair_held;
+  longint unsigned     lookup_held;
+  longint unsigned     dense_held;
+
+  steps = 4096;
+  dense = 8;
+  bus   = 70;
+  void'($value$plusargs("stair_steps=%d", steps));
+  void'($value$plusargs("stair_dense=%d", dense));
+  void'($value$plusargs("tp_bus=%d", bus));
+  split       = $test$plusargs("stair_split");
+  first_dense = split ? steps + 3 : steps + 1;
+  set_backpressure(bus, bus, bus, 2, 40);
+  program_ring(0, {8'h30, 32'h0}, 16384);
+  ctx             = make_ctx(MAX_WIDTH, first_dense + dense);
+  ctx.label_image = 0;
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  job = new_frame(0, 1);
+  job.fill_stair_chain(steps, dense, split);
+  job.hblank_min = 32;
+  job.hblank_max = 32;
+  job.vblank = 64;
+  job.name = $sformatf("staircase of %0d chained merges%s", steps - 1, split ? ", split" : "");
+  stalls = cam_stalls(0);
+  encoder_frames.delete();
+  send(job);
+  wait_done(longint'(job.height) * (job.beats_per_line() + 64) + 200_000, job.name);
+  stalls      = cam_stalls(0) - stalls;
+
+  // Lag of each row's last beat at the run encoder behind the block input,
+  // and the cycles the run encoder input was held on each row
+  chain_lag   = 0;
+  lookup_lag  = 0;
+  dense_lag   = 0;
+  stair_held  = 0;
+  lookup_held = 0;
+  dense_held  = 0;
+  bpl         = job.beats_per_line();
+  if (!encoder_probed || encoder_frames.size() == 0)
+    fail("stair_chain: the run encoder input was not seen, so the wait cannot be measured");
+  else begin
+    encoder = encoder_frames[0];
+    for (int y = 0; y < int'(job.height); y++) begin
+      if (!encoder.row_end.exists(y)) begin
+        fail($sformatf("stair_chain: row %0d never reached the run encoder", y));
+        break;
+      end
+      lag = encoder.row_end[y] - job.beat_time[y*bpl+bpl-1];
+      if (y <= steps && lag > chain_lag) chain_lag = lag;
+      if (y > steps && y < first_dense + 1 && lag > lookup_lag) lookup_lag = lag;
+      if (y > steps && lag > dense_lag) dense_lag = lag;
+      if (encoder.held.exists(y)) begin
+        if (y <= steps) stair_held += encoder.held[y];
+        else if (y == steps + 1) lookup_held = encoder.held[y];
+        else dense_held += encoder.held[y];
+      end
+    end
+  end
+  $display(
+      "[%0d] stair_chain %0dx%0d%s: %0d input stall cycles, run encoder input held %0d cycles up to the chain row, %0d on the lookup row and %0d on the rows after, lag behind the block input at most %0d up to the chain row, %0d up to the first dense row and %0d on all later rows",
+      cycle, job.width, job.height, split ? " split" : "", stalls, stair_held, lookup_held,
+      dense_held, chain_lag, lookup_lag, dense_lag);
+  if (stalls != 0)
+    fail($sformatf(
+         "stair_chain: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
+         stalls,
+         job.width
+         ));
+  check_error_log("stair_chain");
 endtask
 
 // ===========================================================================
@@ -1548,66 +1689,170 @@ endtask
 // ===========================================================================
 // 10 inject
 // ===========================================================================
-task automatic test_inject();
+localparam int INJECT_WIDTH = 128;
+localparam int INJECT_HEIGHT = 40;
+
+// Frame for an injection case, the injection being possible while it runs
+task automatic send_inject_frame(int c, bit mirror, int memory, bit double_bit, string what,
+                                 output usk_tb_frame job);
+  job = new_frame(c, 1);
+  job.fill_inject(mirror, $urandom_range(24, 4));
+  job.ecc_tolerant  = 1;
+  job.inject_memory = memory;
+  job.inject_double = double_bit;
+  job.name          = what;
+  send(job);
+endtask
+
+// One injection: armed while idle, so the first read of the memory in the
+// next frame is struck, or armed once half of a frame is in. The frame that
+// clears ARM carries the error, and one clean frame behind it carries the
+// ECC count of an error that came after that frame's frame-end record.
+task automatic inject_case(int memory, bit double_bit, int bit_a, int bit_b, int c, bit mirror,
+                           bit mid_frame);
   usk_tb_frame        job;
   logic        [31:0] data;
+  logic        [31:0] arm;
+  string              what;
   bit                 applied;
+  int                 applied_seq;
+  int                 poisoned;
 
-  program_set(0, 1, make_ctx(64, 16));
-  select_set(0, 1);
-  for (int double_bit = 0; double_bit < 2; double_bit++) begin
-    for (int memory = 0; memory < 5; memory++) begin
-      ecc_corrected_seen   = 0;
-      ecc_uncorrected_seen = 0;
-      apb.wr(REG_INJECT_BITS, {6'b0, 10'd2, 6'b0, 10'd1});
-      apb.wr(REG_INJECT, {27'b0, 1'(double_bit), 3'(memory), 1'b1});
-      applied = 0;
+  what = $sformatf(
+      "inject memory %0d %s bit %0d%s%s",
+      memory,
+      double_bit ? "double" : "single",
+      bit_a,
+      double_bit ? $sformatf(
+          " and %0d", bit_b
+      ) : "",
+      mid_frame ? " mid-frame" : ""
+  );
+  apb.wr(REG_ECC_CORR, 0);
+  apb.wr(REG_ECC_UNCORR, 0);
+  ecc_corrected_seen   = 0;
+  ecc_uncorrected_seen = 0;
+  poisoned_seen        = 0;
+  arm                  = {27'b0, double_bit, 3'(memory), 1'b1};
+  apb.wr(REG_INJECT_BITS, {6'b0, 10'(bit_b), 6'b0, 10'(bit_a)});
+  if (!mid_frame) apb.wr(REG_INJECT, arm);
 
-      // Frames with merges read every protected memory
-      for (int tries = 0; tries < 3 && !applied; tries++) begin
-        job = new_frame(0, 1);
-        job.fill_blobs(24);
-        // A U whose merged arms continue as a stem, so merged labels are looked up
-        for (int y = 2; y < 11; y++) begin
-          job.put(40, y, 1);
-          job.put(52, y, 1);
-        end
-        for (int x = 40; x <= 52; x++) job.put(x, 11, 1);
-        for (int y = 12; y < 16; y++) job.put(46, y, 1);
-        job.ecc_tolerant = 1;
-        job.name         = $sformatf("inject memory %0d double %0d", memory, double_bit);
-        send(job);
-        wait_done(50_000, job.name);
-        apb.rd(REG_INJECT, data);
-        applied = !data[0];
-      end
-      if (!applied) fail($sformatf("injection into memory %0d was never applied", memory));
-
-      if (double_bit) begin
-        expect_reg(REG_ECC_UNCORR, '1, 1, $sformatf("ECC_UNCORR after memory %0d", memory));
-        expect_reg(REG_ECC_CORR, '1, 0, $sformatf("ECC_CORR after memory %0d", memory));
-        expect_error(7, 0, 0, memory, 1, 0);
-        if (ecc_uncorrected_seen != 1)
-          fail($sformatf(
-               "memory %0d: frame-end records count %0d uncorrected errors",
-               memory,
-               ecc_uncorrected_seen
-               ));
-      end else begin
-        expect_reg(REG_ECC_CORR, '1, 1, $sformatf("ECC_CORR after memory %0d", memory));
-        expect_reg(REG_ECC_UNCORR, '1, 0, $sformatf("ECC_UNCORR after memory %0d", memory));
-        if (ecc_corrected_seen != 1)
-          fail(
-              $sformatf(
-              "memory %0d: frame-end records count %0d corrected errors", memory, ecc_corrected_seen
-              ));
-      end
-      apb.wr(REG_ECC_CORR, 0);
-      apb.wr(REG_ECC_UNCORR, 0);
-      check_error_log($sformatf("inject memory %0d", memory));
+  applied     = 0;
+  applied_seq = 0;
+  for (int tries = 0; tries < 3 && !applied; tries++) begin
+    send_inject_frame(c, mirror ^ tries[0], memory, double_bit, what, job);
+    if (mid_frame && tries == 0) begin
+      while (!job.started) @(posedge clk);
+      repeat (INJECT_HEIGHT / 2 * (job.beats_per_line() + 48)) @(posedge clk);
+      apb.wr(REG_INJECT, arm);
+    end
+    wait_done(50_000, what);
+    apb.rd(REG_INJECT, data);
+    if (!data[0]) begin
+      applied     = 1;
+      applied_seq = job.seq;
     end
   end
-  $display("[%0d] inject: %0d poisoned records seen", cycle, poisoned_seen);
+  if (!applied) begin
+    fail($sformatf("%s: ARM still set after three frames", what));
+    apb.wr(REG_INJECT, 0);
+  end
+  send_inject_frame(c, mirror, -1, 0, {what, " then clean"}, job);
+  wait_done(50_000, what);
+
+  // Counted once, in the register and in the frame-end records
+  expect_reg(REG_INJECT, 32'h1, 0, {what, ": INJECT.ARM"});
+  expect_reg(REG_ECC_CORR, '1, double_bit ? 0 : 1, {what, ": ECC_CORR"});
+  expect_reg(REG_ECC_UNCORR, '1, double_bit ? 1 : 0, {what, ": ECC_UNCORR"});
+  if (ecc_corrected_seen != (double_bit ? 0 : 1) || ecc_uncorrected_seen != (double_bit ? 1 : 0))
+    fail($sformatf(
+         "%s: frame-end records count %0d corrected and %0d uncorrected errors",
+         what,
+         ecc_corrected_seen,
+         ecc_uncorrected_seen
+         ));
+
+  // Poisoned only where a double-bit error may change a record
+  poisoned = (double_bit && (memory == MEM_FEATURES || memory == MEM_RUN_MARKS)) ? 1 : 0;
+  if (applied && poisoned_seen != poisoned)
+    fail($sformatf("%s: %0d poisoned records, expected %0d", what, poisoned_seen, poisoned));
+
+  // A free list may be read ahead of the frame that takes the label, so
+  // that entry's camera and sequence number are not checked
+  if (double_bit && applied)
+    expect_error(ERR_ECC_DOUBLE, c, applied_seq, memory, memory == MEM_FREE_LISTS, 0,
+                 memory == MEM_FREE_LISTS);
+  check_error_log(what);
+endtask
+
+// Injections into the memories in +inject_mask (all six without it): the
+// first and last bit alone, then both, and random bits in mid-frame
+task automatic test_inject();
+  int                 mask;
+  int                 cases;
+  logic        [31:0] data;
+  usk_tb_frame        job;
+
+  mask = (1 << INJECT_MEMORIES) - 1;
+  void'($value$plusargs("inject_mask=%h", mask));
+  for (int c = 0; c < CAMERAS; c++) begin
+    usk_ref_ctx ctx;
+    ctx             = make_ctx(INJECT_WIDTH, INJECT_HEIGHT);
+    ctx.label_image = 0;
+    program_set(c, 1, ctx);
+    select_set(c, 1);
+  end
+  apb.wr(REG_ERR_IRQ, 3);
+  cases = 0;
+  for (int memory = 0; memory < INJECT_MEMORIES; memory++) begin
+    int width;
+    int bit_a;
+    int bit_b;
+    if (!mask[memory]) continue;
+    width = CODEWORD_BITS[memory];
+    inject_case(memory, 0, 0, 0, memory % CAMERAS, 0, 0);
+    inject_case(memory, 0, width - 1, 0, (memory + 1) % CAMERAS, 1, 0);
+    inject_case(memory, 0, $urandom_range(width - 1, 0), 0, (memory + 2) % CAMERAS, 0, 1);
+    inject_case(memory, 1, 0, width - 1, (memory + 3) % CAMERAS, 0, 0);
+    bit_a = $urandom_range(width - 1, 0);
+    bit_b = (bit_a + $urandom_range(width - 1, 1)) % width;
+    inject_case(memory, 1, bit_a, bit_b, memory % CAMERAS, 1, 0);
+    bit_a = $urandom_range(width - 1, 0);
+    bit_b = (bit_a + $urandom_range(width - 1, 1)) % width;
+    inject_case(memory, 1, bit_a, bit_b, (memory + 1) % CAMERAS, 0, 1);
+    cases += 6;
+  end
+
+  // A write while armed replaces the armed injection
+  if (mask[MEM_TABLE_FIRST]) begin
+    apb.wr(REG_ECC_CORR, 0);
+    apb.wr(REG_ECC_UNCORR, 0);
+    apb.wr(REG_INJECT_BITS, {6'b0, 10'd7, 6'b0, 10'd3});
+    apb.wr(REG_INJECT, {27'b0, 1'b1, 3'(MEM_MERGE_LOG), 1'b1});
+    apb.wr(REG_INJECT, {27'b0, 1'b0, 3'(MEM_TABLE_FIRST), 1'b1});
+    ecc_corrected_seen   = 0;
+    ecc_uncorrected_seen = 0;
+    for (int tries = 0; tries < 3; tries++) begin
+      send_inject_frame(0, tries[0], MEM_TABLE_FIRST, 0, "inject replaced", job);
+      wait_done(50_000, "inject replaced");
+      apb.rd(REG_INJECT, data);
+      if (!data[0]) break;
+    end
+    send_inject_frame(0, 0, -1, 0, "inject replaced then clean", job);
+    wait_done(50_000, "inject replaced");
+    expect_reg(REG_INJECT, 32'h1, 0, "inject replaced: INJECT.ARM");
+    expect_reg(REG_ECC_CORR, '1, 1, "inject replaced: ECC_CORR");
+    expect_reg(REG_ECC_UNCORR, '1, 0, "inject replaced: ECC_UNCORR");
+    if (ecc_corrected_seen != 1 || ecc_uncorrected_seen != 0)
+      fail($sformatf(
+           "inject replaced: frame-end records count %0d corrected and %0d uncorrected errors",
+           ecc_corrected_seen,
+           ecc_uncorrected_seen
+           ));
+    check_error_log("inject replaced");
+    cases++;
+  end
+  $display("[%0d] inject: %0d cases, memories %02h", cycle, cases, mask);
 endtask
 
 // ===========================================================================
