@@ -118,14 +118,16 @@ module usk_equiv_table
       pending_free   <= 1'b0;
     end else begin
       inject_arm_q <= inject.arm;
+
+      // A rewrite of INJECT drops ARM for a cycle, which cancels the old choice
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_EQUIV)) pending_first <= 1'b1;
-      else if (|read_live) pending_first <= 1'b0;
+      else if (|read_live || !inject.arm) pending_first <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_PARENT)) pending_second <= 1'b1;
-      else if (|read_live) pending_second <= 1'b0;
+      else if (|read_live || !inject.arm) pending_second <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_LOG)) pending_log <= 1'b1;
-      else if (log_taken) pending_log <= 1'b0;
+      else if (log_taken || !inject.arm) pending_log <= 1'b0;
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_FREE)) pending_free <= 1'b1;
-      else if (free_taken) pending_free <= 1'b0;
+      else if (free_taken || !inject.arm) pending_free <= 1'b0;
     end
   end
 

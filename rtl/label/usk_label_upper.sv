@@ -363,7 +363,7 @@ module usk_label_upper
       stage5_inject[1] <= inject_pending && read_live[1] && !read_live[0];
       if (inject.arm && !inject_arm_q && (inject.mem == MEM_MARK)) begin
         inject_pending <= 1'b1;
-      end else if (|read_live) begin
+      end else if (|read_live || !inject.arm) begin
         inject_pending <= 1'b0;
       end
     end
