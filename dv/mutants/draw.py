@@ -21,6 +21,7 @@ import tempfile
 UNITS = [
     # unit          path pattern                                 test              default-build test
     ("prim",          r"rtl/prim/usk_ram_(sp|1r1w)(_macro)?\.sv",  "prim_ram_macro", "-"),
+    ("prim",          r"rtl/prim/usk_ram_banked\.sv",               "prim_ram_banked", "-"),
     ("prim",          r"rtl/prim/usk_fifo(_flop)?\.sv",            "prim_fifo",      "-"),
     ("prim",          r"rtl/prim/usk_skid\.sv",                    "prim_skid",      "-"),
     ("prim",          r"rtl/prim/usk_secded_(enc|dec)\.sv",        "prim_secded",    "-"),
