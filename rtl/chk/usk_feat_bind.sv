@@ -45,7 +45,14 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
     .head_match     (u_sched.match),
     .head_ready     (u_sched.ready),
     .value_ready    (u_sched.value_ready),
-    .p1_op          (p1_op)
+    .p1_op          (p1_op),
+    .hot_valid      (hot_valid),
+    .sum_valid      (sum_valid),
+    .sum_value      (sum_value),
+    .acc_valid      (acc_valid),
+    .acc_outstanding(u_acc.outstanding),
+    .open_load      (open_load),
+    .acc_busy       (acc_busy)
 );
 
 bind usk_completion usk_completion_chk #(

@@ -6,49 +6,56 @@ module usk_feature_store_chk
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             featop_valid,
-    input logic                                             featop_ready,
-    input usk_featop_t                                      featop_data,
-    input logic                                             done_valid,
-    input logic                                             done_ready,
-    input usk_done_t                                        done_data,
-    input logic          [          1:0]                    run_valid,
-    input logic                                             run_ready,
-    input usk_limg_run_t [          1:0]                    run_data,
-    input logic          [          1:0]                    link_valid,
-    input logic                                             link_ready,
-    input usk_remap_t    [          1:0]                    link_data,
-    input logic          [    BANKS-1:0]                    bank_rd_en,
-    input logic          [    BANKS-1:0]                    bank_write,
-    input logic          [LANES_UPD-1:0]                    lane_read,
-    input logic          [LANES_UPD-1:0][      LABEL_W-1:0] issue_label,
-    input logic          [LANES_UPD-1:0]                    p1_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p1_ctl,
-    input logic          [LANES_UPD-1:0]                    p2_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p2_ctl,
-    input logic          [LANES_UPD-1:0]                    p3_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                    p3_ctl,
-    input logic          [LANES_UPD-1:0][  SOURCES_FWD-1:0] p3_select,
-    input logic          [LANES_UPD-1:0]                    mid_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                    mid_ctl,
-    input logic          [LANES_UPD-1:0]                    out_valid,
-    input usk_fop_ctl_t  [LANES_UPD-1:0]                    out_ctl,
-    input logic          [LANES_UPD-1:0]                    wr_en,
-    input logic                                             done_push,
-    input logic                                             done_push_ready,
-    input logic                                             link_push,
-    input logic                                             link_push_ready,
-    input logic          [      ROB_W:0]                    rob_free,
-    input logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
-    input logic          [    BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
-    input usk_fop_t      [    BANKS-1:0][  QUEUE_DEPTH-1:0] entries,
-    input usk_fop_ctl_t  [    BANKS-1:0]                    head_ctl,
-    input logic          [    BANKS-1:0][    WRITE_DELAY:1] head_match,
-    input logic          [    BANKS-1:0]                    head_ready,
-    input logic          [   VALUES-1:0]                    value_ready,
-    input usk_fop_t      [LANES_UPD-1:0]                    p1_op
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               featop_valid,
+    input logic                                               featop_ready,
+    input usk_featop_t                                        featop_data,
+    input logic                                               done_valid,
+    input logic                                               done_ready,
+    input usk_done_t                                          done_data,
+    input logic          [            1:0]                    run_valid,
+    input logic                                               run_ready,
+    input usk_limg_run_t [            1:0]                    run_data,
+    input logic          [            1:0]                    link_valid,
+    input logic                                               link_ready,
+    input usk_remap_t    [            1:0]                    link_data,
+    input logic          [      BANKS-1:0]                    bank_rd_en,
+    input logic          [      BANKS-1:0]                    bank_write,
+    input logic          [  LANES_UPD-1:0]                    lane_read,
+    input logic          [  LANES_UPD-1:0][      LABEL_W-1:0] issue_label,
+    input logic          [  LANES_UPD-1:0]                    p1_valid,
+    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p1_ctl,
+    input logic          [  LANES_UPD-1:0]                    p2_valid,
+    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p2_ctl,
+    input logic          [  LANES_UPD-1:0]                    p3_valid,
+    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p3_ctl,
+    input logic          [  LANES_UPD-1:0][  SOURCES_FWD-1:0] p3_select,
+    input logic          [  LANES_UPD-1:0]                    mid_valid,
+    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    mid_ctl,
+    input logic          [  LANES_UPD-1:0]                    out_valid,
+    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    out_ctl,
+    input logic          [  LANES_UPD-1:0]                    wr_en,
+    input logic                                               done_push,
+    input logic                                               done_push_ready,
+    input logic                                               link_push,
+    input logic                                               link_push_ready,
+    input logic          [        ROB_W:0]                    rob_free,
+    input logic          [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic          [      BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
+    input usk_fop_t      [      BANKS-1:0][  QUEUE_DEPTH-1:0] entries,
+    input usk_fop_ctl_t  [      BANKS-1:0]                    head_ctl,
+    input logic          [      BANKS-1:0][    WRITE_DELAY:1] head_match,
+    input logic          [      BANKS-1:0]                    head_ready,
+    input logic          [     VALUES-1:0]                    value_ready,
+    input usk_fop_t      [  LANES_UPD-1:0]                    p1_op,
+    input logic                                               hot_valid,
+    input logic                                               sum_valid,
+    input logic          [    VALUE_W-1:0]                    sum_value,
+    input logic          [  LANES_UPD-1:0]                    acc_valid,
+    input logic          [ACC_COUNT_W-1:0]                    acc_outstanding,
+    input logic                                               open_load,
+    input logic                                               acc_busy
 );
 
   // ===========================================================================
@@ -126,7 +133,7 @@ module usk_feature_store_chk
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic writer(input logic valid, input usk_fop_ctl_t ctl,
                                   input logic [LABEL_W-1:0] label);
-    return valid && op_writes(ctl.kind) && ctl.label == label;
+    return valid && op_writes(ctl) && ctl.label == label;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -189,7 +196,8 @@ module usk_feature_store_chk
     assign direct_ready = queue_count[b] != '0 && !(op_uses_old(
         head_ctl[b].kind, head_ctl[b].fresh
     ) && head_match[b] == '0 && bank_write[b]) &&
-        (!head_ctl[b].chain || value_ready[head_ctl[b].value_in]);
+        (!head_ctl[b].chain || value_ready[head_ctl[b].value_in]) &&
+        !(LABEL_IMAGE && head_ctl[b].kind == OP_FOLD && !hot_valid);
 
     a_head_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -230,6 +238,7 @@ module usk_feature_store_chk
       for (int l = 0; l < LANES_UPD; l++) begin
         if (out_valid[l] && out_ctl[l].kind == OP_LOSER) value_full[out_ctl[l].value_out] <= 1'b1;
       end
+      if (sum_valid) value_full[sum_value] <= 1'b1;
     end
   end
 
@@ -239,6 +248,45 @@ module usk_feature_store_chk
         p3_valid[l] && p3_ctl[l].chain |-> value_full[p3_ctl[l].value_in])
     else $error("chained update of label %0d before its loser", p3_ctl[l].label);
   end
+
+  // ===========================================================================
+  // Bursts
+  // ===========================================================================
+  // A folded operation never writes its bank, every result that reaches the
+  // accumulator was counted at dispatch, a burst opens only with the
+  // accumulator free, and no cycle's results carry more than two links
+  logic [2:0] links_out;
+
+  always_comb begin
+    links_out = '0;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (LABEL_IMAGE && out_valid[l] && out_ctl[l].kind == OP_FOLD) links_out += 3'd1;
+      if (LABEL_IMAGE && out_valid[l] && out_ctl[l].kind != OP_FOLD) begin
+        links_out += 3'(out_ctl[l].link) + 3'(out_ctl[l].extra_link);
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES_UPD; l++) begin : g_fold
+    a_fold_no_write :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_en[l] |-> !out_ctl[l].acc)
+    else $error("folded operation of label %0d wrote its bank", out_ctl[l].label);
+  end
+
+  a_acc_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid != '0 |-> acc_outstanding >= ACC_COUNT_W'($countones(
+      acc_valid
+  )))
+  else $error("accumulator result without a dispatched operation");
+
+  a_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n) open_load |-> !acc_busy)
+  else $error("burst opened while the accumulator is busy");
+
+  a_link_count :
+  assert property (@(posedge clk) disable iff (!rst_n) links_out <= 3'd2)
+  else $error("more than two links leave the lanes in one cycle");
 
   // ===========================================================================
   // One done per close or frame end

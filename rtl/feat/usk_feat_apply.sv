@@ -97,7 +97,8 @@ module usk_feat_apply
     end
     source_next[OLD_RAM] = source_next == '0;
 
-    if (prep_ctl.kind == OP_ADD)
+    // A folded loser carries the runs folded with it, or an empty run
+    if (prep_ctl.kind == OP_ADD || prep_ctl.kind == OP_FOLD)
       delta_next = frec_from_run(prep_run, prep_ctl.poison, prep_ctl.slot);
     else if (prep_ctl.chain) delta_next = chain_rec;
     else delta_next = frec_identity();
@@ -178,8 +179,8 @@ module usk_feat_apply
   always_comb begin
     out_high = frec_high(out_rec);
     for (int i = 0; i < SPLITS; i++) begin
-      plain_sum[i] = mid_old_high[i] + mid_delta_high[i] + HIGH_W'(mid_carry[i]);
-      out_sum[i]   = out_high[i] + mid_other_high[i] + HIGH_W'(mid_carry[i]);
+      plain_sum[i] = add_high(mid_old_high[i], mid_delta_high[i], mid_carry[i]);
+      out_sum[i]   = add_high(out_high[i], mid_other_high[i], mid_carry[i]);
     end
     high_sum = mid_takes_out ? out_sum : plain_sum;
   end

@@ -6,17 +6,20 @@ module usk_feat_delta
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    output logic                        in_ready,
-    input  usk_featop_t                 in_data,
-    input  logic         [   SLOTS-1:0] slot_limg,
-    output logic                        out_valid,
-    input  logic                        out_ready,
-    output usk_fop_t     [OP_SLOTS-1:0] out_ops,
-    output logic         [OP_SLOTS-1:0] out_mask,
-    output usk_fop_end_t                out_end
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    output logic                         in_ready,
+    input  usk_featop_t                  in_data,
+    input  logic          [   SLOTS-1:0] slot_limg,
+    output logic                         out_valid,
+    input  logic                         out_ready,
+    output usk_fop_t      [OP_SLOTS-1:0] out_ops,
+    output logic          [OP_SLOTS-1:0] out_mask,
+    output usk_fop_end_t                 out_end,
+    output usk_rob_list_t                out_rob,
+    output logic                         out_open,
+    input  logic                         acc_done
 );
 
   // ===========================================================================
@@ -40,29 +43,34 @@ module usk_feat_delta
   // ===========================================================================
   // Stage control
   // ===========================================================================
-  logic [4:1] stage_valid;
-  logic [4:1] stage_move;
+  localparam int unsigned STAGES = 7;
 
-  assign stage_move[4] = stage_valid[4] && out_ready;
-  assign stage_move[3] = stage_valid[3] && (!stage_valid[4] || stage_move[4]);
-  assign stage_move[2] = stage_valid[2] && (!stage_valid[3] || stage_move[3]);
-  assign stage_move[1] = stage_valid[1] && (!stage_valid[2] || stage_move[2]);
-  assign in_ready      = !stage_valid[1] || stage_move[1];
-  assign out_valid     = stage_valid[4];
+  logic [STAGES:1] stage_valid;
+  logic [STAGES:1] stage_move;
+
+  always_comb begin
+    stage_move[STAGES] = stage_valid[STAGES] && out_ready;
+    for (int s = STAGES - 1; s >= 1; s--) begin
+      stage_move[s] = stage_valid[s] && (!stage_valid[s+1] || stage_move[s+1]);
+    end
+  end
+
+  assign in_ready  = !stage_valid[1] || stage_move[1];
+  assign out_valid = stage_valid[STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
       if (in_ready) stage_valid[1] <= in_valid;
-      if (!stage_valid[2] || stage_move[2]) stage_valid[2] <= stage_move[1];
-      if (!stage_valid[3] || stage_move[3]) stage_valid[3] <= stage_move[2];
-      if (!stage_valid[4] || stage_move[4]) stage_valid[4] <= stage_move[3];
+      for (int s = 2; s <= STAGES; s++) begin
+        if (!stage_valid[s] || stage_move[s]) stage_valid[s] <= stage_move[s-1];
+      end
     end
   end
 
   // ===========================================================================
-  // Row products, row times sum of x in halves
+  // Row times area and row squared
   // ===========================================================================
   usk_featop_t op1;
   usk_featop_t op2;
@@ -75,11 +83,10 @@ module usk_feat_delta
   yy_t         yy1;
   yy_t         yy2;
   yy_t         yy3;
-  ysx_lo_t     ysx_lo1;
   ysx_lo_t     ysx_lo2;
-  ysx_hi_t     ysx_hi1;
+  ysx_lo_t     ysx_lo3;
   ysx_hi_t     ysx_hi2;
-  ysx_t        ysx2;
+  ysx_hi_t     ysx_hi3;
   ysx_t        ysx3;
   ysx_t        ysx4;
   yyn_lo_t     yyn_lo3;
@@ -87,6 +94,7 @@ module usk_feat_delta
   yyn_hi_t     yyn_hi3;
   yyn_hi_t     yyn_hi4;
 
+  // The row feeds two products in each stage, so that its fanout stays small
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) op1 <= in_data;
   end
@@ -95,46 +103,45 @@ module usk_feat_delta
     for (int i = 0; i < LANES_ADD; i++) begin
       yn1[i] = YN_W'(op1.add[i].row) * YN_W'(op1.add[i].area);
       yy1[i] = YY_W'(op1.add[i].row) * YY_W'(op1.add[i].row);
-      ysx_lo1[i] = (ROW_W + SX_LO_W)'(op1.add[i].row) *
-          (ROW_W + SX_LO_W)'(op1.add[i].sum_x[SX_LO_W-1:0]);
-      ysx_hi1[i] = (ROW_W + SX_HI_W)'(op1.add[i].row) *
-          (ROW_W + SX_HI_W)'(op1.add[i].sum_x[RUN_SUMX_W-1:SX_LO_W]);
     end
   end
 
   // ===========================================================================
-  // Row times sum of x joined
+  // Row times sum of x in halves
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[1]) begin
-      op2     <= op1;
-      yn2     <= yn1;
-      yy2     <= yy1;
-      ysx_lo2 <= ysx_lo1;
-      ysx_hi2 <= ysx_hi1;
+      op2 <= op1;
+      yn2 <= yn1;
+      yy2 <= yy1;
     end
   end
 
   always_comb begin
     for (int i = 0; i < LANES_ADD; i++) begin
-      ysx2[i] = YSX_W'(ysx_lo2[i]) + (YSX_W'(ysx_hi2[i]) << SX_LO_W);
+      ysx_lo2[i] = (ROW_W + SX_LO_W)'(op2.add[i].row) *
+          (ROW_W + SX_LO_W)'(op2.add[i].sum_x[SX_LO_W-1:0]);
+      ysx_hi2[i] = (ROW_W + SX_HI_W)'(op2.add[i].row) *
+          (ROW_W + SX_HI_W)'(op2.add[i].sum_x[RUN_SUMX_W-1:SX_LO_W]);
     end
   end
 
   // ===========================================================================
-  // Row squared times area in halves
+  // Row squared times area in halves, row times sum of x joined
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[2]) begin
-      op3  <= op2;
-      yn3  <= yn2;
-      yy3  <= yy2;
-      ysx3 <= ysx2;
+      op3     <= op2;
+      yn3     <= yn2;
+      yy3     <= yy2;
+      ysx_lo3 <= ysx_lo2;
+      ysx_hi3 <= ysx_hi2;
     end
   end
 
   always_comb begin
     for (int i = 0; i < LANES_ADD; i++) begin
+      ysx3[i] = YSX_W'(ysx_lo3[i]) + (YSX_W'(ysx_hi3[i]) << SX_LO_W);
       yyn_lo3[i] = (YY_LO_W + RUN_AREA_W)'(yy3[i][YY_LO_W-1:0]) *
           (YY_LO_W + RUN_AREA_W)'(op3.add[i].area);
       yyn_hi3[i] = (YY_HI_W + RUN_AREA_W)'(yy3[i][YY_W-1:YY_LO_W]) *
@@ -143,7 +150,7 @@ module usk_feat_delta
   end
 
   // ===========================================================================
-  // Deltas and the operation list
+  // Products done
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (stage_move[3]) begin
@@ -203,95 +210,302 @@ module usk_feat_delta
     end
   end
 
+
+  // ===========================================================================
+  // Runs, live adds and the burst plan
+  // ===========================================================================
+  // An empty tally changes nothing and is dropped here
+  typedef struct packed {
+    logic [LABEL_W-1:0] label;
+    logic               fresh;
+    logic               poison;
+    logic [SLOT_W-1:0]  slot;
+  } usk_add_ctl_t;
+
+  // What stages 5 and 6 keep of a transfer
+  typedef struct packed {
+    logic [LANES_ADD-1:0]              add_live;
+    usk_add_ctl_t [LANES_ADD-1:0]      add;
+    usk_fop_run_t [LANES_ADD-1:0]      run;
+    logic [FEAT_MERGE_LANES-1:0]       merge_valid;
+    usk_merge_t [FEAT_MERGE_LANES-1:0] merge;
+    logic [FEAT_CLOSE_LANES-1:0]       close_valid;
+    usk_close_t [FEAT_CLOSE_LANES-1:0] close;
+    logic                              end_valid;
+    usk_fop_end_t                      end_info;
+    usk_burst_plan_t                   plan;
+  } usk_stage_t;
+
+  usk_stage_t      next4;
+  usk_burst_plan_t plan4;
+
+  always_comb begin
+    for (int i = 0; i < LANES_ADD; i++) begin
+      next4.add_live[i] = op4.add_valid[i] && !(op4.add[i].area == '0 && op4.add[i].q1 == '0 &&
+                                                op4.add[i].q2 == '0 && !op4.add[i].poison);
+      next4.add[i].label = op4.add[i].label;
+      next4.add[i].fresh = op4.add[i].fresh;
+      next4.add[i].poison = op4.add[i].poison;
+      next4.add[i].slot = op4.add[i].slot;
+      next4.run[i].area = op4.add[i].area;
+      next4.run[i].row = op4.add[i].row;
+      next4.run[i].x_start = op4.add[i].x_start;
+      next4.run[i].x_end = op4.add[i].x_end;
+      next4.run[i].gray_sum = op4.add[i].gray_sum;
+      next4.run[i].gray_min = op4.add[i].gray_min;
+      next4.run[i].gray_max = op4.add[i].gray_max;
+      next4.run[i].sum_x = op4.add[i].sum_x;
+      next4.run[i].sum_x2 = op4.add[i].sum_x2;
+      next4.run[i].sum_y = yn4[i];
+      next4.run[i].sum_y2 = YYN_W'(yyn_lo4[i]) + (YYN_W'(yyn_hi4[i]) << YY_LO_W);
+      next4.run[i].sum_xy = ysx4[i];
+      next4.run[i].q1 = op4.add[i].q1;
+      next4.run[i].q2 = op4.add[i].q2;
+      next4.run[i].q3 = op4.add[i].q3;
+      next4.run[i].qd = op4.add[i].qd;
+      next4.run[i].pid = lane_pid[i];
+      next4.run[i] = run_clean(next4.run[i]);
+    end
+    next4.merge_valid        = op4.merge_valid;
+    next4.merge              = op4.merge;
+    next4.close_valid        = op4.close_valid;
+    next4.close              = op4.close;
+    next4.end_valid          = op4.frame_end_valid;
+    next4.end_info.info      = op4.frame_end;
+    next4.end_info.pid_count = end_count;
+    next4.plan               = plan4;
+  end
+
+  usk_feat_burst u_burst (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .op      (op4),
+      .add_live(next4.add_live),
+      .move    (stage_move[4]),
+      .acc_done(acc_done),
+      .plan    (plan4)
+  );
+
+  // ===========================================================================
+  // Folded runs joined in pairs, and plain adds of one label
+  // ===========================================================================
+  usk_stage_t         t5;
+  usk_fop_run_t [1:0] pair5;
+  usk_fop_run_t [1:0] joined5;
+  logic               fold_poison5;
+
+  always_ff @(posedge clk) begin
+    if (stage_move[4]) t5 <= next4;
+  end
+
+  // A joined add keeps the first run's ID, which a fresh label brings
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      pair5[p] = run_join(
+        run_part(
+          t5.run[2*p], t5.plan.fold_add[2*p]
+        ),
+        run_part(
+          t5.run[2*p+1], t5.plan.fold_add[2*p+1])
+      );
+      joined5[p] =
+          run_join(run_part(t5.run[2*p], 1'b1), run_part(t5.run[2*p+1], t5.plan.join_add[p]));
+      joined5[p].pid = t5.run[2*p].pid;
+    end
+    fold_poison5 = 1'b0;
+    for (int i = 0; i < LANES_ADD; i++) begin
+      if (t5.plan.fold_add[i] && t5.add[i].poison) fold_poison5 = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Folded runs joined
+  // ===========================================================================
+  usk_stage_t         t6;
+  usk_fop_run_t [1:0] pair6;
+  usk_fop_run_t [1:0] joined6;
+  logic               fold_poison6;
+
+  always_ff @(posedge clk) begin
+    if (stage_move[5]) begin
+      t6           <= t5;
+      pair6        <= pair5;
+      joined6      <= joined5;
+      fold_poison6 <= fold_poison5;
+    end
+  end
+
   // ===========================================================================
   // Operation list
   // ===========================================================================
-  logic chain_case;
+  usk_stage_t                t7;
+  usk_fop_run_t [       1:0] joined7;
+  logic                      fold_poison7;
+  usk_fop_run_t              carried;
+  logic         [BANK_W-1:0] carry_bank;
+
+  always_ff @(posedge clk) begin
+    if (stage_move[6]) begin
+      t7           <= t6;
+      joined7      <= joined6;
+      fold_poison7 <= fold_poison6;
+      carried      <= run_join(pair6[0], pair6[1]);
+    end
+  end
+
+  // Label image runs of the transfer in run order, then its frame end
+  logic [LANES_ADD-1:0][ROB_W-1:0] rob_offset;
+  logic [LANES_ADD-1:0]            rob_needed;
 
   always_comb begin
-    usk_run_feat_t add;
-    logic          tally;
+    logic [ROB_ALLOC_W-1:0] count;
+    out_rob    = '0;
+    rob_offset = '0;
+    count      = '0;
+    for (int i = 0; i < LANES_ADD; i++) begin
+      rob_offset[i] = ROB_W'(count);
+      rob_needed[i] = t7.add_live[i] && t7.run[i].area != '0 && slot_limg[t7.add[i].slot];
+      if (rob_needed[i]) begin
+        out_rob.entry[count].slot    = t7.add[i].slot;
+        out_rob.entry[count].row     = t7.run[i].row;
+        out_rob.entry[count].x_start = t7.run[i].x_start;
+        out_rob.entry[count].x_end   = t7.run[i].x_end;
+        out_rob.hot[count]           = t7.plan.fold_add[i];
+        count                        = count + 1'b1;
+      end
+    end
+    if (t7.end_valid && slot_limg[t7.end_info.info.slot]) begin
+      out_rob.entry[count].frame_end = 1'b1;
+      out_rob.entry[count].slot      = t7.end_info.info.slot;
+      out_rob.entry[count].row       = t7.end_info.info.last_row;
+      count                          = count + 1'b1;
+    end
+    out_rob.count = count;
+  end
+
+  always_comb begin
+    logic              both_plain;
+    logic              chain_case;
+    logic              fold_any;
+    logic [       1:0] carry_on;
+    logic [SLOT_W-1:0] fold_slot;
 
     for (int i = 0; i < OP_SLOTS; i++) out_ops[i] = '0;
-    out_mask = '0;
+    out_mask                      = '0;
 
-    // Adds, with empty tallies dropped
+    // Flush of the hot winner, ahead of the operations that read it
+    out_ops[SLOT_FLUSH].ctl.kind  = OP_WIN;
+    out_ops[SLOT_FLUSH].ctl.label = t7.plan.label;
+    out_ops[SLOT_FLUSH].ctl.chain = 1'b1;
+    out_ops[SLOT_FLUSH].ctl.flush = 1'b1;
+    out_mask[SLOT_FLUSH]          = t7.plan.flush;
+
+    // Adds that stay plain
+    fold_slot                     = '0;
+    for (int i = LANES_ADD - 1; i >= 0; i--) begin
+      if (t7.plan.fold_add[i]) fold_slot = t7.add[i].slot;
+    end
     for (int i = 0; i < LANES_ADD; i++) begin
-      add = op4.add[i];
-      tally = add.area == '0;
-      out_ops[SLOT_ADD0+i].ctl.kind = OP_ADD;
-      out_ops[SLOT_ADD0+i].ctl.label = add.label;
-      out_ops[SLOT_ADD0+i].ctl.fresh = add.fresh;
-      out_ops[SLOT_ADD0+i].ctl.poison = add.poison;
-      out_ops[SLOT_ADD0+i].ctl.slot = add.slot;
-      out_ops[SLOT_ADD0+i].ctl.limg = !tally && slot_limg[add.slot];
-      out_ops[SLOT_ADD0+i].run.area = add.area;
-      out_ops[SLOT_ADD0+i].run.row = add.row;
-      out_ops[SLOT_ADD0+i].run.x_start = add.x_start;
-      out_ops[SLOT_ADD0+i].run.x_end = add.x_end;
-      out_ops[SLOT_ADD0+i].run.gray_sum = add.gray_sum;
-      out_ops[SLOT_ADD0+i].run.gray_min = add.gray_min;
-      out_ops[SLOT_ADD0+i].run.gray_max = add.gray_max;
-      out_ops[SLOT_ADD0+i].run.sum_x = add.sum_x;
-      out_ops[SLOT_ADD0+i].run.sum_x2 = add.sum_x2;
-      out_ops[SLOT_ADD0+i].run.sum_y = yn4[i];
-      out_ops[SLOT_ADD0+i].run.sum_y2 = YYN_W'(yyn_lo4[i]) + (YYN_W'(yyn_hi4[i]) << YY_LO_W);
-      out_ops[SLOT_ADD0+i].run.sum_xy = ysx4[i];
-      out_ops[SLOT_ADD0+i].run.q1 = add.q1;
-      out_ops[SLOT_ADD0+i].run.q2 = add.q2;
-      out_ops[SLOT_ADD0+i].run.q3 = add.q3;
-      out_ops[SLOT_ADD0+i].run.qd = add.qd;
-      out_ops[SLOT_ADD0+i].run.pid = lane_pid[i];
-      out_mask[SLOT_ADD0+i]            = op4.add_valid[i] &&
-          !(tally && add.q1 == '0 && add.q2 == '0 && !add.poison);
+      out_ops[SLOT_ADD0+i].ctl.kind    = OP_ADD;
+      out_ops[SLOT_ADD0+i].ctl.label   = t7.add[i].label;
+      out_ops[SLOT_ADD0+i].ctl.fresh   = t7.add[i].fresh;
+      out_ops[SLOT_ADD0+i].ctl.poison  = t7.add[i].poison;
+      out_ops[SLOT_ADD0+i].ctl.slot    = t7.add[i].slot;
+      out_ops[SLOT_ADD0+i].ctl.capture = t7.plan.capture_add[i];
+      out_ops[SLOT_ADD0+i].ctl.limg    = rob_needed[i];
+      out_ops[SLOT_ADD0+i].ctl.rob     = rob_offset[i];
+      out_ops[SLOT_ADD0+i].run         = t7.run[i];
+      out_mask[SLOT_ADD0+i]            = t7.add_live[i] && !t7.plan.fold_add[i];
     end
 
+    // The second add of a joined pair rides on the first, and the pair's
+    // label image runs sit next to each other
+    for (int p = 0; p < 2; p++) begin
+      if (t7.plan.join_add[p]) begin
+        out_ops[SLOT_ADD0+2*p].ctl.poison = t7.add[2*p].poison || t7.add[2*p+1].poison;
+        out_ops[SLOT_ADD0+2*p].ctl.limg = rob_needed[2*p] || rob_needed[2*p+1];
+        out_ops[SLOT_ADD0+2*p].ctl.limg_pair = rob_needed[2*p] && rob_needed[2*p+1];
+        out_ops[SLOT_ADD0+2*p].ctl.rob = rob_needed[2*p] ? rob_offset[2*p] : rob_offset[2*p+1];
+        out_ops[SLOT_ADD0+2*p].run = joined7[p];
+        out_mask[SLOT_ADD0+2*p+1] = 1'b0;
+      end
+    end
+
+    // Folded runs ride on the first folded merge, or else on a carrier of
+    // their own. A carrier reads and writes nothing, so it takes the banks in
+    // turn.
+    fold_any = t7.plan.fold_add != '0;
+    carry_on[0] = fold_any && t7.plan.fold_win[0];
+    carry_on[1] = fold_any && t7.plan.fold_win[1] && !t7.plan.fold_win[0];
+
+    out_ops[SLOT_CARRY].ctl.kind = OP_ADD;
+    out_ops[SLOT_CARRY].ctl.label = {t7.plan.label[LABEL_W-1:BANK_W], carry_bank};
+    out_ops[SLOT_CARRY].ctl.fresh = 1'b1;
+    out_ops[SLOT_CARRY].ctl.acc = 1'b1;
+    out_ops[SLOT_CARRY].ctl.poison = fold_poison7;
+    out_ops[SLOT_CARRY].ctl.slot = fold_slot;
+    out_ops[SLOT_CARRY].run = carried;
+    out_mask[SLOT_CARRY] = fold_any && t7.plan.fold_win == '0;
+
     // Merge chains
-    // When lane 1 takes lane 0's winner as loser or shares its winner, both
-    // loser reads run first and the final winner is written once.
-    chain_case = &op4.merge_valid &&
-        (op4.merge[1].loser == op4.merge[0].winner || op4.merge[1].winner == op4.merge[0].winner);
+    // When lane 1 takes lane 0's winner as loser or shares its winner, and
+    // neither is folded, both loser reads run first and the final winner is
+    // written once.
+    both_plain = &t7.merge_valid && t7.plan.fold_win == '0;
+    chain_case = both_plain && (t7.merge[1].loser == t7.merge[0].winner ||
+                                t7.merge[1].winner == t7.merge[0].winner);
 
-    out_ops[SLOT_LOSER0].ctl.kind = OP_LOSER;
-    out_ops[SLOT_LOSER0].ctl.label = op4.merge[0].loser;
-    out_mask[SLOT_LOSER0] = op4.merge_valid[0];
+    for (int k = 0; k < FEAT_MERGE_LANES; k++) begin
+      out_ops[SLOT_LOSER0+2*k].ctl.kind  = t7.plan.fold_win[k] ? OP_FOLD : OP_LOSER;
+      out_ops[SLOT_LOSER0+2*k].ctl.label = t7.merge[k].loser;
+      out_ops[SLOT_LOSER0+2*k].ctl.acc   = t7.plan.fold_win[k];
+      out_ops[SLOT_LOSER0+2*k].ctl.link  = t7.plan.fold_win[k];
+      if (t7.plan.fold_win[k]) begin
+        out_ops[SLOT_LOSER0+2*k].ctl.poison = t7.merge[k].poison || (carry_on[k] && fold_poison7);
+        out_ops[SLOT_LOSER0+2*k].ctl.slot   = fold_slot;
+      end
+      if (carry_on[k]) out_ops[SLOT_LOSER0+2*k].run = carried;
+      out_mask[SLOT_LOSER0+2*k]          = t7.merge_valid[k];
 
-    out_ops[SLOT_WIN0].ctl.kind = OP_WIN;
-    out_ops[SLOT_WIN0].ctl.label = op4.merge[0].winner;
-    out_ops[SLOT_WIN0].ctl.chain = 1'b1;
-    out_ops[SLOT_WIN0].ctl.poison = op4.merge[0].poison;
-    out_ops[SLOT_WIN0].ctl.link = 1'b1;
-    out_mask[SLOT_WIN0] = op4.merge_valid[0] && !chain_case;
+      out_ops[SLOT_WIN0+2*k].ctl.kind    = OP_WIN;
+      out_ops[SLOT_WIN0+2*k].ctl.label   = t7.merge[k].winner;
+      out_ops[SLOT_WIN0+2*k].ctl.chain   = 1'b1;
+      out_ops[SLOT_WIN0+2*k].ctl.poison  = t7.merge[k].poison;
+      out_ops[SLOT_WIN0+2*k].ctl.link    = 1'b1;
+      out_ops[SLOT_WIN0+2*k].ctl.capture = t7.plan.capture_win[k];
+      out_mask[SLOT_WIN0+2*k]            = t7.merge_valid[k] && !t7.plan.fold_win[k];
+    end
 
-    out_ops[SLOT_LOSER1].ctl.kind = OP_LOSER;
-    out_ops[SLOT_LOSER1].ctl.label = op4.merge[1].loser;
     out_ops[SLOT_LOSER1].ctl.chain = chain_case;
-    out_ops[SLOT_LOSER1].ctl.link = chain_case && op4.merge[1].loser == op4.merge[0].winner;
-    out_mask[SLOT_LOSER1] = op4.merge_valid[1];
-
-    out_ops[SLOT_WIN1].ctl.kind = OP_WIN;
-    out_ops[SLOT_WIN1].ctl.label = op4.merge[1].winner;
-    out_ops[SLOT_WIN1].ctl.chain = 1'b1;
-    out_ops[SLOT_WIN1].ctl.poison = op4.merge[1].poison || (chain_case && op4.merge[0].poison);
-    out_ops[SLOT_WIN1].ctl.link = 1'b1;
-    out_ops[SLOT_WIN1].ctl.extra_link = chain_case && op4.merge[1].loser != op4.merge[0].winner;
-    out_mask[SLOT_WIN1] = op4.merge_valid[1];
+    if (chain_case) begin
+      out_ops[SLOT_LOSER1].ctl.link     = t7.merge[1].loser == t7.merge[0].winner;
+      out_ops[SLOT_WIN1].ctl.poison     = t7.merge[1].poison || t7.merge[0].poison;
+      out_ops[SLOT_WIN1].ctl.extra_link = t7.merge[1].loser != t7.merge[0].winner;
+      out_mask[SLOT_WIN0]               = 1'b0;
+    end
 
     // Closes and frame end
     for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
       out_ops[SLOT_CLOSE0+i].ctl.kind  = OP_CLOSE;
-      out_ops[SLOT_CLOSE0+i].ctl.label = op4.close[i].label;
-      out_ops[SLOT_CLOSE0+i].ctl.slot  = op4.close[i].slot;
-      out_mask[SLOT_CLOSE0+i]          = op4.close_valid[i];
+      out_ops[SLOT_CLOSE0+i].ctl.label = t7.close[i].label;
+      out_ops[SLOT_CLOSE0+i].ctl.slot  = t7.close[i].slot;
+      out_mask[SLOT_CLOSE0+i]          = t7.close_valid[i];
     end
 
     out_ops[SLOT_END].ctl.kind = OP_END;
-    out_ops[SLOT_END].ctl.slot = op4.frame_end.slot;
-    out_ops[SLOT_END].ctl.limg = slot_limg[op4.frame_end.slot];
-    out_ops[SLOT_END].run.row  = op4.frame_end.last_row;
-    out_mask[SLOT_END]         = op4.frame_end_valid;
-    out_end.info               = op4.frame_end;
-    out_end.pid_count          = end_count;
+    out_ops[SLOT_END].ctl.slot = t7.end_info.info.slot;
+    out_ops[SLOT_END].run.row  = t7.end_info.info.last_row;
+    out_mask[SLOT_END]         = t7.end_valid;
+    out_end                    = t7.end_info;
+    out_open                   = t7.plan.open;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_bank <= '0;
+    end else if (stage_move[STAGES] && out_mask[SLOT_CARRY]) begin
+      carry_bank <= carry_bank + 1'b1;
+    end
   end
 
 endmodule

@@ -9,27 +9,33 @@ module usk_feat_dispatch
     parameter int unsigned DONE_DEPTH = 8,
     parameter int unsigned LINK_DEPTH = 8
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             list_valid,
-    output logic                                             list_ready,
-    input  usk_fop_t      [ OP_SLOTS-1:0]                    list_ops,
-    input  logic          [ OP_SLOTS-1:0]                    list_mask,
-    input  usk_fop_end_t                                     list_end,
-    input  logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
-    input  logic                                             idle,
-    output logic          [LANES_UPD-1:0]                    push_valid,
-    output usk_fop_t      [LANES_UPD-1:0]                    push_op,
-    output logic                                             end_valid,
-    output usk_fop_end_t                                     end_info,
-    output logic          [LANES_UPD-1:0]                    rob_alloc,
-    output usk_limg_run_t [LANES_UPD-1:0]                    rob_entry,
-    input  logic          [    ROB_W-1:0]                    rob_tail,
-    input  logic          [      ROB_W:0]                    rob_free,
-    input  logic                                             done_pop,
-    input  logic          [          1:0]                    link_release,
-    input  logic          [   VALUES-1:0]                    value_release,
-    output logic          [   VALUES-1:0]                    value_alloc
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               list_valid,
+    output logic                                               list_ready,
+    input  usk_fop_t      [   OP_SLOTS-1:0]                    list_ops,
+    input  logic          [   OP_SLOTS-1:0]                    list_mask,
+    input  usk_fop_end_t                                       list_end,
+    input  usk_rob_list_t                                      list_rob,
+    input  logic                                               list_open,
+    input  logic          [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input  logic                                               idle,
+    output logic          [  LANES_UPD-1:0]                    push_valid,
+    output usk_fop_t      [  LANES_UPD-1:0]                    push_op,
+    output logic                                               end_valid,
+    output usk_fop_end_t                                       end_info,
+    output logic          [ROB_ALLOC_W-1:0]                    rob_alloc,
+    output usk_rob_list_t                                      rob_list,
+    output logic                                               open_load,
+    output logic          [            1:0]                    acc_sent,
+    output logic                                               flush_sent,
+    output logic          [    VALUE_W-1:0]                    flush_value,
+    input  logic          [      ROB_W-1:0]                    rob_tail,
+    input  logic          [        ROB_W:0]                    rob_free,
+    input  logic                                               done_pop,
+    input  logic          [            1:0]                    link_release,
+    input  logic          [     VALUES-1:0]                    value_release,
+    output logic          [     VALUES-1:0]                    value_alloc
 );
 
   localparam int unsigned DONE_W = $clog2(DONE_DEPTH + 1);
@@ -68,7 +74,6 @@ module usk_feat_dispatch
   // ===========================================================================
   logic [LANES_UPD-1:0]             is_end;
   logic [LANES_UPD-1:0]             is_close;
-  logic [LANES_UPD-1:0]             needs_rob;
   logic [LANES_UPD-1:0]             needs_value;
   logic [LANES_UPD-1:0]             needs_link;
   logic [LANES_UPD-1:0][BANK_W-1:0] bank;
@@ -85,8 +90,7 @@ module usk_feat_dispatch
     for (int l = 0; l < LANES_UPD; l++) begin
       is_end[l]      = op[l].ctl.kind == OP_END;
       is_close[l]    = op[l].ctl.kind == OP_CLOSE;
-      needs_rob[l]   = op[l].ctl.limg;
-      needs_value[l] = op[l].ctl.kind == OP_LOSER;
+      needs_value[l] = op[l].ctl.kind == OP_LOSER || op[l].ctl.flush;
       needs_link[l]  = LABEL_IMAGE && op_links(op[l].ctl);
       bank[l]        = op[l].ctl.label[BANK_W-1:0];
     end
@@ -106,18 +110,17 @@ module usk_feat_dispatch
 
   always_comb begin
     if (is_end[0]) begin
-      fits[0] = idle && done_room != '0 && (!needs_rob[0] || rob_free != '0);
+      fits[0] = idle && done_room != '0;
     end else begin
       fits[0] = queue_count[bank[0]] < QUEUE_COUNT_W'(QUEUE_DEPTH) &&
-          (!is_close[0] || done_room != '0) && (!needs_rob[0] || rob_free != '0) &&
-          (!needs_value[0] || !value_busy[value_next]) && (!needs_link[0] || link_room != '0);
+          (!is_close[0] || done_room != '0) && (!needs_value[0] || !value_busy[value_next]) &&
+          (!needs_link[0] || link_room != '0);
     end
 
     fits[1] = !is_end[0] && !is_end[1] &&
         (bank[1] == bank[0] ? queue_count[bank[0]] + QUEUE_COUNT_W'(2) <=
          QUEUE_COUNT_W'(QUEUE_DEPTH) : queue_count[bank[1]] < QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
         (!is_close[1] || done_room > DONE_W'(is_close[0])) &&
-        (!needs_rob[1] || rob_free > (ROB_W + 1)'(needs_rob[0])) &&
         (!needs_value[1] || !value_busy[needs_value[0] ? value_second : value_next]) &&
         (!needs_link[1] || link_room > LINK_W'(needs_link[0]));
 
@@ -125,9 +128,14 @@ module usk_feat_dispatch
     go[1] = go[0] && present[1] && fits[1];
   end
 
+  // A transfer takes its label image places as it enters, so its runs keep
+  // their order whichever operation carries them
   assign taken      = (go[0] ? first_onehot : '0) | (go[1] ? second_onehot : '0);
   assign head_done  = head_valid && (head_pending & ~taken) == '0;
-  assign list_ready = !head_valid || head_done;
+  assign list_ready = (!head_valid || head_done) && rob_free >= (ROB_W + 1)'(list_rob.count);
+  assign rob_alloc  = (list_valid && list_ready) ? list_rob.count : '0;
+  assign rob_list   = list_rob;
+  assign open_load  = list_valid && list_ready && list_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,41 +151,42 @@ module usk_feat_dispatch
 
   always_ff @(posedge clk) begin
     if (list_ready && list_valid) begin
-      head_ops <= list_ops;
+      for (int i = 0; i < OP_SLOTS; i++) begin
+        head_ops[i]         <= list_ops[i];
+        head_ops[i].ctl.rob <= list_ops[i].ctl.rob + rob_tail;
+      end
       head_end <= list_end;
     end
   end
 
   // ===========================================================================
-  // Value registers, retirement slots and queue entries
+  // Value registers and queue entries
   // ===========================================================================
   // A loser fills the next value register and the chained operation after
-  // it, in the same transfer, reads the one filled last.
+  // it, in the same transfer, reads the one filled last. A flush takes a
+  // register of its own, which the accumulator fills with the burst's sum.
   always_comb begin
     logic [VALUE_W-1:0] filled;
-    logic [  ROB_W-1:0] slot_index;
-    filled     = value_last;
-    slot_index = rob_tail;
-    push_op    = op;
-    rob_entry  = '0;
+    filled      = value_last;
+    push_op     = op;
+    acc_sent    = '0;
+    flush_sent  = 1'b0;
+    flush_value = '0;
     for (int l = 0; l < LANES_UPD; l++) begin
-      push_op[l].ctl.value_in  = filled;
       push_op[l].ctl.value_out = (l == 1 && needs_value[0]) ? value_second : value_next;
-      push_op[l].ctl.rob       = slot_index;
-      if (needs_value[l]) filled = push_op[l].ctl.value_out;
-      if (needs_rob[l]) slot_index = slot_index + ROB_W'(1);
-      rob_entry[l].frame_end = is_end[l];
-      rob_entry[l].slot      = op[l].ctl.slot;
-      rob_entry[l].row       = op[l].run.row;
-      rob_entry[l].x_start   = is_end[l] ? '0 : op[l].run.x_start;
-      rob_entry[l].x_end     = is_end[l] ? '0 : op[l].run.x_end;
+      push_op[l].ctl.value_in  = op[l].ctl.flush ? push_op[l].ctl.value_out : filled;
+      if (needs_value[l] && !op[l].ctl.flush) filled = push_op[l].ctl.value_out;
+      acc_sent = acc_sent + 2'(go[l] && op[l].ctl.acc);
+      if (go[l] && op[l].ctl.flush) begin
+        flush_sent  = 1'b1;
+        flush_value = push_op[l].ctl.value_out;
+      end
     end
   end
 
   assign push_valid = go & ~is_end;
   assign end_valid  = go[0] && is_end[0];
   assign end_info   = head_end;
-  assign rob_alloc  = go & needs_rob;
 
   always_comb begin
     value_alloc = '0;
@@ -195,8 +204,8 @@ module usk_feat_dispatch
       value_busy <= (value_busy & ~value_release) | value_alloc;
       value_next <= value_next + VALUE_W'(go[0] && needs_value[0]) +
           VALUE_W'(go[1] && needs_value[1]);
-      if (go[1] && needs_value[1]) value_last <= push_op[1].ctl.value_out;
-      else if (go[0] && needs_value[0]) value_last <= push_op[0].ctl.value_out;
+      if (go[1] && needs_value[1] && !op[1].ctl.flush) value_last <= push_op[1].ctl.value_out;
+      else if (go[0] && needs_value[0] && !op[0].ctl.flush) value_last <= push_op[0].ctl.value_out;
     end
   end
 

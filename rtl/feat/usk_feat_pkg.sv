@@ -90,21 +90,35 @@ package usk_feat_pkg;
     OP_WIN   = 3'd1,
     OP_LOSER = 3'd2,
     OP_CLOSE = 3'd3,
-    OP_END   = 3'd4
+    OP_END   = 3'd4,
+    OP_FOLD  = 3'd5
   } usk_fop_e;
 
   // A chained operation takes its delta from the value register that the
   // loser before it fills. An operation with link set sends the remap entry
   // of the loser it takes in, and extra_link also that of the loser before
   // that one (two losers, one winner).
+  //
+  // An operation with acc set belongs to a burst of updates into one hot
+  // winner: a folded loser (OP_FOLD), which reads its loser, or a carrier
+  // add of runs, which reads nothing. Its result goes to the accumulator
+  // instead of a bank, and the flush adds the accumulated sum to the winner
+  // through its own value register. The capture is the burst's first update
+  // of the winner, and its result gives the winner's ID to the burst. An add
+  // with limg_pair carries two runs, which take the label image places rob
+  // and rob + 1.
   typedef struct packed {
     usk_fop_e           kind;
     logic [LABEL_W-1:0] label;
     logic               fresh;
     logic               chain;
+    logic               acc;
+    logic               capture;
+    logic               flush;
     logic               poison;
     logic [SLOT_W-1:0]  slot;
     logic               limg;
+    logic               limg_pair;
     logic               link;
     logic               extra_link;
     logic [VALUE_W-1:0] value_in;
@@ -156,19 +170,56 @@ package usk_feat_pkg;
     usk_remap_t [1:0] entry;
   } usk_link_pair_t;
 
-  // Slots of one transfer, in the order they are applied
-  localparam int unsigned OP_SLOTS = 11;
-  localparam int unsigned SLOT_ADD0 = 0;
-  localparam int unsigned SLOT_LOSER0 = 4;
-  localparam int unsigned SLOT_WIN0 = 5;
-  localparam int unsigned SLOT_LOSER1 = 6;
-  localparam int unsigned SLOT_WIN1 = 7;
-  localparam int unsigned SLOT_CLOSE0 = 8;
-  localparam int unsigned SLOT_END = 10;
+  // Slots of one transfer, in the order they are applied. The carry slot
+  // takes the accumulated runs of a transfer whose merges into the hot
+  // winner cannot carry them.
+  localparam int unsigned OP_SLOTS = 13;
+  localparam int unsigned SLOT_FLUSH = 0;
+  localparam int unsigned SLOT_ADD0 = 1;
+  localparam int unsigned SLOT_CARRY = 5;
+  localparam int unsigned SLOT_LOSER0 = 6;
+  localparam int unsigned SLOT_WIN0 = 7;
+  localparam int unsigned SLOT_LOSER1 = 8;
+  localparam int unsigned SLOT_WIN1 = 9;
+  localparam int unsigned SLOT_CLOSE0 = 10;
+  localparam int unsigned SLOT_END = 12;
 
-  function automatic logic op_writes(input usk_fop_e kind);
-    return kind == OP_ADD || kind == OP_WIN;
+  // Label image runs of one transfer, packed in run order, with the frame
+  // end last. A hot entry takes the ID of the burst's winner.
+  localparam int unsigned ROB_ALLOC = FEAT_ADD_LANES + 1;
+  localparam int unsigned ROB_ALLOC_W = $clog2(ROB_ALLOC + 1);
+
+  typedef struct packed {
+    logic [ROB_ALLOC_W-1:0]        count;
+    logic [ROB_ALLOC-1:0]          hot;
+    usk_limg_run_t [ROB_ALLOC-1:0] entry;
+  } usk_rob_list_t;
+
+  // How one transfer takes part in a burst: a flush of the hot winner ahead
+  // of the transfer, or the burst opened here, and the adds and merges
+  // folded into the accumulator. label is the winner flushed, or else the
+  // burst's winner. join_add joins the add of lane 1 into that of lane 0,
+  // and of lane 3 into lane 2.
+  typedef struct packed {
+    logic                      flush;
+    logic                      open;
+    logic [LABEL_W-1:0]        label;
+    logic [FEAT_ADD_LANES-1:0] fold_add;
+    logic [1:0]                fold_win;
+    logic [FEAT_ADD_LANES-1:0] capture_add;
+    logic [1:0]                capture_win;
+    logic [1:0]                join_add;
+  } usk_burst_plan_t;
+
+  // Accumulating operations in flight, at most every queue entry and lane stage
+  localparam int unsigned ACC_COUNT_W = 8;
+
+  // Only the kind and the accumulator flag matter
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_writes(input usk_fop_ctl_t ctl);
+    return (ctl.kind == OP_ADD || ctl.kind == OP_WIN) && !ctl.acc;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic op_emits(input usk_fop_e kind);
     return kind == OP_CLOSE || kind == OP_END;
@@ -182,6 +233,83 @@ package usk_feat_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic op_links(input usk_fop_ctl_t ctl);
     return ctl.link || ctl.extra_link;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Runs joined for the accumulator
+  // ===========================================================================
+  // A run that takes no part is zero apart from its extremes, and a tally
+  // keeps only q1 and q2, so runs join field by field. The joined runs of one
+  // transfer lie on one row and never overlap, so their sums fit the run
+  // widths.
+  function automatic usk_fop_run_t run_empty();
+    usk_fop_run_t r;
+    r          = '0;
+    r.x_start  = '1;
+    r.gray_min = '1;
+    return r;
+  endfunction
+
+  function automatic usk_fop_run_t run_clean(input usk_fop_run_t run);
+    usk_fop_run_t r;
+    r = run;
+    if (run.area == '0) begin
+      r     = run_empty();
+      r.q1  = run.q1;
+      r.q2  = run.q2;
+      r.pid = run.pid;
+    end
+    return r;
+  endfunction
+
+  function automatic usk_fop_run_t run_part(input usk_fop_run_t run, input logic take);
+    return take ? run : run_empty();
+  endfunction
+
+  // Run sums are added as two 20-bit parts in the same way as record fields.
+  // The forced low bits of the upper sums only set their carry in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  localparam int unsigned WIDE_W = 40;
+  localparam int unsigned WIDE_PART_W = WIDE_W / 2;
+
+  function automatic logic [WIDE_W-1:0] add_wide(input logic [WIDE_W-1:0] a,
+                                                 input logic [WIDE_W-1:0] b);
+    logic [WIDE_PART_W:0] lower;
+    logic [WIDE_PART_W:0] upper0;
+    logic [WIDE_PART_W:0] upper1;
+    lower  = {1'b0, a[WIDE_PART_W-1:0]} + {1'b0, b[WIDE_PART_W-1:0]};
+    upper0 = {a[WIDE_W-1:WIDE_PART_W], 1'b0} + {b[WIDE_W-1:WIDE_PART_W], 1'b0};
+    upper1 = {a[WIDE_W-1:WIDE_PART_W], 1'b1} + {b[WIDE_W-1:WIDE_PART_W], 1'b1};
+    return {
+      lower[WIDE_PART_W] ? upper1[WIDE_PART_W:1] : upper0[WIDE_PART_W:1], lower[WIDE_PART_W-1:0]
+    };
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Joined runs take no ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic usk_fop_run_t run_join(input usk_fop_run_t a, input usk_fop_run_t b);
+    usk_fop_run_t r;
+    r.area     = a.area + b.area;
+    r.row      = a.row | b.row;
+    r.x_start  = (a.x_start < b.x_start) ? a.x_start : b.x_start;
+    r.x_end    = (a.x_end > b.x_end) ? a.x_end : b.x_end;
+    r.gray_sum = RUN_GSUM_W'(add_wide(WIDE_W'(a.gray_sum), WIDE_W'(b.gray_sum)));
+    r.gray_min = (a.gray_min < b.gray_min) ? a.gray_min : b.gray_min;
+    r.gray_max = (a.gray_max > b.gray_max) ? a.gray_max : b.gray_max;
+    r.sum_x    = RUN_SUMX_W'(add_wide(WIDE_W'(a.sum_x), WIDE_W'(b.sum_x)));
+    r.sum_x2   = RUN_SUMX2_W'(add_wide(WIDE_W'(a.sum_x2), WIDE_W'(b.sum_x2)));
+    r.sum_y    = YN_W'(add_wide(WIDE_W'(a.sum_y), WIDE_W'(b.sum_y)));
+    r.sum_y2   = YYN_W'(add_wide(WIDE_W'(a.sum_y2), WIDE_W'(b.sum_y2)));
+    r.sum_xy   = YSX_W'(add_wide(WIDE_W'(a.sum_xy), WIDE_W'(b.sum_xy)));
+    r.q1       = a.q1 + b.q1;
+    r.q2       = a.q2 + b.q2;
+    r.q3       = a.q3 + b.q3;
+    r.qd       = a.qd + b.qd;
+    r.pid      = '0;
+    return r;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -264,9 +392,57 @@ package usk_feat_pkg;
     return o;
   endfunction
 
-  function automatic logic [LOW_W:0] add_low(input logic [LOW_W-1:0] a, input logic [LOW_W-1:0] b);
-    return {1'b0, a} + {1'b0, b};
+  // Record fields are added as two 16-bit parts, the upper part for both
+  // carries out of the lower one. The update stages and the accumulator
+  // close a loop through these adders every cycle, and a plain 32-bit adder
+  // there misses the clock.
+  localparam int unsigned ADD_W = 32;
+  localparam int unsigned PART_W = ADD_W / 2;
+
+  // The forced low bits of the upper sums only set their carry in
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ADD_W:0] add_split(input logic [ADD_W-1:0] a, input logic [ADD_W-1:0] b,
+                                               input logic carry);
+    logic [  PART_W:0] lower;
+    logic [PART_W+1:0] upper0;
+    logic [PART_W+1:0] upper1;
+    lower  = {1'b0, a[PART_W-1:0]} + {1'b0, b[PART_W-1:0]} + (PART_W + 1)'(carry);
+    upper0 = {1'b0, a[ADD_W-1:PART_W], 1'b0} + {1'b0, b[ADD_W-1:PART_W], 1'b0};
+    upper1 = {1'b0, a[ADD_W-1:PART_W], 1'b1} + {1'b0, b[ADD_W-1:PART_W], 1'b1};
+    return {lower[PART_W] ? upper1[PART_W+1:1] : upper0[PART_W+1:1], lower[PART_W-1:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A carry out of the high half wraps, as the sums never reach 64 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [HIGH_W-1:0] add_high(input logic [HIGH_W-1:0] a,
+                                                 input logic [HIGH_W-1:0] b, input logic carry);
+    logic [ADD_W:0] sum;
+    sum = add_split(a, b, carry);
+    return sum[HIGH_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [LOW_W:0] add_low(input logic [LOW_W-1:0] a, input logic [LOW_W-1:0] b);
+    return add_split(a, b, 1'b0);
+  endfunction
+
+  // Counts narrower than the adder
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [F_QUAD_W-1:0] add_quad(input logic [F_QUAD_W-1:0] a,
+                                                   input logic [F_QUAD_W-1:0] b);
+    logic [ADD_W:0] sum;
+    sum = add_split(ADD_W'(a), ADD_W'(b), 1'b0);
+    return sum[F_QUAD_W-1:0];
+  endfunction
+
+  function automatic logic [F_AREA_W-1:0] add_area(input logic [F_AREA_W-1:0] a,
+                                                   input logic [F_AREA_W-1:0] b);
+    logic [ADD_W:0] sum;
+    sum = add_split(ADD_W'(a), ADD_W'(b), 1'b0);
+    return sum[F_AREA_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // First update stage, all but the high halves of the sums. The control word
   // is the old record's, so the delta's goes unread.
@@ -282,7 +458,7 @@ package usk_feat_pkg;
     r = old;
 
     // Counts and extremes
-    r.feat.area = o.area + d.area;
+    r.feat.area = add_area(o.area, d.area);
     r.feat.x_min = (d.x_min < o.x_min) ? d.x_min : o.x_min;
     r.feat.x_max = (d.x_max > o.x_max) ? d.x_max : o.x_max;
     r.feat.y_min = (d.y_min < o.y_min) ? d.y_min : o.y_min;
@@ -293,10 +469,10 @@ package usk_feat_pkg;
     r.feat.xpy_max = (d.xpy_max > o.xpy_max) ? d.xpy_max : o.xpy_max;
     r.feat.xmy_min = (d.xmy_min < o.xmy_min) ? d.xmy_min : o.xmy_min;
     r.feat.xmy_max = (d.xmy_max > o.xmy_max) ? d.xmy_max : o.xmy_max;
-    r.feat.q1 = o.q1 + d.q1;
-    r.feat.q2 = o.q2 + d.q2;
-    r.feat.q3 = o.q3 + d.q3;
-    r.feat.qd = o.qd + d.qd;
+    r.feat.q1 = add_quad(o.q1, d.q1);
+    r.feat.q2 = add_quad(o.q2, d.q2);
+    r.feat.q3 = add_quad(o.q3, d.q3);
+    r.feat.qd = add_quad(o.qd, d.qd);
 
     // Rightmost end on the bottom row
     r.last_end = (d.y_max > o.y_max || (d.y_max == o.y_max && delta.last_end > old.last_end)) ?

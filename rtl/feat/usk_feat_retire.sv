@@ -9,24 +9,33 @@ module usk_feat_retire
     parameter int unsigned DONE_DEPTH = 8,
     parameter int unsigned LINK_DEPTH = 8
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic             [LANES_UPD-1:0]            rob_alloc,
-    input  usk_limg_run_t    [LANES_UPD-1:0]            rob_entry,
-    output logic             [    ROB_W-1:0]            rob_tail,
-    output logic             [      ROB_W:0]            rob_free,
-    input  logic             [LANES_UPD-1:0]            rob_fill,
-    input  logic             [LANES_UPD-1:0][ROB_W-1:0] rob_fill_index,
-    input  logic             [LANES_UPD-1:0][PID_W-1:0] rob_fill_pid,
-    input  logic                                        done_push,
-    input  usk_done_t                                   done_entry,
-    output logic                                        done_pop,
-    input  logic                                        link_push,
-    input  usk_link_pair_t                              link_entry,
-    output logic                                        link_pop,
-    output logic                                        link_pending,
-           usk_done_if.src                              done,
-           usk_limg_if.store                            limg
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic             [ROB_ALLOC_W-1:0]            rob_alloc,
+    // The count comes as rob_alloc, which is zero unless the transfer is taken
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  usk_rob_list_t                                 rob_list,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          rob_open,
+    input  logic                                          hot_valid,
+    input  logic             [      PID_W-1:0]            hot_pid,
+    input  logic                                          capture_valid,
+    input  logic             [      PID_W-1:0]            capture_pid,
+    output logic             [      ROB_W-1:0]            rob_tail,
+    output logic             [        ROB_W:0]            rob_free,
+    input  logic             [  LANES_UPD-1:0]            rob_fill,
+    input  logic             [  LANES_UPD-1:0]            rob_fill_pair,
+    input  logic             [  LANES_UPD-1:0][ROB_W-1:0] rob_fill_index,
+    input  logic             [  LANES_UPD-1:0][PID_W-1:0] rob_fill_pid,
+    input  logic                                          done_push,
+    input  usk_done_t                                     done_entry,
+    output logic                                          done_pop,
+    input  logic                                          link_push,
+    input  usk_link_pair_t                                link_entry,
+    output logic                                          link_pop,
+    output logic                                          link_pending,
+           usk_done_if.src                                done,
+           usk_limg_if.store                              limg
 );
 
   localparam int unsigned DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
@@ -38,9 +47,11 @@ module usk_feat_retire
   // Runs leave in operation order, two a cycle, once their ID is known. A
   // frame end is known when it is placed. The pair offered on the port is
   // held in registers until taken, and the next pair moves into them as it
-  // is taken.
+  // is taken. A run folded into a burst takes the winner's ID, at once if
+  // the burst has it, or else when the burst's capture brings it back.
   usk_limg_run_t [ROB_DEPTH-1:0] rob;
   logic          [ROB_DEPTH-1:0] filled;
+  logic          [ROB_DEPTH-1:0] wait_hot;
   logic          [    ROB_W-1:0] rob_head;
   logic          [      ROB_W:0] rob_used;
   logic          [LANES_UPD-1:0] ready_pair;
@@ -49,16 +60,46 @@ module usk_feat_retire
   logic                          offer_load;
   logic          [      ROB_W:0] allocated;
   logic          [      ROB_W:0] retired;
+  logic                          hot_now;
+  logic          [    PID_W-1:0] hot_now_pid;
 
   always_comb begin
     ready_pair[0] = rob_used != '0 && filled[rob_head];
     ready_pair[1] = ready_pair[0] && rob_used > (ROB_W + 1)'(1) && filled[rob_head+ROB_W'(1)];
   end
 
-  assign offer_load = offer_valid == '0 || limg.run_ready;
-  assign allocated  = (ROB_W + 1)'(rob_alloc[0]) + (ROB_W + 1)'(rob_alloc[1]);
-  assign retired    = offer_load ? (ROB_W + 1)'(ready_pair[0]) + (ROB_W + 1)'(ready_pair[1]) : '0;
-  assign rob_free   = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
+  assign offer_load  = offer_valid == '0 || limg.run_ready;
+  assign allocated   = (ROB_W + 1)'(rob_alloc);
+  assign retired     = offer_load ? (ROB_W + 1)'(ready_pair[0]) + (ROB_W + 1)'(ready_pair[1]) : '0;
+  assign rob_free    = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
+  assign hot_now     = capture_valid || (hot_valid && !rob_open);
+  assign hot_now_pid = capture_valid ? capture_pid : hot_pid;
+
+  logic [ROB_DEPTH-1:0] filled_next;
+  logic [ROB_DEPTH-1:0] wait_hot_next;
+
+  always_comb begin
+    filled_next   = filled;
+    wait_hot_next = wait_hot;
+    if (capture_valid) begin
+      filled_next   = filled | wait_hot;
+      wait_hot_next = '0;
+    end
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (offer_load && ready_pair[l]) filled_next[rob_head+ROB_W'(l)] = 1'b0;
+    end
+    for (int l = 0; l < LANES_UPD; l++) begin
+      if (rob_fill[l]) filled_next[rob_fill_index[l]] = 1'b1;
+      if (rob_fill_pair[l]) filled_next[rob_fill_index[l]+ROB_W'(1)] = 1'b1;
+    end
+    for (int i = 0; i < ROB_ALLOC; i++) begin
+      if (ROB_ALLOC_W'(i) < rob_alloc) begin
+        filled_next[rob_tail+ROB_W'(i)] = rob_list.entry[i].frame_end ||
+            (rob_list.hot[i] && hot_now);
+        wait_hot_next[rob_tail+ROB_W'(i)] = rob_list.hot[i] && !hot_now;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,27 +108,32 @@ module usk_feat_retire
       rob_used    <= '0;
       offer_valid <= '0;
       filled      <= '0;
+      wait_hot    <= '0;
     end else begin
       rob_head <= rob_head + ROB_W'(retired);
       rob_tail <= rob_tail + ROB_W'(allocated);
       rob_used <= rob_used + allocated - retired;
       if (offer_load) offer_valid <= ready_pair;
-      for (int l = 0; l < LANES_UPD; l++) begin
-        if (offer_load && ready_pair[l]) filled[rob_head+ROB_W'(l)] <= 1'b0;
-      end
-      for (int l = 0; l < LANES_UPD; l++) begin
-        if (rob_fill[l]) filled[rob_fill_index[l]] <= 1'b1;
-      end
-      if (rob_alloc[0]) filled[rob_tail] <= rob_entry[0].frame_end;
-      if (rob_alloc[1]) filled[rob_tail+ROB_W'(rob_alloc[0])] <= rob_entry[1].frame_end;
+      filled   <= filled_next;
+      wait_hot <= wait_hot_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rob_alloc[0]) rob[rob_tail] <= rob_entry[0];
-    if (rob_alloc[1]) rob[rob_tail+ROB_W'(rob_alloc[0])] <= rob_entry[1];
+    for (int i = 0; i < ROB_ALLOC; i++) begin
+      if (ROB_ALLOC_W'(i) < rob_alloc) begin
+        rob[rob_tail+ROB_W'(i)]     <= rob_list.entry[i];
+        rob[rob_tail+ROB_W'(i)].pid <= rob_list.hot[i] ? hot_now_pid : '0;
+      end
+    end
     for (int l = 0; l < LANES_UPD; l++) begin
       if (rob_fill[l]) rob[rob_fill_index[l]].pid <= rob_fill_pid[l];
+      if (rob_fill_pair[l]) rob[rob_fill_index[l]+ROB_W'(1)].pid <= rob_fill_pid[l];
+    end
+    if (capture_valid) begin
+      for (int e = 0; e < ROB_DEPTH; e++) begin
+        if (wait_hot[e]) rob[e].pid <= capture_pid;
+      end
     end
   end
 

@@ -15,6 +15,7 @@ module usk_feat_sched
     input  logic     [    BANKS-1:0]                    bank_write_next,
     input  logic     [   VALUES-1:0]                    value_alloc,
     input  logic     [   VALUES-1:0]                    value_filling,
+    input  logic                                        hot_valid_next,
     output logic     [    BANKS-1:0]                    bank_rd_en,
     output logic     [    BANKS-1:0][  BANK_ADDR_W-1:0] bank_rd_addr,
     output logic     [LANES_UPD-1:0]                    issue_valid,
@@ -120,7 +121,9 @@ module usk_feat_sched
   // an arrival. Each is checked against the writes as they will stand then,
   // and the pick of this cycle only chooses among the results. A head is
   // ready when it reads nothing from a bank being written and, if chained,
-  // its loser has reached its last read stage.
+  // its loser has reached its last read stage. A loser folded into a burst
+  // sends its link to the winner's ID, so with a label image it waits until
+  // the burst has that ID.
   logic [VALUES-1:0] value_ready;
   logic [VALUES-1:0] value_ready_next;
   logic [ BANKS-1:0] ready;
@@ -141,9 +144,10 @@ module usk_feat_sched
   // Only the kind, fresh, chain and value fields of the control word matter
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic head_ready(input usk_fop_ctl_t ctl, input usk_match_t found,
-                                      input logic written, input logic [VALUES-1:0] filled);
+                                      input logic written, input logic [VALUES-1:0] filled,
+                                      input logic hot);
     return !(op_uses_old(ctl.kind, ctl.fresh) && found == '0 && written) &&
-        (!ctl.chain || filled[ctl.value_in]);
+        (!ctl.chain || filled[ctl.value_in]) && !(LABEL_IMAGE && ctl.kind == OP_FOLD && !hot);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -159,22 +163,24 @@ module usk_feat_sched
     logic         [QUEUE_COUNT_W-1:0] count_next;
 
     assign next_ctl = entries[b][read_ptr[b]+QUEUE_PTR_W'(1)].ctl;
-    assign head_writes = queue_count[b] != '0 && op_writes(head[b].kind);
+    assign head_writes = queue_count[b] != '0 && op_writes(head[b]);
     assign count_next  = queue_count[b] + QUEUE_COUNT_W'(first_here[b]) +
         QUEUE_COUNT_W'(second_here[b]) - QUEUE_COUNT_W'(pop[b]);
 
     // A head that stays was not issued, so no write of its own turns one cycle old
     always_comb begin
-      stay_match    = older_match(recent[b], head[b].label);
-      next_match    = older_match(recent[b], next_ctl.label);
+      stay_match = older_match(recent[b], head[b].label);
+      next_match = older_match(recent[b], next_ctl.label);
       next_match[1] = head_writes && head[b].label == next_ctl.label;
-      stay_ready    = head_ready(head[b], stay_match, bank_write_next[b], value_ready_next);
-      next_ready    = head_ready(next_ctl, next_match, bank_write_next[b], value_ready_next);
+      stay_ready =
+          head_ready(head[b], stay_match, bank_write_next[b], value_ready_next, hot_valid_next);
+      next_ready =
+          head_ready(next_ctl, next_match, bank_write_next[b], value_ready_next, hot_valid_next);
       for (int l = 0; l < LANES_UPD; l++) begin
         arrival_match[l] = older_match(recent[b], push_op[l].ctl.label);
         arrival_match[l][1] = head_writes && head[b].label == push_op[l].ctl.label;
-        arrival_ready[l] =
-            head_ready(push_op[l].ctl, arrival_match[l], bank_write_next[b], value_ready_next);
+        arrival_ready[l] = head_ready(push_op[l].ctl, arrival_match[l], bank_write_next[b],
+                                      value_ready_next, hot_valid_next);
       end
     end
 
@@ -205,18 +211,21 @@ module usk_feat_sched
   // ===========================================================================
   // Issue of two banks a cycle
   // ===========================================================================
-  // At most one close and one linking operation go per cycle, so each output
+  // At most one close goes per cycle, and at most two links, either those
+  // of one plain merge or one each of two folded losers, so each output
   // queue takes one entry
   logic [ BANKS-1:0] needs_read;
   logic [ BANKS-1:0] closes;
   logic [ BANKS-1:0] links;
+  logic [ BANKS-1:0] plain_links;
   logic [BANK_W-1:0] rotate;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      needs_read[b] = uses_old[b] && !in_flight[b];
-      closes[b]     = head[b].kind == OP_CLOSE;
-      links[b]      = LABEL_IMAGE && op_links(head[b]);
+      needs_read[b]  = uses_old[b] && !in_flight[b];
+      closes[b]      = head[b].kind == OP_CLOSE;
+      links[b]       = LABEL_IMAGE && op_links(head[b]);
+      plain_links[b] = links[b] && head[b].kind != OP_FOLD;
     end
   end
 
@@ -238,18 +247,15 @@ module usk_feat_sched
 
   // The first pick is the first candidate in round-robin order and the second
   // the last one, so both are found at once. The second is taken from the
-  // candidates that do not clash with the first's close or link, for each of
-  // the four kinds the first can be, and chosen when the first is known.
-  logic [BANKS-1:0] from_rotate;
-  logic [BANKS-1:0] first_pick;
-  logic [BANKS-1:0] second_any;
-  logic [BANKS-1:0] second_no_close;
-  logic [BANKS-1:0] second_no_link;
-  logic [BANKS-1:0] second_neither;
-  logic [BANKS-1:0] second_pick;
-  logic             first_found;
-  logic             first_close;
-  logic             first_link;
+  // candidates that do not clash with the first's close or links, for each
+  // of the six kinds the first can be, and chosen when the first is known.
+  logic [BANKS-1:0]                 from_rotate;
+  logic [BANKS-1:0]                 first_pick;
+  logic [      1:0][2:0][BANKS-1:0] second_kind;
+  logic [BANKS-1:0]                 second_pick;
+  logic                             first_found;
+  logic                             first_close;
+  logic [      1:0]                 first_link;
 
   function automatic logic [BANKS-1:0] lowest(input logic [BANKS-1:0] set);
     return set & (~set + BANKS'(1));
@@ -274,26 +280,32 @@ module usk_feat_sched
     return (set & ~upper) != '0 ? highest(set & ~upper) : highest(set);
   endfunction
 
+  // Link kinds of the first: none, a folded loser's single link, or a
+  // plain merge's
   always_comb begin
     logic [BANKS-1:0] upper;
+    logic [BANKS-1:0] allowed;
     for (int b = 0; b < BANKS; b++) from_rotate[b] = BANK_W'(b) >= rotate;
-    upper           = candidate & from_rotate;
-    first_pick      = upper != '0 ? lowest(upper) : lowest(candidate);
-    second_any      = last_in_turn(candidate, from_rotate);
-    second_no_close = last_in_turn(candidate & ~closes, from_rotate);
-    second_no_link  = last_in_turn(candidate & ~links, from_rotate);
-    second_neither  = last_in_turn(candidate & ~closes & ~links, from_rotate);
-    first_found     = candidate != '0;
-    first_close     = (first_pick & closes) != '0;
-    first_link      = (first_pick & links) != '0;
-    case ({
-      first_close, first_link
-    })
-      2'b10:   second_pick = second_no_close;
-      2'b01:   second_pick = second_no_link;
-      2'b11:   second_pick = second_neither;
-      default: second_pick = second_any & ~first_pick;
+    upper      = candidate & from_rotate;
+    first_pick = upper != '0 ? lowest(upper) : lowest(candidate);
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        allowed = candidate & ~(c == 1 ? closes : '0);
+        if (k == 1) allowed = allowed & ~plain_links;
+        if (k == 2) allowed = allowed & ~links;
+        second_kind[c][k] = last_in_turn(allowed, from_rotate);
+      end
+    end
+    first_found   = candidate != '0;
+    first_close   = (first_pick & closes) != '0;
+    first_link[0] = (first_pick & links & ~plain_links) != '0;
+    first_link[1] = (first_pick & plain_links) != '0;
+    case (first_link)
+      2'b01:   second_pick = second_kind[first_close][1];
+      2'b10:   second_pick = second_kind[first_close][2];
+      default: second_pick = second_kind[first_close][0];
     endcase
+    second_pick = second_pick & ~first_pick;
   end
 
   // A bank that issued last cycle keeps its lane, so an update right behind
@@ -350,7 +362,7 @@ module usk_feat_sched
         if (lane_pick[0][b]) lane_last[b] <= 1'b0;
         if (lane_pick[1][b]) lane_last[b] <= 1'b1;
         for (int d = WRITE_DELAY; d > 1; d--) recent[b][d] <= recent[b][d-1];
-        recent[b][1].writes <= pop[b] && op_writes(head[b].kind);
+        recent[b][1].writes <= pop[b] && op_writes(head[b]);
         recent[b][1].label  <= head[b].label;
         recent[b][1].lane   <= lane_pick[1][b];
       end

@@ -36,14 +36,17 @@ module usk_feature_store
   // ===========================================================================
   // Input skid and operation list
   // ===========================================================================
-  logic                        skid_valid;
-  logic                        skid_ready;
-  usk_featop_t                 skid_data;
-  logic                        list_valid;
-  logic                        list_ready;
-  usk_fop_t     [OP_SLOTS-1:0] list_ops;
-  logic         [OP_SLOTS-1:0] list_mask;
-  usk_fop_end_t                list_end;
+  logic                         skid_valid;
+  logic                         skid_ready;
+  usk_featop_t                  skid_data;
+  logic                         list_valid;
+  logic                         list_ready;
+  usk_fop_t      [OP_SLOTS-1:0] list_ops;
+  logic          [OP_SLOTS-1:0] list_mask;
+  usk_fop_end_t                 list_end;
+  usk_rob_list_t                list_rob;
+  logic                         list_open;
+  logic                         burst_done;
 
   usk_skid #(
       .WIDTH($bits(usk_featop_t))
@@ -69,38 +72,48 @@ module usk_feature_store
       .out_ready(list_ready),
       .out_ops  (list_ops),
       .out_mask (list_mask),
-      .out_end  (list_end)
+      .out_end  (list_end),
+      .out_rob  (list_rob),
+      .out_open (list_open),
+      .acc_done (burst_done)
   );
 
   // ===========================================================================
   // Dispatch and bank queues
   // ===========================================================================
-  logic          [    BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count;
-  logic                                             queues_empty;
-  logic                                             idle;
-  logic          [LANES_UPD-1:0]                    push_valid;
-  usk_fop_t      [LANES_UPD-1:0]                    push_op;
-  logic                                             end_valid;
-  usk_fop_end_t                                     end_info;
-  logic          [LANES_UPD-1:0]                    rob_alloc;
-  usk_limg_run_t [LANES_UPD-1:0]                    rob_entry;
-  logic          [    ROB_W-1:0]                    rob_tail;
-  logic          [      ROB_W:0]                    rob_free;
-  logic                                             done_pop;
-  logic          [          1:0]                    link_release;
-  logic          [   VALUES-1:0]                    value_release;
-  logic          [   VALUES-1:0]                    value_alloc;
-  logic          [   VALUES-1:0]                    value_filling;
-  logic          [    BANKS-1:0]                    bank_write;
-  logic          [    BANKS-1:0]                    bank_write_next;
-  logic          [    BANKS-1:0]                    bank_rd_en;
-  logic          [    BANKS-1:0][  BANK_ADDR_W-1:0] bank_rd_addr;
-  logic          [LANES_UPD-1:0]                    issue_valid;
-  logic          [LANES_UPD-1:0]                    issue_read;
-  logic          [LANES_UPD-1:0][       BANK_W-1:0] issue_bank;
-  logic          [LANES_UPD-1:0][  SOURCES_FWD-1:0] issue_select;
-  logic          [LANES_UPD-1:0][      LABEL_W-1:0] issue_label;
-  usk_fop_t      [LANES_UPD-1:0]                    issued_op;
+  logic          [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic                                               queues_empty;
+  logic                                               idle;
+  logic          [  LANES_UPD-1:0]                    push_valid;
+  usk_fop_t      [  LANES_UPD-1:0]                    push_op;
+  logic                                               end_valid;
+  usk_fop_end_t                                       end_info;
+  logic          [ROB_ALLOC_W-1:0]                    rob_alloc;
+  usk_rob_list_t                                      rob_list;
+  logic                                               open_load;
+  logic          [            1:0]                    acc_sent;
+  logic                                               flush_sent;
+  logic          [    VALUE_W-1:0]                    flush_value;
+  logic                                               hot_valid;
+  logic                                               hot_valid_next;
+  logic          [      PID_W-1:0]                    hot_pid;
+  logic          [      ROB_W-1:0]                    rob_tail;
+  logic          [        ROB_W:0]                    rob_free;
+  logic                                               done_pop;
+  logic          [            1:0]                    link_release;
+  logic          [     VALUES-1:0]                    value_release;
+  logic          [     VALUES-1:0]                    value_alloc;
+  logic          [     VALUES-1:0]                    value_filling;
+  logic          [      BANKS-1:0]                    bank_write;
+  logic          [      BANKS-1:0]                    bank_write_next;
+  logic          [      BANKS-1:0]                    bank_rd_en;
+  logic          [      BANKS-1:0][  BANK_ADDR_W-1:0] bank_rd_addr;
+  logic          [  LANES_UPD-1:0]                    issue_valid;
+  logic          [  LANES_UPD-1:0]                    issue_read;
+  logic          [  LANES_UPD-1:0][       BANK_W-1:0] issue_bank;
+  logic          [  LANES_UPD-1:0][  SOURCES_FWD-1:0] issue_select;
+  logic          [  LANES_UPD-1:0][      LABEL_W-1:0] issue_label;
+  usk_fop_t      [  LANES_UPD-1:0]                    issued_op;
 
   usk_feat_dispatch #(
       .DONE_DEPTH(DONE_DEPTH),
@@ -113,6 +126,8 @@ module usk_feature_store
       .list_ops     (list_ops),
       .list_mask    (list_mask),
       .list_end     (list_end),
+      .list_rob     (list_rob),
+      .list_open    (list_open),
       .queue_count  (queue_count),
       .idle         (idle),
       .push_valid   (push_valid),
@@ -120,7 +135,11 @@ module usk_feature_store
       .end_valid    (end_valid),
       .end_info     (end_info),
       .rob_alloc    (rob_alloc),
-      .rob_entry    (rob_entry),
+      .rob_list     (rob_list),
+      .open_load    (open_load),
+      .acc_sent     (acc_sent),
+      .flush_sent   (flush_sent),
+      .flush_value  (flush_value),
       .rob_tail     (rob_tail),
       .rob_free     (rob_free),
       .done_pop     (done_pop),
@@ -139,6 +158,7 @@ module usk_feature_store
       .bank_write_next(bank_write_next),
       .value_alloc    (value_alloc),
       .value_filling  (value_filling),
+      .hot_valid_next (hot_valid_next),
       .bank_rd_en     (bank_rd_en),
       .bank_rd_addr   (bank_rd_addr),
       .issue_valid    (issue_valid),
@@ -261,16 +281,16 @@ module usk_feature_store
     always_comb begin
       taken_from_out = 1'b0;
       for (int j = 0; j < LANES_UPD; j++) begin
-        if (p3_valid[j] && op_writes(p3_ctl[j].kind) && p3_select[j][SRC_OUT+l]) begin
+        if (p3_valid[j] && op_writes(p3_ctl[j]) && p3_select[j][SRC_OUT+l]) begin
           taken_from_out = 1'b1;
         end
       end
     end
 
     assign wr_en[l] = out_valid[l] && op_writes(
-        out_ctl[l].kind
+        out_ctl[l]
     ) && !(mid_valid[l] && op_writes(
-        mid_ctl[l].kind
+        mid_ctl[l]
     ) && mid_forward[l]) && !taken_from_out;
     assign wr_label[l] = out_ctl[l].label;
   end
@@ -298,8 +318,57 @@ module usk_feature_store
       mid_valid == '0 && out_valid == '0;
 
   // ===========================================================================
+  // Burst accumulator
+  // ===========================================================================
+  logic      [LANES_UPD-1:0] acc_valid;
+  logic                      capture_valid;
+  logic      [    PID_W-1:0] capture_pid;
+  logic                      sum_valid;
+  logic      [  VALUE_W-1:0] sum_value;
+  usk_frec_t                 sum_rec;
+  // Busy only matters to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      acc_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    capture_valid = 1'b0;
+    capture_pid   = PID_NONE;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      acc_valid[l] = out_valid[l] && out_ctl[l].acc;
+      if (out_valid[l] && out_ctl[l].capture) begin
+        capture_valid = 1'b1;
+        capture_pid   = out_rec[l].pid;
+      end
+    end
+  end
+
+  usk_feat_acc u_acc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open_load     (open_load),
+      .acc_sent      (acc_sent),
+      .flush_sent    (flush_sent),
+      .flush_value   (flush_value),
+      .lane_valid    (acc_valid),
+      .lane_rec      (out_rec),
+      .capture_valid (capture_valid),
+      .capture_pid   (capture_pid),
+      .sum_valid     (sum_valid),
+      .sum_value     (sum_value),
+      .sum_rec       (sum_rec),
+      .burst_done    (burst_done),
+      .hot_valid     (hot_valid),
+      .hot_valid_next(hot_valid_next),
+      .hot_pid       (hot_pid),
+      .busy          (acc_busy)
+  );
+
+  // ===========================================================================
   // Value registers between a loser and its chained operation
   // ===========================================================================
+  // A plain loser fills its register from its lane, and a burst's sum fills
+  // the flush's register from the accumulator
   always_comb begin
     value_filling = '0;
     value_release = '0;
@@ -309,6 +378,7 @@ module usk_feature_store
       end
       if (p3_valid[l] && p3_ctl[l].chain) value_release[p3_ctl[l].value_in] = 1'b1;
     end
+    if (sum_valid) value_filling[sum_value] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -318,20 +388,25 @@ module usk_feature_store
         value_pid[out_ctl[l].value_out] <= out_loser_pid[l];
       end
     end
+    if (sum_valid) begin
+      value_rec[sum_value] <= sum_rec;
+      value_pid[sum_value] <= PID_NONE;
+    end
   end
 
   // ===========================================================================
   // Results
   // ===========================================================================
-  // At most one close and one linking operation leave the lanes per cycle,
-  // and a frame end is placed only when the lanes are empty.
+  // At most one close and two links leave the lanes per cycle, and a frame
+  // end is placed only when the lanes are empty.
   logic                                      done_push;
   usk_done_t                                 done_entry;
   logic                                      link_push;
-  logic                                      link_cancel;
+  logic           [          1:0]            link_cancel;
   logic                                      link_pop;
   usk_link_pair_t                            link_entry;
   logic           [LANES_UPD-1:0]            rob_fill;
+  logic           [LANES_UPD-1:0]            rob_fill_pair;
   logic           [LANES_UPD-1:0][ROB_W-1:0] rob_fill_index;
   logic           [LANES_UPD-1:0][PID_W-1:0] rob_fill_pid;
   // Waiting links only matter to the retirement stage
@@ -339,14 +414,19 @@ module usk_feature_store
   logic                                      link_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The slot of a done comes from its close, which the labeler tags, so a
+  // record with an uncorrectable word still reaches its own frame's ring
   always_comb begin
-    logic loser_sent;
-    logic extra_sent;
-    done_push   = end_valid;
-    done_entry  = '0;
-    link_push   = 1'b0;
-    link_cancel = 1'b0;
-    link_entry  = '0;
+    logic       loser_sent;
+    logic       extra_sent;
+    logic       folded_sent;
+    logic [1:0] placed;
+    logic [1:0] linking;
+    done_push  = end_valid;
+    done_entry = '0;
+    link_entry = '0;
+    placed     = '0;
+    linking    = '0;
     if (end_valid) begin
       done_entry.frame_end = 1'b1;
       done_entry.slot      = end_info.info.slot;
@@ -355,6 +435,7 @@ module usk_feature_store
     end
     for (int l = 0; l < LANES_UPD; l++) begin
       rob_fill[l]       = out_valid[l] && out_ctl[l].limg;
+      rob_fill_pair[l]  = out_valid[l] && out_ctl[l].limg_pair;
       rob_fill_index[l] = out_ctl[l].rob;
       rob_fill_pid[l]   = out_rec[l].pid;
 
@@ -368,28 +449,47 @@ module usk_feature_store
         done_entry.pid      = out_rec[l].pid;
       end
 
-      // Links of the losers an update took in, to the winner's ID. A loser or
-      // winner without an ID, or a frame without a label image, sends nothing.
-      loser_sent = out_ctl[l].link && slot_limg[out_rec[l].slot] && out_rec[l].pid != PID_NONE &&
-          out_loser_pid[l] != PID_NONE;
+      // Links of the losers an update took in, to the winner's ID. A folded
+      // loser links its own ID to the burst's winner. A loser or winner
+      // without an ID, or a frame without a label image, sends nothing.
+      loser_sent = out_ctl[l].kind != OP_FOLD && out_ctl[l].link && slot_limg[out_rec[l].slot] &&
+          out_rec[l].pid != PID_NONE && out_loser_pid[l] != PID_NONE;
       extra_sent = out_ctl[l].extra_link && slot_limg[out_rec[l].slot] &&
           out_rec[l].pid != PID_NONE && out_extra_pid[l] != PID_NONE;
+      folded_sent = out_ctl[l].kind == OP_FOLD && slot_limg[out_rec[l].slot] &&
+          out_rec[l].pid != PID_NONE && hot_pid != PID_NONE;
       if (LABEL_IMAGE && out_valid[l] && op_links(out_ctl[l])) begin
-        link_push   = loser_sent || extra_sent;
-        link_cancel = !(loser_sent || extra_sent);
-        for (int i = 0; i < 2; i++) begin
-          link_entry.entry[i].slot  = out_rec[l].slot;
-          link_entry.entry[i].kind  = REMAP_ID;
-          link_entry.entry[i].value = out_rec[l].pid;
+        linking = linking + 1'b1;
+        if (loser_sent) begin
+          link_entry.entry[placed[0]] = '{
+              out_rec[l].slot,
+              out_loser_pid[l],
+              REMAP_ID,
+              out_rec[l].pid
+          };
+          placed = placed + 1'b1;
         end
-        link_entry.entry[0].pid = loser_sent ? out_loser_pid[l] : out_extra_pid[l];
-        link_entry.entry[1].pid = out_extra_pid[l];
-        link_entry.valid        = {loser_sent && extra_sent, loser_sent || extra_sent};
+        if (extra_sent) begin
+          link_entry.entry[placed[0]] = '{
+              out_rec[l].slot,
+              out_extra_pid[l],
+              REMAP_ID,
+              out_rec[l].pid
+          };
+          placed = placed + 1'b1;
+        end
+        if (folded_sent) begin
+          link_entry.entry[placed[0]] = '{out_rec[l].slot, out_rec[l].pid, REMAP_ID, hot_pid};
+          placed                      = placed + 1'b1;
+        end
       end
     end
+    link_push        = placed != '0;
+    link_entry.valid = {placed == 2'd2, placed != '0};
+    link_cancel      = linking - 2'(link_push);
   end
 
-  assign link_release = 2'(link_pop) + 2'(link_cancel);
+  assign link_release = 2'(link_pop) + link_cancel;
 
   usk_feat_retire #(
       .DONE_DEPTH(DONE_DEPTH),
@@ -398,10 +498,16 @@ module usk_feature_store
       .clk           (clk),
       .rst_n         (rst_n),
       .rob_alloc     (rob_alloc),
-      .rob_entry     (rob_entry),
+      .rob_list      (rob_list),
+      .rob_open      (open_load),
+      .hot_valid     (hot_valid),
+      .hot_pid       (hot_pid),
+      .capture_valid (capture_valid),
+      .capture_pid   (capture_pid),
       .rob_tail      (rob_tail),
       .rob_free      (rob_free),
       .rob_fill      (rob_fill),
+      .rob_fill_pair (rob_fill_pair),
       .rob_fill_index(rob_fill_index),
       .rob_fill_pid  (rob_fill_pid),
       .done_push     (done_push),

@@ -1024,13 +1024,18 @@ module tb_feat;
   // ===========================================================================
   // Error injection
   // ===========================================================================
-  task automatic arm_inject(input bit double_bit);
+  // Bits of one codeword at random, or the two given
+  task automatic arm_inject(input bit double_bit, input int given_a = -1, input int given_b = -1);
     int word;
     int bit_a;
     int bit_b;
     word  = $urandom % 11;
     bit_a = word * 72 + $urandom % 72;
     do bit_b = word * 72 + $urandom % 72; while (bit_b == bit_a);
+    if (given_a >= 0) begin
+      bit_a = given_a;
+      bit_b = given_b;
+    end
     @(posedge clk);
     inject.arm        <= 1'b1;
     inject.mem        <= MEM_FEAT;
@@ -1117,11 +1122,21 @@ module tb_feat;
     send(t);
   endtask
 
+  // Codeword bits of the record's ID and slot, which sit above its features,
+  // bottom end and poison flag. Data bits come first in each 72-bit codeword.
+  function automatic int code_bit(input int record_bit);
+    return (record_bit / 64) * 72 + record_bit % 64;
+  endfunction
+
+  localparam int PID_BIT = $bits(usk_feat_t) + COL_W + 1;
+  localparam int SLOT_BIT = PID_BIT + PID_W;
+
   // With the pipeline idle, the next read belongs to the first operation sent
   task automatic directed_inject(input int slot, input int width);
     usk_featop_t   t;
     usk_run_feat_t run;
     int            label;
+    int            ecc_before;
     for (int kind = 0; kind < 6; kind++) begin
       open_slot(slot, width, 8, 1'b0);
       slot_if.info[slot].ctx.label_image   = 1'b1;
@@ -1134,7 +1149,13 @@ module tb_feat;
       for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
       while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
       wait_drained(2000);
-      arm_inject(kind >= 3);
+      // A double error in a close's read lands on the record's slot, and in
+      // an add's or a merge's read on its ID
+      case (kind)
+        3:       arm_inject(1'b1, code_bit(SLOT_BIT), code_bit(SLOT_BIT + 1));
+        4, 5:    arm_inject(1'b1, code_bit(PID_BIT), code_bit(PID_BIT + 5));
+        default: arm_inject(kind >= 3);
+      endcase
       label = pick_live();
       t     = '0;
       case (kind % 3)
@@ -1151,6 +1172,10 @@ module tb_feat;
           expect_close(label, slot);
         end
         1: begin
+          // An add to the hot winner of a burst reads nothing, so the
+          // injection would meet a later read
+          while (u_store.u_delta.u_burst.hot && label == int'(u_store.u_delta.u_burst.hot_label))
+          label = pick_live();
           t.add_valid[0] = 1'b1;
           run            = '0;
           run.label      = LABEL_W'(label);
@@ -1181,7 +1206,11 @@ module tb_feat;
           pool.push_back(label);
         end
       endcase
+      // A flush ahead of the operation can let later reads overtake it, so
+      // the rest of the frame waits until the injection has been read
+      ecc_before = corr_seen + uncorr_seen;
       send(t);
+      while (corr_seen + uncorr_seen == ecc_before) @(posedge clk);
       p_close = 20;
       do send(make_transfer(slot, width, 7, 1'b1, 8)); while (live.size() > 0);
       wait_drained(4000);
@@ -1235,15 +1264,28 @@ module tb_feat;
              rate_last - rate_first + 1, rate);
   endtask
 
-  // Merges of distinct losers into one sink, as under a bar joining a comb.
-  // Only reported, because the labeler sets how many arrive per transfer.
+  // Merges of distinct losers into one sink, as under a bar joining a comb,
+  // with two runs of the sink beside each pair of merges when runs is set.
+  // The merges must keep pace with the transfers, as the flatten hands the
+  // store two merges a cycle.
   task automatic merge_row(input string name, input int sink, input int losers[$],
-                           input int per_transfer);
+                           input int per_transfer, input int slot, input int runs_row);
     usk_featop_t t;
     longint      start;
+    real         rate;
     start = cycle;
     for (int k = 0; k < losers.size(); k += per_transfer) begin
       t = '0;
+      if (runs_row >= 0) begin
+        for (int i = 0; i < 2; i++) begin
+          usk_run_feat_t a;
+          a              = fixed_run(sink, slot, runs_row, 2 * (k + i), 2 * (k + i));
+          a.fresh        = 1'b0;
+          t.add_valid[i] = 1'b1;
+          t.add[i]       = a;
+          ref_add(sink, a);
+        end
+      end
       for (int i = 0; i < per_transfer && k + i < losers.size(); i++) begin
         t.merge_valid[i]  = 1'b1;
         t.merge[i].winner = LABEL_W'(sink);
@@ -1253,8 +1295,13 @@ module tb_feat;
       send(t);
     end
     while (send_queue.size() > 0 || featop_if.valid) @(posedge clk);
+    rate = real'(losers.size()) / real'(cycle - start);
     $display("rate %s: %0d merges accepted in %0d cycles, %0.3f per cycle", name, losers.size(),
-             cycle - start, real'(losers.size()) / real'(cycle - start));
+             cycle - start, rate);
+    if (rate < 0.95 * per_transfer) begin
+      $error("%s: %0.3f merges per cycle, below %0.2f", name, rate, 0.95 * per_transfer);
+      errors++;
+    end
   endtask
 
   task automatic rate_phase(input int slot);
@@ -1285,10 +1332,12 @@ module tb_feat;
 
     rate_row("comb first row", slot, labels, 0, 1'b1, 1'b0);
     rate_row("comb row", slot, labels, 1, 1'b0, 1'b0);
-    half = labels[1:2047];
-    merge_row("bar, one merge per transfer", labels[0], half, 1);
+    half = labels[1:1023];
+    merge_row("bar, one merge per transfer", labels[0], half, 1, slot, -1);
+    half = labels[1024:2047];
+    merge_row("bar, two merges per transfer", labels[0], half, 2, slot, -1);
     half = labels[2048:4095];
-    merge_row("bar, two merges per transfer", labels[0], half, 2);
+    merge_row("bar under runs, two merges per transfer", labels[0], half, 2, slot, 2);
     labels = labels[0:0];
     rate_row("dust row", slot, dust, 2, 1'b1, 1'b0);
     rate_row("dust tallies", slot, dust, 3, 1'b0, 1'b1);
@@ -1312,6 +1361,116 @@ module tb_feat;
     t.frame_end.last_row = ROW_W'(3);
     expect_end(slot, t.frame_end);
     send(t);
+  endtask
+
+  // ===========================================================================
+  // Writes merged before the RAM
+  // ===========================================================================
+  // Label X and labels Y of X's bank alternate, so X issues every other cycle
+  // and takes its record from the output stage. A write that the next update
+  // of X takes over must not reach the bank, or the RAM port is busy with
+  // writes that are overwritten.
+  // Bursts opened and flushed
+  int bursts_opened = 0;
+  int bursts_flushed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_store.u_delta.stage_move[4] && u_store.u_delta.u_burst.open) bursts_opened++;
+    if (rst_n && u_store.u_delta.stage_move[4] && u_store.u_delta.u_burst.flush) bursts_flushed++;
+  end
+
+  longint tracked_writes = 0;
+  int     tracked_label = -1;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (rst_n && u_store.wr_en[l] && int'(u_store.wr_label[l]) == tracked_label) tracked_writes++;
+    end
+  end
+
+  task automatic merged_writes_phase(input int slot, input int count);
+    usk_featop_t   t;
+    usk_run_feat_t a;
+    int            others[$];
+    int            x;
+    open_slot(slot, 64, 4, 1'b0);
+    slot_if.info[slot].ctx.area_min      = '0;
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+    x                                    = pool.pop_front();
+    while (others.size() < count) begin
+      int label;
+      label = (x + 8 * (others.size() + 1)) % LABELS;
+      foreach (pool[i]) if (pool[i] == label) label = -1;
+      if (label <= 0 || model.exists(label)) begin
+        x = pool.pop_front();
+        others.delete();
+        continue;
+      end
+      others.push_back(label);
+    end
+
+    // Fresh records first, then the alternating updates
+    for (int k = 0; k <= count; k += 2) begin
+      t = '0;
+      for (int i = 0; i < 2 && k + i <= count; i++) begin
+        a              = fixed_run(k + i == 0 ? x : others[k+i-1], slot, 0, 2 * i, 2 * i);
+        t.add_valid[i] = 1'b1;
+        t.add[i]       = a;
+        ref_add(int'(a.label), a);
+      end
+      send(t);
+    end
+    wait_drained(2000);
+    tracked_label  = x;
+    tracked_writes = 0;
+    for (int k = 0; k < count; k++) begin
+      t              = '0;
+      a              = fixed_run(others[k], slot, 1, 2, 4);
+      a.fresh        = 1'b0;
+      t.add_valid[0] = 1'b1;
+      t.add[0]       = a;
+      ref_add(others[k], a);
+      a              = fixed_run(x, slot, 1, 6, 6);
+      a.fresh        = 1'b0;
+      t.add_valid[1] = 1'b1;
+      t.add[1]       = a;
+      ref_add(x, a);
+      send(t);
+    end
+    while (send_queue.size() > 0 || featop_if.valid || !u_store.idle) @(posedge clk);
+    repeat (10) @(posedge clk);
+    $display("merged writes: label %0d written %0d times for %0d updates", x, tracked_writes,
+             count);
+    // Y's own writes hold some of Y's reads back, and X waits behind them, so
+    // about half of X's updates follow a gap and write. Without the merge
+    // every one of them writes.
+    if (tracked_writes > count * 3 / 4) begin
+      $error("label %0d written %0d times in %0d back-to-back updates", x, tracked_writes, count);
+      errors++;
+    end
+    tracked_label = -1;
+
+    // Every label closes, then the frame ends
+    others.push_back(x);
+    for (int k = 0; k < others.size(); k += 2) begin
+      t = '0;
+      for (int i = 0; i < 2 && k + i < others.size(); i++) begin
+        t.close_valid[i] = 1'b1;
+        t.close[i].label = LABEL_W'(others[k+i]);
+        t.close[i].slot  = SLOT_W'(slot);
+        expect_close(others[k+i], slot);
+      end
+      send(t);
+    end
+    t                    = '0;
+    t.frame_end_valid    = 1'b1;
+    t.frame_end.slot     = SLOT_W'(slot);
+    t.frame_end.last_row = ROW_W'(3);
+    expect_end(slot, t.frame_end);
+    send(t);
+    foreach (others[i]) if (others[i] != x) pool.push_back(others[i]);
+    pool.push_back(x);
   endtask
 
   // ===========================================================================
@@ -1581,6 +1740,18 @@ module tb_feat;
     free_ready_pct = 80;
     limg_ready_pct = 70;
 
+    // Back-to-back updates of one label leave one write
+    $display("phase: merged writes");
+    p_gap          = 0;
+    rec_ready_pct  = 100;
+    free_ready_pct = 100;
+    merged_writes_phase(slot_next, 64);
+    slot_next = (slot_next + 1) % SLOTS;
+    wait_drained(20000);
+    p_gap          = 20;
+    rec_ready_pct  = 70;
+    free_ready_pct = 80;
+
     $display("phase: cut point");
     directed_cut(slot_next);
     slot_next = (slot_next + 1) % SLOTS;
@@ -1664,6 +1835,11 @@ module tb_feat;
     end
     if (LABEL_IMAGE && (runs_seen == 0 || links_seen == 0 || limg_dones_seen == 0)) begin
       $error("label image events never seen");
+      errors++;
+    end
+    $display("bursts: %0d opened, %0d flushed", bursts_opened, bursts_flushed);
+    if (bursts_opened == 0 || bursts_flushed == 0) begin
+      $error("no burst was opened and flushed");
       errors++;
     end
     $display("cycles with the record queue full: %0d", queue_full_cycles);
