@@ -124,32 +124,39 @@ module tb_label;
       if (ecc_uncorr) uncorrected++;
       if (u_table.pending_first && u_table.pending_second && (|u_table.read_live)) both_lost++;
       if (inject_mode == 3) begin
-        // Two arm edges, two cycles apart, then wait for both to be taken
+        // Both codewords of one read fail. The register arms one memory at a
+        // time and a rewrite cancels the first choice, so both pending flags
+        // are forced until a live read takes them.
         int pair_bit;
         pair_bit = $urandom_range(inject_width[0] - 1);
         inject_step <= inject_step + 1;
         case (inject_step)
           0:
           if ((frames_ended < frames_sent) && inject_wait > 40) begin
-            inject.arm <= 1'b1;
+            inject.arm <= 1'b0;
             inject.mem <= MEM_EQUIV;
             inject.double_bit <= 1'b1;
             inject.bit_a <= 10'(pair_bit);
             inject.bit_b <= 10'((pair_bit + 1 + $urandom_range(
                 inject_width[0] - 2
             )) % inject_width[0]);
-            injections++;
           end else begin
             inject_step <= 0;
             inject_wait <= inject_wait + 1;
           end
-          1: inject.arm <= 1'b0;
-          2: begin
-            inject.arm <= 1'b1;
-            inject.mem <= MEM_PARENT;
-            injections++;
+          1: begin
+            force u_table.pending_first = 1'b1;
+            force u_table.pending_second = 1'b1;
+            injections += 2;
           end
-          3: inject.arm <= 1'b0;
+          2: begin
+            if (|u_table.read_live) begin
+              release u_table.pending_first;
+              release u_table.pending_second;
+            end else begin
+              inject_step <= inject_step;
+            end
+          end
           default: begin
             if (!u_table.pending_first && !u_table.pending_second) begin
               inject_step <= 0;
