@@ -58,12 +58,13 @@ module usk_label_ops
   // ===========================================================================
   // Finished pieces are registered before they join the other operations,
   // which keeps the merge decision away from the queue
-  usk_lab_piece_t [LAB_LANES-1:0] piece;
-  logic           [    ROW_W-1:0] piece_row;
-  logic           [   SLOT_W-1:0] piece_slot;
-  logic           [LAB_LANES-1:0] piece_add;
+  usk_lab_piece_t [LAB_LANES-1:0]          piece;
+  logic           [    ROW_W-1:0]          piece_row;
+  logic           [   SLOT_W-1:0]          piece_slot;
+  logic           [LAB_LANES-1:0]          piece_add;
 
-  logic           [LAB_LANES-1:0] piece_valid;
+  logic           [LAB_LANES-1:0]          piece_valid;
+  logic           [LAB_LANES-1:0][COL_W:0] piece_width;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,6 +78,10 @@ module usk_label_ops
     piece      <= piece_in;
     piece_row  <= cur_row;
     piece_slot <= cur_slot;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      piece_width[lane] <= (COL_W + 1)'(piece_in[lane].piece.x_end) -
+          (COL_W + 1)'(piece_in[lane].piece.x_start) + (COL_W + 1)'(1);
+    end
   end
 
   always_comb begin
@@ -110,8 +115,7 @@ module usk_label_ops
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       if (piece_valid[lane] && (piece[lane].label == NO_LABEL)) begin
         any_exhausted = 1'b1;
-        lost_area = lost_area + AREA_W'(piece[lane].piece.x_end) -
-            AREA_W'(piece[lane].piece.x_start) + AREA_W'(1);
+        lost_area     = lost_area + AREA_W'(piece_width[lane]);
       end
     end
   end
