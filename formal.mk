@@ -23,9 +23,10 @@ $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby cover
 
-# Proofs that the two surviving mutants are equivalent to the design
+# Proofs that the surviving mutants are equivalent to the design
 .PHONY: formal-mutants
 formal-mutants:
 	@mkdir -p $(FORMAL_DIR)/mutants
 	formal/mutant_proof.sh M004 $(FORMAL_DIR)/mutants
 	formal/mutant_proof.sh M012 $(FORMAL_DIR)/mutants
+	formal/mutant_proof.sh M033 $(FORMAL_DIR)/mutants

@@ -211,6 +211,21 @@ module tb_core;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
   endfunction
 
+  // The merge log takes no merge between a reset and the first log swap,
+  // because the first row swept after a reset has no upper runs
+  logic logs_swapped;
+
+  always @(posedge clk) begin
+    if (!rst_n) logs_swapped <= 1'b0;
+    else if (u_table.u_flatten.swap) logs_swapped <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !logs_swapped && (u_table.u_flatten.append_valid != '0)) begin
+      fail("merge logged before the first log swap after reset");
+    end
+  end
+
   // ===========================================================================
   // Run stream driver
   // ===========================================================================
