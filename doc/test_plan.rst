@@ -75,11 +75,26 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
      - ``regs*``
    * - Throughput and latency
      - Comb, checkerboard, spiral, two-sided comb, staircase, stripes and
-       dust at width 8,192
-     - ``top_throughput``, ``top_stages_throughput``, ``core_tp_*``
+       dust at width 8,192, with the latency of every record counted from
+       the cycle its last pixel enters the run encoder and held to the bound
+       on each pattern whose records fit the bus. A staircase whose row of
+       4,095 chained merges is followed by stems that look up the whole
+       chain, or by one pixel that looks up its oldest label and then stripes
+       of their own, with zero input stalls (review R8 and F5)
+     - ``top_throughput``, ``top_default_throughput``,
+       ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
+       ``core_tp_*``
    * - Error injection
-     - Single and double bits into every protected memory
-     - ``label_inject*``, ``feat``, ``top_inject``
+     - Single and double bits into each of the six memories, armed between
+       frames and in mid-frame, on frames whose merged labels are looked up
+       on later rows: ARM clearing, ECC_CORR and ECC_UNCORR, the frame-end
+       counts and the ECC_DOUBLE entry, with every record exact except the
+       one record that a feature-store or rightmost-run error may poison
+       (review R13 and R14), and an armed injection replaced by a second
+       write
+     - ``label_inject*``, ``feat``, ``top_inject`` (memories 0 to 2),
+       ``top_inject_feat``, ``top_inject_free``, ``top_inject_watch``,
+       ``top_default_inject``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with
@@ -104,13 +119,30 @@ the record writes. The other points are sampled by the scoreboard after a
 frame's records and frame-end record have matched the reference model, so a
 case counts only once the design has handled it. Image shapes are found on
 the model's labeler input, with labels ranked in raster order of their first
-run as the labeler ranks them.
+run as the labeler ranks them. Frames are put in processing order by their
+frame-end records on the bus, because a short frame can wait whole in its
+camera's input buffer. A frame is back to back with the one processed before
+it when its first beat was taken before that frame's frame-end record was
+written.
 
-``make coverage`` runs every test under Verilator, lists each cover point with
-its hit count over the passing tests, and fails when one is never hit. A
-covergroup bin is reported as ``group.coverpoint.bin`` and a cover property
-by its label. The table below gives each cover point, its case and the tests
-that hit it.
+Two tests aim at single cycles. ``top_reset_burst`` asserts ``rst_n`` right
+after beat 1, 2 or 3 of a record burst while cameras stream, offers an APB
+access and a stream beat in the first cycle after reset, and then runs
+normal frames on every camera. ``top_w1c`` measures the cycles from a stray
+write response, or from the release of a frame's held write responses, to the
+rise of ``irq_err`` or ``irq_cam``, and from the first access cycle of a W1C
+write to the fall of the pin. It then places that access cycle so that the
+write takes effect one cycle before, in and after the cycle ERR_IRQ.ENTRY or
+CAM_IRQ.FRAME is set. The bit must read set in the first two trials and
+clear in the third, and the pin must stay high through the collision.
+
+``make coverage`` runs the tests under Verilator, lists each cover point with
+its hit count over the passing tests and the first tests that hit it, and
+fails when one is never hit. The top-level tests of the builds ``stages``
+and ``stats`` and the ``top_twins_*`` tests are left out unless
+``COVERAGE_SKIP`` is cleared. A covergroup bin is reported as
+``group.coverpoint.bin`` and a cover property by its label. The table below
+gives each cover point, its case and tests that hit it.
 
 .. list-table::
    :header-rows: 1
@@ -122,92 +154,95 @@ that hit it.
    * - ``cg_shape.cp_shape.deep_merge``
      - A run joins two labels that both started at least eight rows above it
        (U shape whose arms merge many rows down)
-     - ``top_corners``
+     - ``top_corners``, ``top_random``, ``top_default_corners``
    * - ``cg_shape.cp_shape.both_sides``
-     - A run meets a label with lower-ranked labels on both its left and its
-       right
-     - ``top_corners``
+     - A run meets a label with lower-ranked labels both left and right of it
+     - ``top_corners``, ``top_contexts``, ``top_default_corners``
    * - ``cg_shape.cp_shape.diagonal_chain``
      - One-pixel runs on four rows or more, each meeting the one above only
        at a corner
-     - ``top_corners``
+     - ``top_corners``, ``top_smoke``, ``top_random``
    * - ``cg_shape.cp_shape.wide_merge``
      - One run joins 16 labels or more (comb bar)
-     - ``top_corners``, ``top_throughput``
+     - ``top_corners``, ``top_throughput``, ``top_random``
    * - ``cg_frame.cp_kind.one_hole``, ``cg_frame.cp_kind.two_holes``
      - Records with Euler number 0 and below 0 (rings with holes)
-     - ``top_corners``
+     - ``top_corners``, ``top_contexts``, ``top_ring``
    * - ``cg_switch.cp_kind.camera_narrower``,
-       ``cg_switch.cp_kind.camera_wider``,
-       ``cg_switch.cp_kind.camera_same_width``
-     - Back-to-back frames of two cameras, the second narrower, wider or as
-       wide (review R2 and F3)
-     - ``top_contexts``, ``top_stages_switch``
+       ``cg_switch.cp_kind.camera_wider``
+     - Back-to-back frames of two cameras with different sets, the second
+       narrower or wider (review R2 and F3)
+     - ``top_contexts``, ``top_corners``, ``top_default_switch``
+   * - ``cg_switch.cp_kind.camera_same_width``
+     - Back-to-back frames of two cameras of the same width
+     - ``top_contexts``, ``top_faults``, ``top_random``
    * - ``cg_switch.cp_kind.set``
      - Back-to-back frames of one camera with different sets
-     - ``top_contexts``
+     - ``top_default_contexts``, ``top_default_switch``,
+       ``top_limg_switch_all``
    * - ``cg_in_flight.cp_kind.set_rewrite``, ``cg_in_flight.cp_kind.select``
-     - Another set of the camera written, or CAM_SELECT written, while a
-       frame of that camera streams (review R15)
-     - ``top_contexts``
+     - Another set of the camera written, or CAM_SELECT written, between a
+       frame's first beat and its frame-end record (review R15)
+     - ``top_contexts``, ``top_corners``, ``top_random``
    * - ``cg_frame.cp_kind.then_idle``
      - A frame completes with no beat on any camera after its last one
        (review R1)
-     - ``top_idle``
+     - ``top_idle``, ``top_smoke``, ``top_default_idle``
    * - ``cg_frame.cp_kind.one_row_behind_waiting``
-     - One-row frames of three other cameras between two frames of one camera
-       (review S2)
-     - ``top_contexts``
+     - One-row frames of three other cameras processed between two frames of
+       one camera, the second already waiting (review S2)
+     - ``top_contexts``, ``top_default_contexts``
    * - ``cg_frame.cp_kind.hist_back_to_back``
      - A frame with histogram records right behind another frame (review R5)
-     - ``top_stats_hist``
+     - ``top_default_contexts``, ``top_default_corners``, ``top_limg_f2``
    * - ``cg_frame.cp_kind.many_records``, ``cg_frame.cp_kind.max_width``
      - A frame with 1,024 records or more, and a frame 8,192 pixels wide
        (review R7, R10 and S5)
-     - ``top_throughput``
+     - ``top_throughput``, ``top_default_throughput``, ``top_limg_full``
    * - ``cg_frame.cp_kind.cut_far_short``,
        ``cg_frame.cp_kind.cut_far_timeout``
-     - A blob flagged incomplete that ends on the row above a short line or
-       a timeout, right of the cut column (review S1 and F6)
-     - ``top_faults``, ``top_stages_cuts``
+     - A blob flagged incomplete that ends on the row above a short line or a
+       timeout, right of the cut column (review S1 and F6)
+     - ``top_faults``, ``top_default_faults``, ``top_default_cuts``
    * - ``cg_frame.cp_kind.after_drop``
      - A published frame whose frame-end record reports a dropped frame
        before it (review F4)
-     - ``top_ring``
+     - ``top_ring``, ``top_limg_drop``, ``top_limg_slverr``
    * - ``cg_frame.cp_kind.limg_on``, ``cg_frame.cp_kind.limg_off``
      - Frames with the label image on and off
-     - ``top_default_*``, ``top_limg_*``, every top-level test
+     - ``top_default_*`` and ``top_limg_*`` (on), the minimal-build tests
+       (off)
    * - ``cg_error_log.cp_code.short_line``, ``long_line``, ``no_sof``,
        ``early_sof``, ``extra_line``, ``timeout``
-     - Each frame-integrity fault read from the error log
-     - ``top_faults``
+     - Each frame-integrity fault, read from the error log
+     - ``top_faults``, ``top_default_faults``
    * - ``cg_error_log.cp_code.lost_entries``
      - ERRLOG_COUNT read with lost entries
-     - ``top_faults``
+     - ``top_faults``, ``top_default_faults``
    * - ``cg_error_log.cp_code.ring_full``, ``slverr``, ``decerr``,
        ``stray_resp``, ``restart_drop``
-     - Ring and bus errors read from the error log
-     - ``top_ring``
+     - Ring and bus errors, read from the error log
+     - ``top_ring``, ``top_default_ring``
    * - ``cg_ring.cp_kind.full_mid_frame``
      - A ring slot written for a frame that was then dropped for a full ring,
        and written again before the head passed it
-     - ``top_ring``
+     - ``top_ring``, ``top_default_ring``, ``top_limg_drop``
    * - ``cg_ring.cp_kind.bus_error_mid_frame``
      - The same for a frame halted by an error response
-     - ``top_ring``
+     - ``top_ring``, ``top_default_ring``
    * - ``cg_ring.cp_kind.slverr_restart``, ``cg_ring.cp_kind.decerr_restart``
      - SLVERR or DECERR on a ring, CAM_CTRL.RESTART, then a published frame
        (review R12)
-     - ``top_ring``
+     - ``top_ring``, ``top_default_ring``
    * - ``c_reset_mid_stream``, ``c_reset_mid_burst``, ``c_reset_writes_open``
      - ``rst_n`` falls while a camera offers a beat, inside a write burst, and
        with writes waiting for their response (review R12)
-     - ``top_reset``
+     - ``top_reset``, ``top_reset_burst``, ``top_default_reset_burst``
    * - ``c_apb_first_cycle``, ``c_stream_first_cycle``
      - An APB setup phase and a stream beat in the first cycle after reset
-     - ``top_reset``
+     - ``top_reset``, ``top_reset_burst``, ``top_default_reset_burst``
    * - ``c_w1c_err_collision``, ``c_w1c_cam_collision``
-     - A W1C write clearing every enabled bit of ERR_IRQ or CAM_IRQ while
-       hardware sets a bit, seen as the interrupt staying high through the
-       write and the cycle after it
-     - none yet
+     - A W1C write that clears every enabled bit of ERR_IRQ or CAM_IRQ takes
+       effect in the cycle hardware sets a bit, seen as the interrupt high
+       in the write's first access cycle and the next
+     - ``top_w1c``, ``top_default_w1c``

@@ -3,33 +3,38 @@
 // =============================================================================
 
 module usk_tb_cover (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] s_axis_tvalid,
-    input logic [ 3:0] s_axis_tready,
-    input logic [15:0] paddr,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [31:0] pwdata,
-    input logic [31:0] prdata,
-    input logic        pready,
-    input logic [ 3:0] m_axi_awid,
-    input logic [39:0] m_axi_awaddr,
-    input logic        m_axi_awvalid,
-    input logic        m_axi_awready,
-    input logic        m_axi_wlast,
-    input logic        m_axi_wvalid,
-    input logic        m_axi_wready,
-    input logic [ 3:0] m_axi_bid,
-    input logic [ 1:0] m_axi_bresp,
-    input logic        m_axi_bvalid,
-    input logic        m_axi_bready,
-    input logic [ 3:0] irq_cam,
-    input logic        irq_err
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] s_axis_tvalid,
+    input logic [  3:0] s_axis_tready,
+    input logic [ 15:0] paddr,
+    input logic         psel,
+    input logic         penable,
+    input logic         pwrite,
+    input logic [ 31:0] pwdata,
+    input logic [  3:0] pstrb,
+    input logic [ 31:0] prdata,
+    input logic         pready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [  3:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  3:0] irq_cam,
+    input logic         irq_err
 );
   import usk_ref_pkg::*;
   import usk_tb_pkg::*;
+
+  // Monitors keep their bookkeeping in blocking variables
+  // verilator lint_off BLKSEQ
 
   // ===========================================================================
   // Settings
@@ -38,9 +43,9 @@ module usk_tb_cover (
   localparam int DIAGONAL_ROWS = 4;
   localparam int WIDE_MERGE_LABELS = 16;
   localparam int MANY_RECORDS = 1024;
-  localparam int BACK_TO_BACK_SLACK = 100;
-  localparam int HISTORY = 64;
+  localparam int ORDER_WINDOW = 16;
   localparam int WRITE_HISTORY = 4096;
+  localparam int END_HISTORY = 4096;
 
   localparam logic [15:0] REG_ERR_IRQ = 16'h010;
   localparam logic [15:0] REG_ERR_IRQ_EN = 16'h014;
@@ -185,18 +190,25 @@ module usk_tb_cover (
   logic                   apb_done;
   logic                   apb_write;
   logic                   apb_read;
+  logic                   apb_setup_last;
+  logic                   apb_write_first;
   logic            [ 1:0] cam_index;
   logic            [15:0] cam_offset;
   logic                   cam_region;
 
-  assign apb_done   = psel && penable && pready;
-  assign apb_write  = apb_done && pwrite;
-  assign apb_read   = apb_done && !pwrite;
-  assign cam_region = paddr >= CAM_BASE && paddr < CAM_BASE + 4 * CAM_STRIDE;
-  assign cam_index  = 2'((paddr - CAM_BASE) / CAM_STRIDE);
-  assign cam_offset = (paddr - CAM_BASE) % CAM_STRIDE;
+  // A write with partial strobes is ignored by the design
+  assign apb_done        = psel && penable && pready;
+  assign apb_write       = apb_done && pwrite && pstrb == 4'hf;
+  assign apb_read        = apb_done && !pwrite;
+  assign apb_write_first = psel && penable && pwrite && pstrb == 4'hf && apb_setup_last;
+  assign cam_region      = paddr >= CAM_BASE && paddr < CAM_BASE + 4 * CAM_STRIDE;
+  assign cam_index       = 2'((paddr - CAM_BASE) / CAM_STRIDE);
+  assign cam_offset      = (paddr - CAM_BASE) % CAM_STRIDE;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle          <= cycle + 1;
+    apb_setup_last <= rst_n && psel && !penable;
+  end
 
   // ===========================================================================
   // Reset and the first cycle after it
@@ -236,9 +248,9 @@ module usk_tb_cover (
   // ===========================================================================
   // W1C write in the cycle an interrupt bit is set
   // ===========================================================================
-  // A write that clears every enabled bit leaves the interrupt high only when
-  // hardware set a bit in the same cycle, so the line stays high through the
-  // write's last cycle and the next.
+  // A write takes effect at the end of its first access cycle. One that
+  // clears every enabled bit leaves the interrupt high in the next cycle only
+  // when hardware set a bit at the same edge.
   logic [1:0] err_enable;
   logic [3:0] cam_enable     [4];
   logic       err_clear_all;
@@ -246,11 +258,12 @@ module usk_tb_cover (
   logic [3:0] cam_clear_high;
 
   always_comb begin
-    err_clear_all = apb_write && paddr == REG_ERR_IRQ && err_enable != 0 &&
+    err_clear_all = apb_write_first && paddr == REG_ERR_IRQ && err_enable != 0 &&
         (pwdata[1:0] & err_enable) == err_enable;
     for (int c = 0; c < 4; c++) begin
-      cam_clear_all[c] = apb_write && cam_region && cam_index == 2'(c) && cam_offset == CAM_IRQ &&
-          cam_enable[c] != 0 && (pwdata[3:0] & cam_enable[c]) == cam_enable[c];
+      cam_clear_all[c] = apb_write_first && cam_region && cam_index == 2'(c) &&
+          cam_offset == CAM_IRQ && cam_enable[c] != 0 &&
+          (pwdata[3:0] & cam_enable[c]) == cam_enable[c];
       cam_clear_high[c] = cam_clear_all[c] && irq_cam[c];
     end
   end
@@ -407,19 +420,94 @@ module usk_tb_cover (
   end
 
   // ===========================================================================
-  // Checked frames
+  // Frame order, from the frame-end records as they are written
   // ===========================================================================
+  // Frames are processed one at a time, so their frame-end records reach the
+  // bus in processing order. Each one found in the record writes gets the next
+  // ordinal, which the scoreboard's frames are matched to by camera and
+  // sequence number. Input times alone do not give the order, because a short
+  // frame waits whole in its camera's input buffer.
+  typedef struct {
+    int              camera;
+    int              seq;
+    longint unsigned when;
+  } frame_end_t;
+
   typedef struct {
     int              camera;
     int              set;
     int unsigned     width;
     int unsigned     height;
-    int unsigned     beats;
     longint unsigned first;
     longint unsigned last;
+    longint unsigned ended;
     bit              histogram;
   } frame_t;
-  frame_t frames[$];
+
+  logic       [  3:0] aw_ids       [$];
+  logic       [ 39:0] aw_addrs     [$];
+  bit         [511:0] w_bursts     [$];
+  bit         [511:0] w_record;
+  int                 w_beat;
+  frame_end_t         frame_ends   [int];
+  int                 ends_written;
+  frame_t             checked      [int];
+
+  function automatic bit in_ring(int c, longint unsigned addr);
+    return ring_size[c] != 0 && addr >= ring_base[c] && addr < ring_base[c] + 64 * ring_size[c];
+  endfunction
+
+  // Histogram records have no flags byte, so a frame-end record is also told
+  // by its zero reserved fields and unused status bits
+  function automatic bit frame_end_record(logic [3:0] id, logic [39:0] addr, bit [511:0] data);
+    return id < 4 && in_ring(int'(id), addr) && data[15:0] == 16'h0001 && data[47:40] == 8'(id) &&
+        data[87:81] == '0 && data[511:286] == '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ids.delete();
+      aw_addrs.delete();
+      w_bursts.delete();
+      frame_ends.delete();
+      checked.delete();
+      w_beat       = 0;
+      ends_written = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_ids.push_back(m_axi_awid);
+        aw_addrs.push_back(m_axi_awaddr);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (w_beat < 4) w_record[128*w_beat+:128] = m_axi_wdata;
+        w_beat++;
+        if (m_axi_wlast) begin
+          w_bursts.push_back(w_record);
+          w_beat = 0;
+        end
+      end
+
+      // Data may come before, with or after its address
+      while (aw_ids.size() > 0 && w_bursts.size() > 0) begin
+        bit         [511:0] data;
+        logic       [  3:0] id;
+        logic       [ 39:0] addr;
+        frame_end_t         e;
+        id   = aw_ids.pop_front();
+        addr = aw_addrs.pop_front();
+        data = w_bursts.pop_front();
+        if (frame_end_record(id, addr, data)) begin
+          e.camera                 = int'(id);
+          e.seq                    = int'(data[71:56]);
+          e.when                   = cycle;
+          frame_ends[ends_written] = e;
+          if (frame_ends.exists(ends_written - END_HISTORY))
+            frame_ends.delete(ends_written - END_HISTORY);
+          ends_written++;
+        end
+      end
+    end
+  end
 
   // Image shapes met by the labeler, found on the labeler input of the model.
   // Labels are numbered in raster order of their first run, which is their
@@ -535,6 +623,7 @@ module usk_tb_cover (
     frame_t          f;
     longint unsigned first;
     longint unsigned last;
+    int              ordinal;
 
     scan_shapes(job);
 
@@ -557,72 +646,81 @@ module usk_tb_cover (
       end
     end
 
-    // Input span of the frame
+    // Input span of the frame and its place in the processing order
     if (job.beat_time.size() == 0) return;
     first = job.beat_time[0];
     last  = 0;
     foreach (job.beat_time[i]) if (job.beat_time[i] > last) last = job.beat_time[i];
     if (first == 0 || last < first) return;
-    f.camera    = job.camera;
-    f.set       = job.set;
-    f.width     = job.width;
-    f.height    = job.height;
-    f.beats     = job.beats_per_line();
-    f.first     = first;
-    f.last      = last;
-    f.histogram = seen.status[ST_HISTOGRAM];
 
     // No beat on any camera after the frame's last one, so it completed alone
     if (last_accept <= last + 1) frame_cover.sample(FRAME_THEN_IDLE);
 
-    // Pairs of back-to-back frames, seen from whichever was checked second
-    foreach (frames[i]) begin
-      if (frames[i].last < f.first && f.first - frames[i].last <= frames[i].beats + BACK_TO_BACK_SLACK)
-        back_to_back(frames[i], f);
-      if (f.last < frames[i].first && frames[i].first - f.last <= f.beats + BACK_TO_BACK_SLACK)
-        back_to_back(f, frames[i]);
+    ordinal = -1;
+    for (int n = ends_written - 1; n >= 0 && n >= ends_written - END_HISTORY; n--) begin
+      if (!frame_ends.exists(n)) continue;
+      if (frame_ends[n].camera == int'(job.camera) && frame_ends[n].seq == int'(seen.seq)) begin
+        ordinal = n;
+        break;
+      end
+    end
+    if (ordinal >= 0) begin
+      f.camera         = job.camera;
+      f.set            = job.set;
+      f.width          = job.width;
+      f.height         = job.height;
+      f.first          = first;
+      f.last           = last;
+      f.ended          = frame_ends[ordinal].when;
+      f.histogram      = seen.status[ST_HISTOGRAM];
+      checked[ordinal] = f;
+      if (checked.exists(ordinal - END_HISTORY)) checked.delete(ordinal - END_HISTORY);
+      frame_order(ordinal);
     end
 
-    frames.push_back(f);
-    if (frames.size() > HISTORY) void'(frames.pop_front());
-    one_row_frames_between();
-
-    // Writes to other sets of the camera, or a new selection, while it streamed
+    // Writes to other sets of the camera, or a new selection, between the
+    // frame's first beat and its frame-end record
+    if (ordinal >= 0) last = frame_ends[ordinal].when;
     foreach (set_writes[i]) begin
-      if (set_writes[i].camera == f.camera && set_writes[i].when > f.first &&
-          set_writes[i].when < f.last) begin
+      if (set_writes[i].camera == int'(job.camera) && set_writes[i].when > first &&
+          set_writes[i].when < last) begin
         if (set_writes[i].select) flight_cover.sample(IN_FLIGHT_SELECT);
-        else if (set_writes[i].set != f.set) flight_cover.sample(IN_FLIGHT_SET_REWRITE);
+        else if (set_writes[i].set != int'(job.set)) flight_cover.sample(IN_FLIGHT_SET_REWRITE);
       end
     end
   endfunction
 
-  // One-row frames of three other cameras between two frames of one camera.
-  // Frames are checked as their rings are read, so every pair in the history
-  // is looked at again, and each pair counts once.
-  bit one_row_pairs[longint unsigned];
+  // Cases between neighbours in the processing order, looked at whenever a
+  // frame near them is checked, since frames are checked as their rings are
+  // read. A frame counts as back to back with the one before it when its
+  // first beat was taken before that one's frame-end record was written.
+  bit one_row_seen[int];
 
-  function automatic void one_row_frames_between();
+  function automatic void frame_order(int ordinal);
+    for (int n = ordinal - ORDER_WINDOW; n <= ordinal + ORDER_WINDOW; n++) begin
+      if (n == ordinal || n == ordinal + 1) begin
+        if (checked.exists(n - 1) && checked.exists(n) && checked[n].first < checked[n-1].ended)
+          back_to_back(checked[n-1], checked[n]);
+      end
+      if (checked.exists(n) && !one_row_seen.exists(n)) one_row_frames_before(n);
+    end
+  endfunction
+
+  // One-row frames of three other cameras between two frames of one camera,
+  // the later one waiting at its input
+  function automatic void one_row_frames_before(int later);
     int cameras[int];
-    foreach (frames[later]) begin
-      int earlier;
-      earlier = -1;
-      foreach (frames[i]) begin
-        if (frames[i].camera == frames[later].camera && frames[i].last < frames[later].first &&
-            (earlier < 0 || frames[i].last > frames[earlier].last))
-          earlier = i;
+    for (int n = later - 1; n >= 0 && n >= later - ORDER_WINDOW; n--) begin
+      if (!checked.exists(n)) return;
+      if (checked[n].camera == checked[later].camera) begin
+        if (cameras.size() >= 3 && checked[later].first < checked[later-1].ended) begin
+          frame_cover.sample(FRAME_ONE_ROW_BEHIND_WAITING);
+          one_row_seen[later] = 1;
+        end
+        return;
       end
-      if (earlier < 0 || one_row_pairs.exists(frames[later].first)) continue;
-      cameras.delete();
-      foreach (frames[i]) begin
-        if (frames[i].height == 1 && frames[i].camera != frames[later].camera &&
-            frames[i].first > frames[earlier].last && frames[i].last < frames[later].first)
-          cameras[frames[i].camera] = 1;
-      end
-      if (cameras.size() >= 3) begin
-        frame_cover.sample(FRAME_ONE_ROW_BEHIND_WAITING);
-        one_row_pairs[frames[later].first] = 1;
-      end
+      if (checked[n].height != 1) return;
+      cameras[checked[n].camera] = 1;
     end
   endfunction
 
@@ -636,10 +734,9 @@ module usk_tb_cover (
   endfunction
 
   // The scoreboard's reset drops the history with its own state
-  always @(negedge rst_n) begin
-    frames.delete();
-    one_row_pairs.delete();
-  end
+  always @(negedge rst_n) one_row_seen.delete();
+
+  // verilator lint_on BLKSEQ
 
 endmodule
 
@@ -653,12 +750,14 @@ bind tb_usk usk_tb_cover u_cover (
     .penable      (penable),
     .pwrite       (pwrite),
     .pwdata       (pwdata),
+    .pstrb        (pstrb),
     .prdata       (prdata),
     .pready       (pready),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),

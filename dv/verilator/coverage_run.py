@@ -161,7 +161,7 @@ def main():
     parser.add_argument("jobs", type=int, help="processor slots to fill")
     parser.add_argument("lists", nargs="+", help="test lists")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
-    parser.add_argument("--build-memory", type=float, default=6.0,
+    parser.add_argument("--build-memory", type=float, default=8.0,
                         help="free memory in GB that a build of the largest file list needs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
@@ -184,6 +184,11 @@ def main():
     for folder in ("builds", "tests"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
+    # Results of tests outside this run would be merged by the report
+    for name in os.listdir(os.path.join(args.out, "tests")):
+        if name not in tests:
+            subprocess.run(["rm", "-rf", os.path.join(args.out, "tests", name)], check=True)
+
     # Slowest first: a build by its own time plus its longest test. Without
     # earlier times a build is taken to grow with its sources, up to about
     # twenty minutes of processor time for the whole top level.
@@ -198,17 +203,26 @@ def main():
 
     pending_builds = sorted(builds.values(), key=build_cost, reverse=True)
 
-    # Memory that running builds have not taken yet, as they grow over minutes
+    # Memory that running builds may still take, as they grow over minutes
     def memory_held():
         held = 0.0
         for _, item, _, _, started in running.values():
-            if isinstance(item, Build) and time.time() - started < 600:
-                held += args.build_memory * (1 << 30) * item.size / largest / 2
+            if isinstance(item, Build) and time.time() - started < 900:
+                held += args.build_memory * (1 << 30) * item.size / largest
         return held
     ready_tests = []
     running = {}
     free = args.jobs
     start = time.time()
+
+    # Builds kept from an earlier run take no slot, so their tests start at once
+    if args.reuse:
+        for build in list(pending_builds):
+            if os.access(os.path.join(args.out, "builds", build.key, "sim"), os.X_OK):
+                pending_builds.remove(build)
+                build.state = "reused"
+                print(f"reused {build.key}", flush=True)
+                ready_tests.extend(build.tests)
 
     def launch(item, command, log_path, slots):
         nonlocal free
@@ -240,12 +254,6 @@ def main():
             if build and (not ready_tests or build_cost(build) >= test_cost(ready_tests[0])):
                 pending_builds.pop(0)
                 folder = os.path.join(args.out, "builds", build.key)
-                if args.reuse and os.access(os.path.join(folder, "sim"), os.X_OK):
-                    build.state = "reused"
-                    print(f"reused {build.key}", flush=True)
-                    ready_tests.extend(build.tests)
-                    ready_tests.sort(key=test_cost, reverse=True)
-                    continue
                 slots = min(args.build_jobs, free)
                 subprocess.run(["rm", "-rf", folder], check=True)
                 os.makedirs(folder)
@@ -282,11 +290,14 @@ def main():
                 print(f"built  {item.key} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu, "
                       f"{len(item.tests)} tests)", flush=True)
                 ready_tests.extend(item.tests)
-            elif item.tries == 0 and "Killed signal" in open(
-                    os.path.join(folder, "build.log"), encoding="utf-8", errors="replace").read():
+            elif item.tries < 2 and re.search(
+                    r"(Killed|Terminated) signal|threw signal",
+                    open(os.path.join(folder, "build.log"), encoding="utf-8",
+                         errors="replace").read()):
+                # A compiler killed from outside, mostly for memory, is retried
                 item.tries += 1
                 item.state = "waiting"
-                print(f"retry  {item.key} (compiler killed, memory)", flush=True)
+                print(f"retry  {item.key} (compiler killed)", flush=True)
                 pending_builds.insert(0, item)
             else:
                 item.state = "failed"
@@ -312,17 +323,17 @@ def main():
     # Summary
     # ==========================================================================
     elapsed = time.time() - start
+
+    # Times of builds and tests outside this run are kept for the next one
+    for build in builds.values():
+        if build.state == "built":
+            times[("build", build.key)] = build.seconds
+    for test in tests.values():
+        if test.state in ("PASS", "FAIL"):
+            times[("test", test.name)] = test.seconds
     with open(os.path.join(args.out, "times.txt"), "w", encoding="utf-8") as handle:
-        for build in builds.values():
-            if build.state == "built":
-                handle.write(f"build {build.key} {build.seconds:.1f}\n")
-            elif ("build", build.key) in times:
-                handle.write(f"build {build.key} {times[('build', build.key)]:.1f}\n")
-        for test in tests.values():
-            seconds = test.seconds if test.state in ("PASS", "FAIL") else \
-                times.get(("test", test.name))
-            if seconds is not None:
-                handle.write(f"test {test.name} {seconds:.1f}\n")
+        for (kind, name), seconds in sorted(times.items()):
+            handle.write(f"{kind} {name} {seconds:.1f}\n")
 
     results = sorted(tests.values(), key=lambda t: t.name)
     with open(os.path.join(args.out, "results.txt"), "w", encoding="utf-8") as handle:
