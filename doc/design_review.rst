@@ -43,8 +43,9 @@ The table below lists every finding.
        starts only once it has fully arrived, so a component at the left edge
        completes about three lines after its last pixel.
      - Raster sweep with a fast newest-first flatten and a bounded wait.
-     - Record latency in ``top_throughput``
-     - Measured, target missed (see the known-issues list)
+     - Record latency in ``top_throughput`` and ``top_default_throughput``
+     - Passes on every pattern whose records fit the bus (at most 2,296
+       cycles against 4,416)
    * - R1
      - Serious
      - A single frame followed by idle leaves its last rows in the 3x3
@@ -94,22 +95,21 @@ The table below lists every finding.
      - Minor
      - A row of V pairs whose right arm is older waits for the whole
        newest-first replay although no chain exists.
-     - Only a lookup whose target was merged later waits.
+     - Only a lookup whose target was merged later waits. The others answer
+       from the table entry at once.
      - ``core_v_pairs``, ``core_tp_v_pairs`` and ``core_lab_v_pairs`` with
-       stall counts
-     - Records exact and zero input stall with the labeler alone; a lookup
-       still waits until the flatten has written its label's root (known
-       issue)
+       stall counts; root assertion in the table checker
+     - Passes
    * - R7
      - Serious
      - A full-density comb needs two log appends and four table accesses per
        clock, more than the single-port banks give.
      - Two log entries per word, two merges and two lookups of each level
-       per clock. The table arrays are built as two-write copies of
-       one-read-one-write arrays instead of single-port banks with queues.
+       per clock. The table arrays sit in four single-port banks with write
+       queues, and each lookup lane reads its own copy, so no lookup waits
+       for a bank. The sweep waits while a write queue is nearly full.
      - ``core_tp_comb``, ``core_lab_comb`` and ``top_throughput``
-     - Zero input stalls on the comb at width 8,192; table organization
-       differs from the plan (known issue)
+     - Zero input stalls on the comb at width 8,192
    * - R8
      - Serious
      - A staircase comb chains 4,095 merges, and a newest-first replay at one
@@ -117,9 +117,11 @@ The table below lists every finding.
      - Planned: block replay of eight chained entries per clock. Built: a
        root array, newest-first replay of two entries per clock, and a run
        FIFO of 1,024 runs.
-     - ``core_tp_stair`` and ``core_lab_stair`` (1,023-merge chain) with
-       stalls reported; staircase of ``top_throughput``
-     - Zero input stalls; flatten slower than planned (known issue)
+     - ``core_tp_stair`` and ``core_lab_stair`` (1,023-merge chain),
+       ``top_stair_chain`` and ``top_stair_split`` (4,095-merge chain and
+       eight dense rows) with stalls reported
+     - Zero input stalls. The lag behind the input peaks at 1,583 cycles,
+       inside the elastic buffer (flatten slower than planned, known issue)
    * - R9
      - Serious
      - Nested arches with round-robin label allocation put every arch in one
@@ -142,8 +144,9 @@ The table below lists every finding.
      - Counted from the block input, three 3x3 stages alone take three lines
        against two lines plus 256 cycles.
      - Latency is counted from the run encoder input.
-     - Latency measurement in ``top_throughput``
-     - Measured from the camera beat, not from the run encoder input
+     - Latency measurement from the run encoder input in ``top_throughput``
+       and ``top_default_throughput``
+     - Passes on every pattern whose records fit the bus
    * - R12
      - Serious
      - A ring restarted after SLVERR mid-frame publishes a partial frame. A
@@ -152,7 +155,8 @@ The table below lists every finding.
        of a halted ring discarded, every interface reset together, stray
        responses logged.
      - Record DMA unit test (SLVERR and DECERR mid-frame, restart, reset mid-
-       burst); ``top_ring`` and ``top_reset``
+       burst); ``top_ring``, ``top_reset``, ``top_reset_burst`` and
+       ``top_default_reset_burst``
      - Passes
    * - R13
      - Serious
@@ -166,9 +170,12 @@ The table below lists every finding.
      - Serious
      - A double-bit error in a root's rightmost-run index or a table parent
        loses the component or merges part of it into an unpoisoned record.
-     - Planned: parent kept twice and a watch list. Not built.
-     - Double-bit injection into table parents and control words
-     - Not built: no second parent copy and no watch list
+     - Every table and merge-log entry is kept in two codewords, and a root
+       whose rightmost-run mark fails is watched and completed, poisoned, at
+       the first row end it does not continue past.
+     - ``top_inject``, ``top_inject_watch``, ``top_default_inject``,
+       ``core_watch``, ``label_wide_inject`` and ``label_inject_mark``
+     - Passes
    * - R15
      - Minor
      - Two APB writes to the selected set straddle a commit, which copies a
@@ -181,8 +188,7 @@ The table below lists every finding.
      - A table entry of 46 bits or more is wider than the 2048x39 macro.
      - The RAM wrapper tiles any width from the available macros.
      - Synthesis report (``make synth``)
-     - Does not arise: the table is built from one-read-one-write register-file
-       tiles
+     - Passes: an entry of two 46-bit codewords takes three 2048x39 macros
    * - S1
      - Serious
      - A blob far from a short line's cut column ends one row above the cut,
@@ -277,10 +283,11 @@ The table below lists every finding.
        single-port word takes 2,048 cycles to flatten.
      - Planned: log and root array banked four ways, eight entries per
        clock. Built: two entries per clock.
-     - ``core_tp_stair`` and ``core_lab_stair``, flatten cycles reported
-     - Still open: the 1,023-merge chain flattens in 517 cycles, two
-       entries per clock, so a 4,095-merge chain needs about 2,050 (known
-       issue)
+     - ``core_tp_stair``, ``core_lab_stair``, ``top_stair_chain`` and
+       ``top_stair_split``, flatten cycles and stalls reported
+     - Not built as planned: the flatten resolves two entries per clock, so a
+       4,095-merge chain takes 2,065 cycles. The staircase followed by dense
+       rows still runs with zero input stalls (known issue)
    * - F6
      - Serious
      - A blob can leave on the bus before a short line below it reveals the

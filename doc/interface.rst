@@ -986,11 +986,55 @@ committed frame, or 0 before the first.
 
 Writing INJECT with ARM set flips the chosen bit, or both chosen bits when
 DOUBLE is set, of the codeword presented to the decoder on the next read of
-the chosen memory. The memories are 0 the equivalence table entry, 1 the
-duplicate parent codeword, 2 the merge log, 3 the feature store and 4 the
-free lists. A single-bit injection is corrected and counted in ECC_CORR. A
-double-bit injection is counted in ECC_UNCORR, logged, and flags poisoned
-every record it can affect.
+the chosen memory, and ARM clears once that read has taken place. A
+single-bit injection is corrected and counted in ECC_CORR. A double-bit
+injection is counted in ECC_UNCORR and logged as ECC_DOUBLE with the memory
+number as its detail. What else it does depends on the memory, as the
+table below gives. Codeword widths are those of the default build, and a
+bit number must be below the width of the chosen memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Contents
+     - Codeword bits
+     - Double-bit error
+   * - 0
+     - Equivalence table, first codeword of an entry
+     - 46
+     - Recovered from the second codeword. No record is poisoned
+   * - 1
+     - Equivalence table, second codeword of an entry
+     - 46
+     - Recovered from the first codeword. No record is poisoned
+   * - 2
+     - Merge log, first codeword of an entry
+     - 60
+     - Recovered from the entry's second codeword. No record is poisoned
+   * - 3
+     - Feature store, one 64-bit word of a record
+     - 72
+     - The record is poisoned. It still goes to the ring of the frame it
+       belongs to
+   * - 4
+     - Free lists
+     - 15
+     - The label read is never allocated again until reset
+   * - 5
+     - Rightmost-run table
+     - 18
+     - The root whose mark was read is watched, and it completes, poisoned,
+       at the end of the first later row sweep that it does not continue
+       into
+
+Every entry of the equivalence table (the links that merges write and the
+roots that the flatten writes) and every merge-log entry is kept in two
+separately protected codewords, so a double-bit error in one of them
+changes no record. The watch list holds eight roots. A root that would
+join a full list is not watched, and WATCH_FULL is logged. Its record is
+then lost, so the frame's component count is short by one, and its label is
+not freed again until reset.
 
 10 Reset
 ========

@@ -31,7 +31,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
    * - Primitives
      - RAM read-during-write and every macro tiling, SECDED over every
        single-bit position and sampled double-bit pairs, FIFO and skid
-       buffer under random handshakes, LFSR period
+       buffer under random handshakes, LFSR period, the banked RAM against an
+       array model with random bank collisions, forwarding from the write
+       queues, folded writes, hold and a mid-run reset
      - ``prim_*``
    * - Ingress and context
      - Every integrity rule, one-row frames behind a waiting frame, set
@@ -53,14 +55,22 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        case S3, wide frame then narrow, exhaustion, random start state, two
        merges into one root in one clock, a run pair sharing an upper run, a
        lane-0 merge forwarded to lane 1, and every dense pattern with the
-       feature store decoupled and any input stall failing the test
-     - ``label*``, ``core_*``, ``core_lanes``, ``core_lab_*``
+       feature store decoupled and any input stall failing the test. Double-bit
+       errors in one or both table codewords, in the merge log and in the
+       rightmost-run table, with every record kept and the watched roots
+       completed poisoned, and a lookup that must read the root array
+     - ``label*``, ``label_wide_inject``, ``label_lost``,
+       ``label_inject_mark``, ``core_*``, ``core_lanes``, ``core_lab_*``,
+       ``core_watch``
    * - Feature store and filter
      - Merge chains, back-to-back merges, truncation rule, filter, ECC
        injection, per-frame ECC counts, two operations per clock on comb and
-       dust rows, provisional IDs up to and past 65,535
-     - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``top_faults``,
-       ``top_stages_cuts``
+       dust rows, provisional IDs up to and past 65,535, merge bursts into
+       one winner with writes merged, and the checkerboard and two-sided
+       comb with the feature store attached and any input stall failing the
+       test
+     - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``core_store_checker``,
+       ``core_store_comb2``, ``top_faults``, ``top_stages_cuts``
    * - Histogram
      - Back-to-back frames, both buffers held, reset in mid-frame, a commit
        in the first cycle after reset
