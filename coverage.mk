@@ -16,8 +16,11 @@ COVERAGE_TIMEOUT    ?= 900
 # merged figures by one line. COVERAGE_SKIP= runs the whole list.
 COVERAGE_SKIP       ?= ^top_(stages|stats|twins)_
 
-# COVERAGE_REUSE=1 keeps the builds of an earlier run
+# COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
+# the tests it matches and keeps the results of the others, to complete a run.
+COVERAGE_ONLY       ?=
 COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
+                       $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 
 .PHONY: coverage coverage-run coverage-report

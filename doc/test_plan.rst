@@ -247,7 +247,7 @@ gives each cover point, its case and tests that hit it.
    * - ``c_reset_mid_stream``, ``c_reset_mid_burst``, ``c_reset_writes_open``
      - ``rst_n`` falls while a camera offers a beat, inside a write burst, and
        with writes waiting for their response (review R12)
-     - ``top_reset``, ``top_reset_burst``, ``top_default_reset_burst``
+     - ``top_reset_burst``, ``top_default_reset_burst``
    * - ``c_apb_first_cycle``, ``c_stream_first_cycle``
      - An APB setup phase and a stream beat in the first cycle after reset
      - ``top_reset``, ``top_reset_burst``, ``top_default_reset_burst``

@@ -226,10 +226,10 @@ endtask
 // then puts the write's effect one cycle before, in or after the cycle the
 // bit is set. Only the collision leaves the pin high throughout.
 //
-// The memory model samples its requests at the rising edge, as the APB host
-// driver applies its own at the falling edge, so stray responses and the
-// release of held responses are requested at the falling edge to avoid a
-// race with the model.
+// Stray responses and the release of held responses are requested at the
+// falling edge, because the memory model reads them at the rising edge and a
+// request made at that edge would race with it. APB accesses start at the
+// rising edge, since the host drives the bus at the falling edge.
 
 // ERR_IRQ.ENTRY, set by a stray write response
 task automatic w1c_error_irq();

@@ -173,20 +173,24 @@ def main():
     builds = {}
     tests = {}
     read_lists(args.lists, builds, tests)
+    kept = {name for name in tests if not (args.skip and re.search(args.skip, name))}
     for name in list(tests):
-        if (args.only and not re.search(args.only, name)) or \
-                (args.skip and re.search(args.skip, name)):
+        if name not in kept or (args.only and not re.search(args.only, name)):
             tests[name].build.tests.remove(tests[name])
             del tests[name]
     builds = {key: build for key, build in builds.items() if build.tests}
+    if not tests:
+        sys.exit("no test selected")
     known = known_failures(args.known)
     times = read_times(os.path.join(args.out, "times.txt"))
     for folder in ("builds", "tests"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
-    # Results of tests outside this run would be merged by the report
+    # The report merges every result left in the folder, so results of tests
+    # that are no longer listed or are skipped go. An --only run keeps the
+    # results of the other listed tests, to complete or refresh a run.
     for name in os.listdir(os.path.join(args.out, "tests")):
-        if name not in tests:
+        if name not in kept:
             subprocess.run(["rm", "-rf", os.path.join(args.out, "tests", name)], check=True)
 
     # Slowest first: a build by its own time plus its longest test. Without
