@@ -94,6 +94,20 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``core_tp_*``
+   * - Four cameras at full rate
+     - Four cameras at width 5,120 stream frames of 128 rows back to back,
+       each with its next frame waiting at its input, so the arbiter switches
+       on every frame. The frames hold rectangles with holes, square rings and
+       diagonal chains, the memory answers under random backpressure, and the
+       last frame changes width and set. One camera alone then sends frames of
+       16 rows with changing sets and widths. Every record, frame-end record,
+       ring head, CAM_FRAMES and CAM_DROPS is checked. A stall of the granted
+       camera, or more than eight beats taken from a camera before its grant,
+       fails the test. The test prints the pixels per clock, the cycles of
+       every switch at the input and at the run encoder input, and each
+       camera's stall cycles split into its own window, switches and waiting
+       for the grant
+     - ``top_cams``, ``top_default_cams``
    * - Error injection
      - Single and double bits into each of the six memories, armed between
        frames and in mid-frame, on frames whose merged labels are looked up
