@@ -1089,3 +1089,71 @@ within the bus bandwidth. Each component record is on the bus within two line
 times plus 256 cycles of the cycle its component's last pixel enters the run
 encoder. Records beyond the bus bandwidth queue, and a full queue holds back
 the labeler and then the input, without losing a record.
+
+12.1 Frame Switch
+-----------------
+
+A frame that waits at another camera's input costs the input no cycle of its
+own at a switch. Its first eight beats are already in the camera's input
+buffer, and the pipeline takes them while the arbiter grants the camera, so
+the camera's TREADY rises eight cycles after the last beat of the frame
+before. A frame of the camera that was granted last starts when the camera
+offers it, after the camera's own line blanking. Neither case depends on a
+change of width or of context set.
+
+After the last row of a frame, one row of background of ceil(W/4) beats can
+follow it into the pipeline to complete the frame's last components (section
+4). The next frame's beats wait behind that row in the elastic buffer, and the
+lag is recovered from the line blanking of the rows that follow.
+
+The table below gives the switches measured at width 5,120 with 32 cycles of
+blanking per line and random memory backpressure, in the minimal and the
+default build (tests ``top_cams`` and ``top_default_cams``). The figures are
+the same in both builds and at every switch of a kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Switch
+     - Switches per build
+     - Last beat to the next beat taken at the input, cycles
+     - Beats of the next frame taken before the last beat
+   * - Another camera, same width and set number
+     - 3
+     - 8
+     - 8
+   * - Another camera, width 5,120 to 4,096, another set number
+     - 1
+     - 8
+     - 8
+   * - Same camera, same set
+     - 1
+     - 33
+     - 0
+   * - Same camera, another set of the same width
+     - 1
+     - 33
+     - 0
+   * - Same camera, another set and width
+     - 2
+     - 33
+     - 0
+
+Of the 33 cycles of a switch within one camera, 32 are the camera's own
+blanking after its last line. Where the pipeline had caught up with the input
+when a frame ended, the run encoder input was idle for 1,281 cycles in the
+minimal build and 1,283 in the default build between the frame's last beat
+and the next frame's first (1,025 in the minimal build after a frame of
+4,096), which is the padded row. Where the next frame's beats were already
+waiting, it was idle for one or two cycles, and once for 258 cycles in the
+default build, where a frame of 5,120 followed one of 4,096.
+
+Over four frames of 5,120 x 128 and one of 4,096 x 128 from four cameras,
+the input took 3.899 pixels per clock from the first beat to the last, which
+is the rate that the line blanking leaves (1,280 beats in 1,312 cycles at
+5,120). The granted camera never stalled. A camera that was not granted
+stalled only while another camera's frame was in flight and for seven cycles
+at its own switch. The run encoder input was at most 1,288 cycles behind the
+block input in the minimal build and 5,407 in the default build, whose three
+3x3 stages add about three line times.
