@@ -82,6 +82,11 @@ task automatic cams_camera(int c);
   for (int k = 0; k < cams_plan[c].size(); k++) begin
     usk_tb_frame job;
     select_set(c, cams_plan[c][k]);
+
+    // Model the cameras' frames on separate clock edges. Under load the
+    // simulator fell back to a far slower mode when all four large frames
+    // were modelled in one time step.
+    repeat (1 + 4 * c) @(posedge clk);
     job = new_frame(c, cams_plan[c][k]);
     cams_fill(job);
     job.hblank_min = 32;
@@ -210,6 +215,28 @@ task automatic cams_report(string what);
   end
   first_beat = order[0].beat_time[0];
   final_beat = last[$];
+
+  // Round robin among the cameras whose start of frame was buffered when
+  // the frame before ended
+  for (int k = 1; k < order.size(); k++) begin
+    for (int d = 1; d < CAMERAS; d++) begin
+      int c;
+      c = (order[k-1].camera + d) % CAMERAS;
+      if (c == order[k].camera) break;
+      for (int j = k + 1; j < order.size(); j++) begin
+        if (order[j].camera == c && order[j].beat_time[0] < last[k-1]) begin
+          fail($sformatf(
+               "%s: %s was granted after %s while camera %0d waited with a start of frame",
+               what,
+               order[k].name,
+               order[k-1].name,
+               c
+               ));
+          break;
+        end
+      end
+    end
+  end
 
   // Switches by kind. A set change is counted against the camera's own
   // previous frame in this run.
