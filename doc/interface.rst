@@ -1095,16 +1095,17 @@ the labeler and then the input, without losing a record.
 
 A frame that waits at another camera's input costs the input no cycle of its
 own at a switch. Its first eight beats are already in the camera's input
-buffer, and the pipeline takes them while the arbiter grants the camera, so
-the camera's TREADY rises eight cycles after the last beat of the frame
-before. A frame of the camera that was granted last starts when the camera
-offers it, after the camera's own line blanking. Neither case depends on a
-change of width or of context set.
+buffer when the frame before ends, and the camera's next beat is taken eight
+cycles after the last beat of that frame. A frame of the camera that was
+granted last starts when the camera offers it, after the camera's own line
+blanking. Neither case depends on a change of width or of context set.
 
-After the last row of a frame, one row of background of ceil(W/4) beats can
-follow it into the pipeline to complete the frame's last components (section
-4). The next frame's beats wait behind that row in the elastic buffer, and the
-lag is recovered from the line blanking of the rows that follow.
+Inside the block, a switch can cost one row time. The pipeline is padded
+after a frame ends (section 4), and where it had caught up with the input,
+the run encoder took no beat of either frame for about ceil(W/4) cycles of
+the ended frame's width. The next frame's beats waited in the elastic buffer
+meanwhile, and the lag was recovered from the line blanking of the rows that
+followed, so it never reached the input.
 
 The table below gives the switches measured at width 5,120 with 32 cycles of
 blanking per line and random memory backpressure, in the minimal and the
@@ -1145,9 +1146,9 @@ blanking after its last line. Where the pipeline had caught up with the input
 when a frame ended, the run encoder input was idle for 1,281 cycles in the
 minimal build and 1,283 in the default build between the frame's last beat
 and the next frame's first (1,025 in the minimal build after a frame of
-4,096), which is the padded row. Where the next frame's beats were already
-waiting, it was idle for one or two cycles, and once for 258 cycles in the
-default build, where a frame of 5,120 followed one of 4,096.
+4,096). Where the next frame's beats were already waiting, it was idle for
+one or two cycles, and once for 258 cycles in the default build, where a
+frame of 5,120 followed one of 4,096.
 
 Over four frames of 5,120 x 128 and one of 4,096 x 128 from four cameras,
 the input took 3.899 pixels per clock from the first beat to the last, which
