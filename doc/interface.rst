@@ -1157,4 +1157,6 @@ is the rate that the line blanking leaves (1,280 beats in 1,312 cycles at
 stalled only while another camera's frame was in flight and for seven cycles
 at its own switch. The run encoder input was at most 1,288 cycles behind the
 block input in the minimal build and 5,407 in the default build, whose three
-3x3 stages add about three line times.
+3x3 stages add about three line times. With four frames of 8,192 x 64 in the
+default build (``top_default_cams_wide``), the input figures were the same,
+and the lag peaked at 8,223 cycles with no stall.

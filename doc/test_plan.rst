@@ -106,8 +106,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        fails the test. The test prints the pixels per clock, the cycles of
        every switch at the input and at the run encoder input, and each
        camera's stall cycles split into its own window, switches and waiting
-       for the grant
-     - ``top_cams``, ``top_default_cams``
+       for the grant. A second run in the default build streams four frames
+       of 8,192 x 64
+     - ``top_cams``, ``top_default_cams``, ``top_default_cams_wide``
    * - Error injection
      - Single and double bits into each of the six memories, armed between
        frames and in mid-frame, on frames whose merged labels are looked up
