@@ -48,10 +48,16 @@ module usk_feat_delta
   logic [STAGES:1] stage_valid;
   logic [STAGES:1] stage_move;
 
+  // A stage moves when the output is taken or any later stage is empty.
+  // Written this way, out_ready passes one gate to every stage rather than
+  // a chain through all of them.
   always_comb begin
+    logic full_after;
+    full_after         = 1'b1;
     stage_move[STAGES] = stage_valid[STAGES] && out_ready;
     for (int s = STAGES - 1; s >= 1; s--) begin
-      stage_move[s] = stage_valid[s] && (!stage_valid[s+1] || stage_move[s+1]);
+      full_after    = full_after && stage_valid[s+1];
+      stage_move[s] = stage_valid[s] && (!full_after || out_ready);
     end
   end
 
@@ -298,18 +304,20 @@ module usk_feat_delta
     if (stage_move[4]) t5 <= next4;
   end
 
-  // A joined add keeps the first run's ID, which a fresh label brings
+  // Both runs are always joined and the plan picks the result after the
+  // adders, which keeps its fanout off the carry chains. A joined add keeps
+  // the first run's ID, which a fresh label brings.
   always_comb begin
+    usk_fop_run_t both;
     for (int p = 0; p < 2; p++) begin
-      pair5[p] = run_join(
-        run_part(
-          t5.run[2*p], t5.plan.fold_add[2*p]
-        ),
-        run_part(
-          t5.run[2*p+1], t5.plan.fold_add[2*p+1])
-      );
-      joined5[p] =
-          run_join(run_part(t5.run[2*p], 1'b1), run_part(t5.run[2*p+1], t5.plan.join_add[p]));
+      both = run_join(t5.run[2*p], t5.run[2*p+1]);
+      case (t5.plan.fold_add[2*p+:2])
+        2'b11:   pair5[p] = both;
+        2'b01:   pair5[p] = run_alone(t5.run[2*p]);
+        2'b10:   pair5[p] = run_alone(t5.run[2*p+1]);
+        default: pair5[p] = run_empty();
+      endcase
+      joined5[p]     = t5.plan.join_add[p] ? both : t5.run[2*p];
       joined5[p].pid = t5.run[2*p].pid;
     end
     fold_poison5 = 1'b0;

@@ -263,8 +263,12 @@ package usk_feat_pkg;
     return r;
   endfunction
 
-  function automatic usk_fop_run_t run_part(input usk_fop_run_t run, input logic take);
-    return take ? run : run_empty();
+  // A run joined with an empty one, which only drops its ID
+  function automatic usk_fop_run_t run_alone(input usk_fop_run_t run);
+    usk_fop_run_t r;
+    r     = run;
+    r.pid = '0;
+    return r;
   endfunction
 
   // Run sums are added as two 20-bit parts in the same way as record fields.
