@@ -79,9 +79,9 @@ module usk_comp_format
     rec.x_max[COL_W-1:0] = feat.x_max;
     rec.y_min[ROW_W-1:0] = feat.y_min;
     rec.y_max[ROW_W-1:0] = feat.y_max;
-    rec.gray_sum         = REC_GSUM_W'(feat.gray_sum);
-    rec.gray_min         = feat.gray_min;
-    rec.gray_max         = feat.gray_max;
+    rec.gray_sum         = GRAY_STATS ? REC_GSUM_W'(feat.gray_sum) : '0;
+    rec.gray_min         = GRAY_STATS ? feat.gray_min : '0;
+    rec.gray_max         = GRAY_STATS ? feat.gray_max : '0;
     rec.sum_x            = REC_SUM_W'(feat.sum_x);
     rec.sum_y            = REC_SUM_W'(feat.sum_y);
     rec.sum_x2           = REC_SQ_W'(feat.sum_x2);

@@ -43,7 +43,7 @@ module usk_feat_banks
     logic      [ROW_W_BITS-1:0] wr_bits;
     row_code_t                  wr_code;
 
-    assign wr_bits = {PAD_W'(0), wr_rec[l]};
+    assign wr_bits = ROW_W_BITS'(frec_store(wr_rec[l]));
 
     for (genvar w = 0; w < WORDS; w++) begin : g_enc
       usk_secded_enc #(
@@ -208,7 +208,7 @@ module usk_feat_banks
     assign lane_double[l] = read_q2[l] && |word_double;
 
     always_ff @(posedge clk) begin
-      if (read_q2[l]) rd_rec[l] <= rd_bits[FREC_W-1:0];
+      if (read_q2[l]) rd_rec[l] <= frec_load(rd_bits[STORE_W-1:0]);
     end
   end
 

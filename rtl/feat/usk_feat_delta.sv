@@ -257,9 +257,9 @@ module usk_feat_delta
       next4.run[i].row = op4.add[i].row;
       next4.run[i].x_start = op4.add[i].x_start;
       next4.run[i].x_end = op4.add[i].x_end;
-      next4.run[i].gray_sum = op4.add[i].gray_sum;
-      next4.run[i].gray_min = op4.add[i].gray_min;
-      next4.run[i].gray_max = op4.add[i].gray_max;
+      next4.run[i].gray_sum = GRAY_STATS ? op4.add[i].gray_sum : '0;
+      next4.run[i].gray_min = GRAY_STATS ? op4.add[i].gray_min : '0;
+      next4.run[i].gray_max = GRAY_STATS ? op4.add[i].gray_max : '0;
       next4.run[i].sum_x = op4.add[i].sum_x;
       next4.run[i].sum_x2 = op4.add[i].sum_x2;
       next4.run[i].sum_y = yn4[i];

@@ -13,10 +13,7 @@ package usk_feat_pkg;
   localparam int unsigned BANK_DEPTH = LABELS / BANKS;
   localparam int unsigned BANK_ADDR_W = LABEL_W - BANK_W;
   localparam int unsigned WORD_W = 64;
-  localparam int unsigned WORDS = 11;
   localparam int unsigned CODE_W = secded_code_w(WORD_W);
-  localparam int unsigned ROW_W_BITS = WORDS * WORD_W;
-  localparam int unsigned ROW_CODE_W = WORDS * CODE_W;
 
   // ===========================================================================
   // Stored record
@@ -32,7 +29,186 @@ package usk_feat_pkg;
   } usk_frec_t;
 
   localparam int unsigned FREC_W = $bits(usk_frec_t);
-  localparam int unsigned PAD_W = ROW_W_BITS - FREC_W;
+
+  // ===========================================================================
+  // Stored row
+  // ===========================================================================
+  // A build without GRAY_STATS stores no gray fields, so a row takes one
+  // word less. Those fields are held at 0 wherever a record is built, and
+  // the lean layouts below leave them out of the banks and the done queue.
+  typedef struct packed {
+    logic [F_AREA_W-1:0] area;
+    logic [COL_W-1:0]    x_min;
+    logic [COL_W-1:0]    x_max;
+    logic [ROW_W-1:0]    y_min;
+    logic [ROW_W-1:0]    y_max;
+    logic [F_SUM_W-1:0]  sum_x;
+    logic [F_SUM_W-1:0]  sum_y;
+    logic [F_SUM_W-1:0]  sum_x2;
+    logic [F_SUM_W-1:0]  sum_y2;
+    logic [F_SUM_W-1:0]  sum_xy;
+    logic [F_DIAG_W-1:0] xpy_min;
+    logic [F_DIAG_W-1:0] xpy_max;
+    logic [F_DIAG_W-1:0] xmy_min;
+    logic [F_DIAG_W-1:0] xmy_max;
+    logic [F_QUAD_W-1:0] q1;
+    logic [F_QUAD_W-1:0] q2;
+    logic [F_QUAD_W-1:0] q3;
+    logic [F_QUAD_W-1:0] qd;
+  } usk_feat_lean_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [PID_W-1:0]  pid;
+    logic              poison;
+    logic [COL_W-1:0]  last_end;
+    usk_feat_lean_t    feat;
+  } usk_frec_lean_t;
+
+  typedef struct packed {
+    logic                   frame_end;
+    logic [LABEL_W-1:0]     label;
+    logic [SLOT_W-1:0]      slot;
+    logic                   poison;
+    usk_feat_lean_t         feat;
+    logic [COL_W-1:0]       last_end;
+    usk_frame_end_t         end_info;
+    logic [PID_W-1:0]       pid;
+    logic [PID_COUNT_W-1:0] pid_count;
+  } usk_done_lean_t;
+
+  localparam int unsigned STORE_W = GRAY_STATS ? FREC_W : $bits(usk_frec_lean_t);
+  localparam int unsigned DONE_STORE_W = GRAY_STATS ? $bits(usk_done_t) : $bits(usk_done_lean_t);
+  localparam int unsigned WORDS = (STORE_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned ROW_W_BITS = WORDS * WORD_W;
+  localparam int unsigned ROW_CODE_W = WORDS * CODE_W;
+
+  typedef logic [STORE_W-1:0] usk_fstore_t;
+  typedef logic [DONE_STORE_W-1:0] usk_done_store_t;
+
+  // The gray fields are left behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic usk_feat_lean_t feat_lean(input usk_feat_t f);
+    usk_feat_lean_t l;
+    l.area    = f.area;
+    l.x_min   = f.x_min;
+    l.x_max   = f.x_max;
+    l.y_min   = f.y_min;
+    l.y_max   = f.y_max;
+    l.sum_x   = f.sum_x;
+    l.sum_y   = f.sum_y;
+    l.sum_x2  = f.sum_x2;
+    l.sum_y2  = f.sum_y2;
+    l.sum_xy  = f.sum_xy;
+    l.xpy_min = f.xpy_min;
+    l.xpy_max = f.xpy_max;
+    l.xmy_min = f.xmy_min;
+    l.xmy_max = f.xmy_max;
+    l.q1      = f.q1;
+    l.q2      = f.q2;
+    l.q3      = f.q3;
+    l.qd      = f.qd;
+    return l;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic usk_feat_t feat_full(input usk_feat_lean_t l);
+    usk_feat_t f;
+    f         = '0;
+    f.area    = l.area;
+    f.x_min   = l.x_min;
+    f.x_max   = l.x_max;
+    f.y_min   = l.y_min;
+    f.y_max   = l.y_max;
+    f.sum_x   = l.sum_x;
+    f.sum_y   = l.sum_y;
+    f.sum_x2  = l.sum_x2;
+    f.sum_y2  = l.sum_y2;
+    f.sum_xy  = l.sum_xy;
+    f.xpy_min = l.xpy_min;
+    f.xpy_max = l.xpy_max;
+    f.xmy_min = l.xmy_min;
+    f.xmy_max = l.xmy_max;
+    f.q1      = l.q1;
+    f.q2      = l.q2;
+    f.q3      = l.q3;
+    f.qd      = l.qd;
+    return f;
+  endfunction
+
+  // Record as stored, and back
+  function automatic usk_fstore_t frec_store(input usk_frec_t r);
+    usk_frec_lean_t l;
+    l.slot     = r.slot;
+    l.pid      = r.pid;
+    l.poison   = r.poison;
+    l.last_end = r.last_end;
+    l.feat     = feat_lean(r.feat);
+    return GRAY_STATS ? STORE_W'(r) : STORE_W'(l);
+  endfunction
+
+  function automatic usk_frec_t frec_load(input usk_fstore_t bits);
+    usk_frec_lean_t l;
+    usk_frec_t      r;
+    if (GRAY_STATS) begin
+      r = usk_frec_t'(FREC_W'(bits));
+    end else begin
+      l          = usk_frec_lean_t'($bits(usk_frec_lean_t)'(bits));
+      r.slot     = l.slot;
+      r.pid      = l.pid;
+      r.poison   = l.poison;
+      r.last_end = l.last_end;
+      r.feat     = feat_full(l.feat);
+    end
+    return r;
+  endfunction
+
+  // Done entry as queued, and back
+  function automatic usk_done_store_t done_store(input usk_done_t d);
+    usk_done_lean_t l;
+    l.frame_end = d.frame_end;
+    l.label     = d.label;
+    l.slot      = d.slot;
+    l.poison    = d.poison;
+    l.feat      = feat_lean(d.feat);
+    l.last_end  = d.last_end;
+    l.end_info  = d.end_info;
+    l.pid       = d.pid;
+    l.pid_count = d.pid_count;
+    return GRAY_STATS ? DONE_STORE_W'(d) : DONE_STORE_W'(l);
+  endfunction
+
+  function automatic usk_done_t done_load(input usk_done_store_t bits);
+    usk_done_lean_t l;
+    usk_done_t      d;
+    if (GRAY_STATS) begin
+      d = usk_done_t'($bits(usk_done_t)'(bits));
+    end else begin
+      l           = usk_done_lean_t'($bits(usk_done_lean_t)'(bits));
+      d.frame_end = l.frame_end;
+      d.label     = l.label;
+      d.slot      = l.slot;
+      d.poison    = l.poison;
+      d.feat      = feat_full(l.feat);
+      d.last_end  = l.last_end;
+      d.end_info  = l.end_info;
+      d.pid       = l.pid;
+      d.pid_count = l.pid_count;
+    end
+    return d;
+  endfunction
+
+  // Gray fields at 0 when they are not built
+  function automatic usk_frec_t frec_gray_clear(input usk_frec_t r);
+    usk_frec_t o;
+    o = r;
+    if (!GRAY_STATS) begin
+      o.feat.gray_sum = '0;
+      o.feat.gray_min = '0;
+      o.feat.gray_max = '0;
+    end
+    return o;
+  endfunction
 
   // Sums split into a low half added in the first stage and a high half in the second
   localparam int unsigned SPLITS = 6;
@@ -247,7 +423,7 @@ package usk_feat_pkg;
     usk_fop_run_t r;
     r          = '0;
     r.x_start  = '1;
-    r.gray_min = '1;
+    r.gray_min = GRAY_STATS ? '1 : '0;
     return r;
   endfunction
 
@@ -313,6 +489,11 @@ package usk_feat_pkg;
     r.q3       = a.q3 + b.q3;
     r.qd       = a.qd + b.qd;
     r.pid      = '0;
+    if (!GRAY_STATS) begin
+      r.gray_sum = '0;
+      r.gray_min = '0;
+      r.gray_max = '0;
+    end
     return r;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -325,7 +506,7 @@ package usk_feat_pkg;
     r               = '0;
     r.feat.x_min    = '1;
     r.feat.y_min    = '1;
-    r.feat.gray_min = '1;
+    r.feat.gray_min = GRAY_STATS ? '1 : '0;
     r.feat.xpy_min  = '1;
     r.feat.xmy_min  = '1;
     r.pid           = PID_NONE;
@@ -367,14 +548,14 @@ package usk_feat_pkg;
     r.poison = poison;
     r.slot   = slot;
     r.pid    = run.pid;
-    return r;
+    return frec_gray_clear(r);
   endfunction
 
   // Only the high halves of the record are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic usk_high_t frec_high(input usk_frec_t r);
     usk_high_t h;
-    h[0] = HIGH_W'(r.feat.gray_sum[F_GSUM_W-1:LOW_W]);
+    h[0] = GRAY_STATS ? HIGH_W'(r.feat.gray_sum[F_GSUM_W-1:LOW_W]) : '0;
     h[1] = r.feat.sum_x[F_SUM_W-1:LOW_W];
     h[2] = r.feat.sum_y[F_SUM_W-1:LOW_W];
     h[3] = r.feat.sum_x2[F_SUM_W-1:LOW_W];
@@ -393,7 +574,7 @@ package usk_feat_pkg;
     o.feat.sum_x2[F_SUM_W-1:LOW_W]    = h[3];
     o.feat.sum_y2[F_SUM_W-1:LOW_W]    = h[4];
     o.feat.sum_xy[F_SUM_W-1:LOW_W]    = h[5];
-    return o;
+    return frec_gray_clear(o);
   endfunction
 
   // Record fields are added as two 16-bit parts, the upper part for both
@@ -502,7 +683,8 @@ package usk_feat_pkg;
     sum = add_low(o.sum_xy[LOW_W-1:0], d.sum_xy[LOW_W-1:0]);
     r.feat.sum_xy[LOW_W-1:0] = sum[LOW_W-1:0];
     carry[5] = sum[LOW_W];
-    return r;
+    if (!GRAY_STATS) carry[0] = 1'b0;
+    return frec_gray_clear(r);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -186,24 +186,27 @@ module usk_feat_retire
   // ===========================================================================
   // A done is first offered only when every link before it has been taken,
   // and then held until taken
-  logic done_out_valid;
-  logic done_out_ready;
-  logic done_offered;
+  logic            done_out_valid;
+  logic            done_out_ready;
+  logic            done_offered;
+  usk_done_store_t done_out;
 
   usk_fifo #(
-      .WIDTH($bits(usk_done_t)),
+      .WIDTH(DONE_STORE_W),
       .DEPTH(DONE_DEPTH)
   ) u_done_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (done_push),
       .in_ready (done_push_ready),
-      .in_data  (done_entry),
+      .in_data  (done_store(done_entry)),
       .out_valid(done_out_valid),
       .out_ready(done_out_ready),
-      .out_data (done.data),
+      .out_data (done_out),
       .count    (done_count)
   );
+
+  assign done.data = done_load(done_out);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
