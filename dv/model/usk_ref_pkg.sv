@@ -666,7 +666,7 @@ package usk_ref_pkg;
         c          = '{default: 0};
         c.x_min    = w;
         c.y_min    = h;
-        c.gray_min = 4095;
+        c.gray_min = STATS_BUILT ? 4095 : 0;
         all_comps.push_back(c);
         last_pixel.push_back(0);
         xpy_min[i]   = 1 << 30;
@@ -695,9 +695,12 @@ package usk_ref_pkg;
             row_end_x[i]       = -1;
           end
           if (y == all_comps[i].y_max && x > row_end_x[i]) row_end_x[i] = x;
-          if (v < all_comps[i].gray_min) all_comps[i].gray_min = v;
-          if (v > all_comps[i].gray_max) all_comps[i].gray_max = v;
-          all_comps[i].gray_sum += v;
+          // Without GRAY_STATS the gray fields read 0
+          if (STATS_BUILT) begin
+            if (v < all_comps[i].gray_min) all_comps[i].gray_min = v;
+            if (v > all_comps[i].gray_max) all_comps[i].gray_max = v;
+            all_comps[i].gray_sum += v;
+          end
           all_comps[i].sum_x += x;
           all_comps[i].sum_y += y;
           all_comps[i].sum_x2 += longint'(x) * x;

@@ -473,10 +473,21 @@ package usk_tb_pkg;
     if (seen.quad_diag != e[14]) s = {s, $sformatf(" quad_diag %0d/%0d", seen.quad_diag, e[14])};
     if (seen.euler != e[15]) s = {s, $sformatf(" euler %0d/%0d", seen.euler, e[15])};
     if (seen.flags[2] != e[16][0]) s = {s, $sformatf(" border %0d/%0d", seen.flags[2], e[16])};
+    // The script gives the gray fields of a build with GRAY_STATS, and they
+    // read 0 in a build without it
     if (check_gray) begin
-      if (seen.gray_min != e[17]) s = {s, $sformatf(" gray_min %0d/%0d", seen.gray_min, e[17])};
-      if (seen.gray_max != e[18]) s = {s, $sformatf(" gray_max %0d/%0d", seen.gray_max, e[18])};
-      if (seen.gray_sum != e[19]) s = {s, $sformatf(" gray_sum %0d/%0d", seen.gray_sum, e[19])};
+      longint gray_min;
+      longint gray_max;
+      longint gray_sum;
+      gray_min = STATS_BUILT ? e[17] : 0;
+      gray_max = STATS_BUILT ? e[18] : 0;
+      gray_sum = STATS_BUILT ? e[19] : 0;
+      if (seen.gray_min != gray_min)
+        s = {s, $sformatf(" gray_min %0d/%0d", seen.gray_min, gray_min)};
+      if (seen.gray_max != gray_max)
+        s = {s, $sformatf(" gray_max %0d/%0d", seen.gray_max, gray_max)};
+      if (seen.gray_sum != gray_sum)
+        s = {s, $sformatf(" gray_sum %0d/%0d", seen.gray_sum, gray_sum)};
     end
     return s;
   endfunction

@@ -325,9 +325,9 @@ module tb_feat;
     f.x_max    = COL_W'(r.x_max);
     f.y_min    = ROW_W'(r.y_min);
     f.y_max    = ROW_W'(r.y_max);
-    f.gray_sum = F_GSUM_W'(r.gray_sum);
-    f.gray_min = PIX_W'(r.gray_min);
-    f.gray_max = PIX_W'(r.gray_max);
+    f.gray_sum = GRAY_STATS ? F_GSUM_W'(r.gray_sum) : '0;
+    f.gray_min = GRAY_STATS ? PIX_W'(r.gray_min) : '0;
+    f.gray_max = GRAY_STATS ? PIX_W'(r.gray_max) : '0;
     f.sum_x    = F_SUM_W'(r.sum_x);
     f.sum_y    = F_SUM_W'(r.sum_y);
     f.sum_x2   = F_SUM_W'(r.sum_x2);
@@ -1029,7 +1029,7 @@ module tb_feat;
     int word;
     int bit_a;
     int bit_b;
-    word  = $urandom % 11;
+    word  = $urandom % usk_feat_pkg::WORDS;
     bit_a = word * 72 + $urandom % 72;
     do bit_b = word * 72 + $urandom % 72; while (bit_b == bit_a);
     if (given_a >= 0) begin
@@ -1122,13 +1122,13 @@ module tb_feat;
     send(t);
   endtask
 
-  // Codeword bits of the record's ID and slot, which sit above its features,
-  // bottom end and poison flag. Data bits come first in each 72-bit codeword.
+  // Codeword bits of the record's ID and slot, which sit at the top of the
+  // stored row in either layout. Data bits come first in each 72-bit codeword.
   function automatic int code_bit(input int record_bit);
     return (record_bit / 64) * 72 + record_bit % 64;
   endfunction
 
-  localparam int PID_BIT = $bits(usk_feat_t) + COL_W + 1;
+  localparam int PID_BIT = usk_feat_pkg::STORE_W - SLOT_W - PID_W;
   localparam int SLOT_BIT = PID_BIT + PID_W;
 
   // With the pipeline idle, the next read belongs to the first operation sent
