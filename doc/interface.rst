@@ -648,9 +648,8 @@ perimeter estimate of the Image Analysis Preprocessor (Fujii, section 3.5) is
 then (Q1 + Q3) / sqrt2 + Q2 + 2 QD / sqrt2, and the 8-connected Euler number
 is the euler field.
 
-The gray fields are kept only when GRAY_STATS is built. In a build without
-it, gray_min, gray_max and gray_sum read 0 in every component record, and the
-feature store holds no gray values.
+The gray fields are accumulated only when GRAY_STATS is built. In a build
+without it, gray_min, gray_max and gray_sum read 0 in every component record.
 
 The border flag is set when the bounding box touches column 0, column W - 1,
 row 0 or row H - 1. The poisoned flag marks a record that an uncorrectable
