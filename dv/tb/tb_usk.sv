@@ -1101,6 +1101,7 @@ module tb_usk;
   // ===========================================================================
   `include "usk_tb_tests.svh"
   `include "usk_tb_tests_cover.svh"
+  `include "usk_tb_tests_rate.svh"
 
   // ===========================================================================
   // Main
@@ -1150,6 +1151,7 @@ module tb_usk;
       "cuts":        test_cuts();
       "hist":        test_hist();
       "probe":       test_probe();
+      "rate":        test_rate();
       default: begin
         bit found;
         test_cover(test_name, found);

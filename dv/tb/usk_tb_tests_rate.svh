@@ -1,0 +1,335 @@
+// =============================================================================
+// usk_tb_tests_rate.svh : sustained rate and latency on tall frames
+// =============================================================================
+
+// ===========================================================================
+// Tall patterns
+// ===========================================================================
+// Teeth of one pixel on every other column, joined by a bar on the last row
+function automatic void rate_comb(usk_tb_frame job);
+  job.clear();
+  for (int y = 0; y < int'(job.height); y++)
+  for (int x = 0; x < int'(job.width); x++)
+  if (x % 2 == 0 || y == int'(job.height) - 1) job.mark(x, y);
+endfunction
+
+// Bands of eight rows: three rows of teeth, a full row, three rows of teeth
+// and an empty row, so each band is one component
+function automatic void rate_comb_two_sided(usk_tb_frame job);
+  job.clear();
+  for (int y = 0; y < int'(job.height); y++) begin
+    case (y % 8)
+      3: for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
+      7: ;
+      default: for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
+    endcase
+  end
+endfunction
+
+function automatic void rate_checker(usk_tb_frame job);
+  job.clear();
+  for (int y = 0; y < int'(job.height); y++)
+  for (int x = y % 2; x < int'(job.width); x += 2) job.mark(x, y);
+endfunction
+
+// Stripes on every other column, the one on column 2j starting on row j mod
+// 64 and all joined by a bar on the last row, so each row opens 64 labels
+function automatic void rate_staggered_starts(usk_tb_frame job);
+  job.clear();
+  for (int x = 0; x < int'(job.width); x += 2)
+  for (int y = (x / 2) % 64; y < int'(job.height); y++) job.mark(x, y);
+  for (int x = 0; x < int'(job.width); x++) job.mark(x, int'(job.height) - 1);
+endfunction
+
+// Stripes on every other column from the first row, the one on column 2j
+// ending j mod 64 rows above the last row, so 64 components end on each row
+function automatic void rate_staggered_ends(usk_tb_frame job);
+  job.clear();
+  for (int x = 0; x < int'(job.width); x += 2)
+  for (int y = 0; y < int'(job.height) - (x / 2) % 64; y++) job.mark(x, y);
+endfunction
+
+// Dashes of 62 rows on every other column, the one on column 2j starting on
+// row j mod 64 of each 64 rows, so each row opens and ends 64 components
+function automatic void rate_dashes(usk_tb_frame job);
+  job.clear();
+  for (int x = 0; x < int'(job.width); x += 2)
+  for (int y = 0; y < int'(job.height); y++) if ((y - (x / 2) % 64 + 64) % 64 < 62) job.mark(x, y);
+endfunction
+
+// Groups of 32 nested U shapes across the width, in bands of 128 rows. The
+// arms of every U start on the band's first row and each U closes two rows
+// above the one around it, so the innermost arms merge 64 rows down.
+localparam int RATE_NEST = 32;
+localparam int RATE_BAND = 128;
+
+function automatic void rate_nested_u(usk_tb_frame job);
+  job.clear();
+  for (int top = 0; top + RATE_BAND <= int'(job.height); top += RATE_BAND) begin
+    for (int x0 = 0; x0 + 4 * RATE_NEST <= int'(job.width); x0 += 4 * RATE_NEST) begin
+      for (int i = 0; i < RATE_NEST; i++) begin
+        int left;
+        int right;
+        int bottom;
+        left   = x0 + 2 * i;
+        right  = x0 + 4 * RATE_NEST - 2 - 2 * i;
+        bottom = top + RATE_BAND - 2 - 2 * i;
+        for (int y = top; y < bottom; y++) begin
+          job.mark(left, y);
+          job.mark(right, y);
+        end
+        for (int x = left; x <= right; x++) job.mark(x, bottom);
+      end
+    end
+  end
+endfunction
+
+// Staircases of chained merges side by side, repeated down the frame.
+// In each block of 2 * steps columns tooth k stands on column 2k and starts
+// steps - 1 - k rows into the period, so every tooth is older than the one on
+// its left. On the chain row one pixel between each pair of teeth links
+// steps - 1 labels in one chain, and stems under those pixels look up the
+// chain on the rows below. The stems run on into the next period and stop two
+// rows above the teeth they would touch, so the rows that build the next
+// chain stay dense. Before the first chain, stripes of their own stand in
+// for the stems.
+function automatic void rate_chains(usk_tb_frame job, int steps, int dense, output int chains,
+                                    output int merges_per_row);
+  int period;
+  int blocks;
+  int top;
+  period = steps + 1 + dense;
+  blocks = int'(job.width) / (2 * steps);
+  chains = 0;
+  job.clear();
+  for (top = 0; top + steps + 1 < int'(job.height); top += period) begin
+    for (int b = 0; b < blocks; b++) begin
+      int x0;
+      x0 = 2 * steps * b;
+
+      // Teeth and the chain row
+      for (int k = 0; k < steps; k++)
+      for (int y = top + steps - 1 - k; y < top + steps; y++) job.mark(x0 + 2 * k, y);
+      for (int k = 0; k + 1 < steps; k++) job.mark(x0 + 2 * k + 1, top + steps);
+
+      // Stems or stripes down to two rows above the teeth they would touch
+      for (int k = 0; k + 1 < steps; k++) begin
+        int first;
+        first = top == 0 ? 0 : top - dense;
+        for (int y = first; y <= top + steps - 4 - k; y++) job.mark(x0 + 2 * k + 1, y);
+      end
+    end
+    chains += blocks;
+  end
+
+  // The stems of the last chain run to the bottom
+  for (int b = 0; b < blocks; b++)
+  for (int k = 0; k + 1 < steps; k++)
+  for (int y = top - dense; y < int'(job.height); y++) job.mark(2 * steps * b + 2 * k + 1, y);
+  merges_per_row = blocks * (steps - 1);
+endfunction
+
+// ===========================================================================
+// Measurement
+// ===========================================================================
+// Beats between the block input and the run encoder input, just before each
+// beat is taken by the run encoder, from the beat times of both sides
+function automatic longint unsigned rate_peak_fill(usk_tb_frame job,
+                                                   usk_tb_encoder_frame encoder);
+  int              bpl;
+  int              total;
+  int              entered;
+  longint unsigned peak;
+  bpl     = job.beats_per_line();
+  total   = bpl * int'(job.height);
+  entered = 0;
+  peak    = 0;
+  for (int i = 0; i < total; i++) begin
+    int key;
+    key = encoder_key(i / bpl, i % bpl);
+    if (!encoder.beat_time.exists(key)) continue;
+    while (entered < total && job.beat_time[entered] < encoder.beat_time[key]) entered++;
+    if (entered - i > int'(peak)) peak = entered - i;
+  end
+  return peak;
+endfunction
+
+// ===========================================================================
+// Sustained rate
+// ===========================================================================
+// One frame per pattern on camera 0 at width 8,192 with 32 cycles of
+// blanking, the memory under random backpressure. Every pattern keeps its
+// records within the bus bandwidth, so every record is held to the latency
+// bound, and no input stall is allowed.
+task automatic test_rate();
+  string               mix;
+  string               patterns     [$];
+  int                  heights      [$];
+  int                  width;
+  int                  bus;
+  int                  steps;
+  int                  dense;
+  int                  override;
+  int unsigned         line_time;
+  int unsigned         bound;
+  usk_ref_ctx          ctx;
+  usk_tb_frame         job;
+  usk_tb_encoder_frame encoder;
+  longint unsigned     stalls;
+  longint unsigned     lag;
+  longint unsigned     lag_peak;
+  int                  lag_row;
+  longint unsigned     held;
+  longint unsigned     held_peak;
+  longint unsigned     fill_peak;
+  int                  burst;
+  int                  chains;
+  int                  merges;
+  int                  bpl;
+
+  mix   = "comb";
+  width = MAX_WIDTH;
+  bus   = 70;
+  steps = 64;
+  dense = 2;
+  void'($value$plusargs("rate_mix=%s", mix));
+  void'($value$plusargs("tp_bus=%d", bus));
+  void'($value$plusargs("chain_steps=%d", steps));
+  void'($value$plusargs("chain_dense=%d", dense));
+  case (mix)
+    "comb": begin
+      patterns = '{"comb"};
+      heights  = '{256};
+    end
+    "comb2": begin
+      patterns = '{"two-sided comb"};
+      heights  = '{384};
+    end
+    "checker": begin
+      patterns = '{"checkerboard", "spiral"};
+      heights  = '{256, 128};
+    end
+    "nest": begin
+      patterns = '{"nested U"};
+      heights  = '{256};
+    end
+    "chain": begin
+      patterns = '{"chains"};
+      heights  = '{268};
+    end
+    default: begin
+      patterns = '{mix};
+      heights  = '{64};
+    end
+  endcase
+  if ($value$plusargs("rate_height=%d", override)) foreach (heights[p]) heights[p] = override;
+
+  set_backpressure(bus, bus, bus, 2, 40);
+  program_ring(0, {8'h30, 32'h0}, 16384);
+  measure_latency    = 1;
+  encoder_beat_times = 1;
+  line_time          = (width + 3) / 4 + 32;
+  bound              = 2 * line_time + 256;
+
+  foreach (patterns[p]) begin
+    ctx = make_ctx(width, heights[p]);
+    program_set(0, 1 + p, ctx);
+    select_set(0, 1 + p);
+    job    = new_frame(0, 1 + p);
+    chains = 0;
+    merges = 0;
+    case (patterns[p])
+      "comb":           rate_comb(job);
+      "two-sided comb": rate_comb_two_sided(job);
+      "checkerboard":   rate_checker(job);
+      "spiral":         job.fill_spiral();
+      "nested U":       rate_nested_u(job);
+      "staggered starts": rate_staggered_starts(job);
+      "staggered ends": rate_staggered_ends(job);
+      "dashes":         rate_dashes(job);
+      "chains":         rate_chains(job, steps, dense, chains, merges);
+      default:          fail($sformatf("rate: no pattern %s", patterns[p]));
+    endcase
+    job.hblank_min = 32;
+    job.hblank_max = 32;
+    job.vblank     = 64;
+    job.name       = patterns[p];
+    if (patterns[p] == "chains")
+      job.name = $sformatf("chains of %0d merges, %0d per chain row", steps - 1, merges);
+    stalls = cam_stalls(0);
+    encoder_frames.delete();
+    send(job);
+
+    // The scoreboard takes the probe's frame at frame end, so keep it here
+    while (encoder_frames.size() == 0 && cycle < max_cycles) @(posedge clk);
+    encoder = encoder_frames[0];
+    wait_done(longint'(job.height) * (job.beats_per_line() + 64) + 200_000, job.name);
+    stalls = cam_stalls(0) - stalls;
+
+    // Lag of each row's last beat at the run encoder behind the block input
+    bpl       = job.beats_per_line();
+    lag_peak  = 0;
+    lag_row   = 0;
+    held      = 0;
+    held_peak = 0;
+    for (int y = 0; y < int'(job.height); y++) begin
+      if (!encoder.row_end.exists(y)) begin
+        fail($sformatf("rate %s: row %0d never reached the run encoder", job.name, y));
+        break;
+      end
+      lag = encoder.row_end[y] - job.beat_time[y*bpl+bpl-1];
+      if (lag > lag_peak) begin
+        lag_peak = lag;
+        lag_row  = y;
+      end
+      if (encoder.held.exists(y)) begin
+        held += encoder.held[y];
+        if (encoder.held[y] > held_peak) held_peak = encoder.held[y];
+      end
+      if ($test$plusargs("rate_trace"))
+        $display("rate %s row %0d: lag %0d, held %0d", job.name, y, lag,
+                 encoder.held.exists(y) ? encoder.held[y] : 0);
+    end
+    fill_peak = rate_peak_fill(job, encoder);
+    burst     = most_records_on_one_row(job);
+
+    $display(
+        "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
+        cycle, job.name, width, job.height, job.limg_on ? " with label image" : "", stalls,
+        job.model.kept.size(), burst, latency_max,
+        latency_count ? latency_sum / latency_count : 0, bound, lag_peak, lag_row, fill_peak, held,
+        held_peak);
+    if (chains > 0)
+      $display("[%0d] rate %s: %0d chains, %0d merges on each chain row", cycle, job.name, chains,
+               merges);
+
+    if (stalls != 0)
+      fail($sformatf(
+           "rate %s: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
+           job.name,
+           stalls,
+           width
+           ));
+    if (latency_count != job.model.kept.size())
+      fail($sformatf(
+           "rate %s: latency measured for %0d of %0d records",
+           job.name,
+           latency_count,
+           job.model.kept.size()
+           ));
+    if (latency_max > bound)
+      fail($sformatf(
+           "rate %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
+           job.name,
+           latency_max,
+           bound
+           ));
+    latency_max       = 0;
+    latency_sum       = 0;
+    latency_count     = 0;
+    input_latency_max = 0;
+  end
+  measure_latency    = 0;
+  encoder_beat_times = 0;
+  check_error_log("rate");
+endtask
