@@ -50,11 +50,13 @@ function automatic void rate_staggered_ends(usk_tb_frame job);
 endfunction
 
 // Dashes of 62 rows on every other column, the one on column 2j starting on
-// row j mod 64 of each 64 rows, so each row opens and ends 64 components
+// row j mod 64 of each 64 rows, so each row opens and ends 64 components. A
+// bar on the last row joins the dashes that reach it into one component.
 function automatic void rate_dashes(usk_tb_frame job);
   job.clear();
   for (int x = 0; x < int'(job.width); x += 2)
   for (int y = 0; y < int'(job.height); y++) if ((y - (x / 2) % 64 + 64) % 64 < 62) job.mark(x, y);
+  for (int x = 0; x < int'(job.width); x++) job.mark(x, int'(job.height) - 1);
 endfunction
 
 // Groups of 32 nested U shapes across the width, in bands of 128 rows. The
@@ -154,6 +156,24 @@ function automatic longint unsigned rate_peak_fill(usk_tb_frame job,
   return peak;
 endfunction
 
+// Rows in at both ends every 100,000 cycles while the frame runs
+task automatic rate_heartbeat(usk_tb_frame job, usk_tb_encoder_frame encoder);
+  while (!job.sent || encoder.row_end.num() < int'(job.height)) begin
+    repeat (100_000) @(posedge clk);
+    $display("[%0d] rate %s: %0d rows sent, %0d rows at the run encoder, %0d input stall cycles",
+             cycle, job.name, job.beat_time.size() == 0 ? 0 : rate_rows_sent(job),
+             encoder.row_end.num(), cam_stalls(0));
+    $fflush();
+  end
+endtask
+
+function automatic int rate_rows_sent(usk_tb_frame job);
+  int bpl;
+  bpl = job.beats_per_line();
+  for (int y = int'(job.height) - 1; y >= 0; y--) if (job.beat_time[y*bpl+bpl-1] != 0) return y + 1;
+  return 0;
+endfunction
+
 // ===========================================================================
 // Sustained rate
 // ===========================================================================
@@ -213,6 +233,10 @@ task automatic test_rate();
       patterns = '{"nested U"};
       heights  = '{256};
     end
+    "dash": begin
+      patterns = '{"dashes"};
+      heights  = '{128};
+    end
     "chain": begin
       patterns = '{"chains"};
       heights  = '{268};
@@ -263,6 +287,10 @@ task automatic test_rate();
     // The scoreboard takes the probe's frame at frame end, so keep it here
     while (encoder_frames.size() == 0 && cycle < max_cycles) @(posedge clk);
     encoder = encoder_frames[0];
+    if ($test$plusargs("rate_trace"))
+      fork
+        rate_heartbeat(job, encoder);
+      join_none
     wait_done(longint'(job.height) * (job.beats_per_line() + 64) + 200_000, job.name);
     stalls = cam_stalls(0) - stalls;
 
