@@ -1089,3 +1089,113 @@ within the bus bandwidth. Each component record is on the bus within two line
 times plus 256 cycles of the cycle its component's last pixel enters the run
 encoder. Records beyond the bus bandwidth queue, and a full queue holds back
 the labeler and then the input, without losing a record.
+
+12.1 Flatten Lag
+----------------
+
+The figures in this section are for width 8,192 and 32 cycles of horizontal
+blanking. A line then takes 2,080 cycles, of which 2,048 carry beats.
+
+The labeler sweeps two runs and two upper runs per clock. The densest row, a
+one-pixel run on every other column, holds 4,096 runs and is swept in 2,048
+cycles, so every row leaves at least the 32 cycles of its blanking to
+recover lag. After each row the flatten resolves that row's merge-log
+entries at two per clock, and a row that looks up a label merged on the row
+above waits for it. A row that carries a chain of M merges therefore holds
+the next row for about M/2 + 17 cycles. While the sweep waits, the run FIFO
+fills first. Its 1,024 runs are 512 beats of the densest input, and the
+elastic buffer, which holds at least 2,560 beats, takes the rest of the lag.
+
+A chain of k merges links k + 1 components whose ranks fall strictly in
+sweep order. Ranks follow the raster order of each component's first run, so
+these components start on k + 1 different rows, and the chain takes k + 1
+rows to build. One row holds at most 4,095 chained merges (a staircase of
+4,096 steps), which flatten in 2,065 cycles. The run FIFO takes 512 of
+them, so the lag at the run encoder input peaks near 1,553 cycles (1,583
+measured), well inside the elastic buffer. The dense rows that follow
+recover 32 cycles each, so the lag is gone about 50 rows later, long before
+the 4,096 rows that the next chain of that length needs.
+
+Shorter chains can stand side by side and return sooner. With chains of k
+merges, floor(4,096/(k + 1)) of them fit in one row, and they can return
+every k + 4 rows: k + 1 rows that build them, the chain row and two rows of
+stems that look up the chain, with every row in between as dense as the
+chains allow. The blanking of one period recovers 32 (k + 4) cycles. The
+table below sets this against the flatten time of one chain row, at two
+entries per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Merges per chain
+     - Chains per row
+     - Merges per chain row
+     - Flatten, cycles
+     - Period, rows
+     - Blanking per period, cycles
+     - Lag added per period, cycles
+   * - 4,095
+     - 1
+     - 4,095
+     - 2,065
+     - 4,099
+     - 131,168
+     - none (recovered)
+   * - 1,023
+     - 4
+     - 4,092
+     - 2,063
+     - 1,027
+     - 32,864
+     - none (recovered)
+   * - 255
+     - 16
+     - 4,080
+     - 2,057
+     - 259
+     - 8,288
+     - none (recovered)
+   * - 63
+     - 64
+     - 4,032
+     - 2,033
+     - 67
+     - 2,144
+     - none (111 to spare)
+   * - 31
+     - 128
+     - 3,968
+     - 2,001
+     - 35
+     - 1,120
+     - 881
+   * - 15
+     - 256
+     - 3,840
+     - 1,937
+     - 19
+     - 608
+     - 1,329
+   * - 7
+     - 512
+     - 3,584
+     - 1,809
+     - 11
+     - 352
+     - 1,457
+   * - 1
+     - 2,048
+     - 2,048
+     - 1,041
+     - 5
+     - 160
+     - 881
+
+A single chain row, even of 4,095 merges, stays inside the run FIFO and the
+elastic buffer, and chains of 63 merges or more are recovered before the
+next one. Chains of 31 merges or fewer, repeated as often as their ranks
+allow, add lag on every period, so at two entries per clock the lag has no
+bound. It fills the run FIFO and the elastic buffer within two or three
+periods, and the input then stalls. Sustained over many rows, the flatten
+has only the blanking, 32 cycles a row, which at two entries per clock is 64
+chained merges a row on average.

@@ -90,10 +90,19 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        on each pattern whose records fit the bus. A staircase whose row of
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
-       of their own, with zero input stalls (review R8 and F5)
+       of their own, with zero input stalls (review R8 and F5). Sustained
+       rate on frames of 256 to 384 rows at width 8,192 with 32 cycles of
+       blanking and the memory under random backpressure, in the minimal
+       build and in the default build with the label image on: a comb, a
+       two-sided comb repeated every eight rows, a checkerboard, spirals as
+       high as the frame, nested U shapes whose arms merge up to 126 rows
+       down, and chains of 63 merges repeated every 67 rows with dense rows
+       between (section 12 of the interface specification). Each fails on any
+       input stall and on any record later than two line times plus 256
+       cycles, and prints the peak lag at the run encoder input
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
-       ``core_tp_*``
+       ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``
    * - Error injection
      - Single and double bits into each of the six memories, armed between
        frames and in mid-frame, on frames whose merged labels are looked up
