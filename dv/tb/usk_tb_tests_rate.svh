@@ -19,8 +19,8 @@ function automatic void rate_comb_two_sided(usk_tb_frame job);
   job.clear();
   for (int y = 0; y < int'(job.height); y++) begin
     case (y % 8)
-      3: for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
-      7: ;
+      3:       for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
+      7:       ;
       default: for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
     endcase
   end
@@ -136,8 +136,7 @@ endfunction
 // ===========================================================================
 // Beats between the block input and the run encoder input, just before each
 // beat is taken by the run encoder, from the beat times of both sides
-function automatic longint unsigned rate_peak_fill(usk_tb_frame job,
-                                                   usk_tb_encoder_frame encoder);
+function automatic longint unsigned rate_peak_fill(usk_tb_frame job, usk_tb_encoder_frame encoder);
   int              bpl;
   int              total;
   int              entered;
@@ -183,8 +182,8 @@ endfunction
 // bound, and no input stall is allowed.
 task automatic test_rate();
   string               mix;
-  string               patterns     [$];
-  int                  heights      [$];
+  string               patterns  [$];
+  int                  heights   [$];
   int                  width;
   int                  bus;
   int                  steps;
@@ -201,6 +200,7 @@ task automatic test_rate();
   int                  lag_row;
   longint unsigned     held;
   longint unsigned     held_peak;
+  longint unsigned     row_held;
   longint unsigned     fill_peak;
   int                  burst;
   int                  chains;
@@ -263,16 +263,16 @@ task automatic test_rate();
     chains = 0;
     merges = 0;
     case (patterns[p])
-      "comb":           rate_comb(job);
-      "two-sided comb": rate_comb_two_sided(job);
-      "checkerboard":   rate_checker(job);
-      "spiral":         job.fill_spiral();
-      "nested U":       rate_nested_u(job);
+      "comb":             rate_comb(job);
+      "two-sided comb":   rate_comb_two_sided(job);
+      "checkerboard":     rate_checker(job);
+      "spiral":           job.fill_spiral();
+      "nested U":         rate_nested_u(job);
       "staggered starts": rate_staggered_starts(job);
-      "staggered ends": rate_staggered_ends(job);
-      "dashes":         rate_dashes(job);
-      "chains":         rate_chains(job, steps, dense, chains, merges);
-      default:          fail($sformatf("rate: no pattern %s", patterns[p]));
+      "staggered ends":   rate_staggered_ends(job);
+      "dashes":           rate_dashes(job);
+      "chains":           rate_chains(job, steps, dense, chains, merges);
+      default:            fail($sformatf("rate: no pattern %s", patterns[p]));
     endcase
     job.hblank_min = 32;
     job.hblank_max = 32;
@@ -292,7 +292,7 @@ task automatic test_rate();
         rate_heartbeat(job, encoder);
       join_none
     wait_done(longint'(job.height) * (job.beats_per_line() + 64) + 200_000, job.name);
-    stalls = cam_stalls(0) - stalls;
+    stalls    = cam_stalls(0) - stalls;
 
     // Lag of each row's last beat at the run encoder behind the block input
     bpl       = job.beats_per_line();
@@ -310,13 +310,11 @@ task automatic test_rate();
         lag_peak = lag;
         lag_row  = y;
       end
-      if (encoder.held.exists(y)) begin
-        held += encoder.held[y];
-        if (encoder.held[y] > held_peak) held_peak = encoder.held[y];
-      end
+      row_held = encoder.held.exists(y) ? encoder.held[y] : 0;
+      held += row_held;
+      if (row_held > held_peak) held_peak = row_held;
       if ($test$plusargs("rate_trace"))
-        $display("rate %s row %0d: lag %0d, held %0d", job.name, y, lag,
-                 encoder.held.exists(y) ? encoder.held[y] : 0);
+        $display("rate %s row %0d: lag %0d, held %0d", job.name, y, lag, row_held);
     end
     fill_peak = rate_peak_fill(job, encoder);
     burst     = most_records_on_one_row(job);
@@ -324,12 +322,12 @@ task automatic test_rate();
     $display(
         "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
         cycle, job.name, width, job.height, job.limg_on ? " with label image" : "", stalls,
-        job.model.kept.size(), burst, latency_max,
-        latency_count ? latency_sum / latency_count : 0, bound, lag_peak, lag_row, fill_peak, held,
-        held_peak);
+        job.model.kept.size(), burst, latency_max, latency_count ? latency_sum / latency_count : 0,
+        bound, lag_peak, lag_row, fill_peak, held, held_peak);
     if (chains > 0)
-      $display("[%0d] rate %s: %0d chains, %0d merges on each chain row", cycle, job.name, chains,
-               merges);
+      $display(
+          "[%0d] rate %s: %0d chains, %0d merges on each chain row", cycle, job.name, chains, merges
+      );
 
     if (stalls != 0)
       fail($sformatf(
