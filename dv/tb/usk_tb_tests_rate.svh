@@ -197,6 +197,7 @@ task automatic test_rate();
   longint unsigned     stalls;
   longint unsigned     lag;
   longint unsigned     lag_peak;
+  longint unsigned     lag_floor;
   int                  lag_row;
   longint unsigned     held;
   longint unsigned     held_peak;
@@ -297,6 +298,7 @@ task automatic test_rate();
     // Lag of each row's last beat at the run encoder behind the block input
     bpl       = job.beats_per_line();
     lag_peak  = 0;
+    lag_floor = '1;
     lag_row   = 0;
     held      = 0;
     held_peak = 0;
@@ -306,6 +308,7 @@ task automatic test_rate();
         break;
       end
       lag = encoder.row_end[y] - job.beat_time[y*bpl+bpl-1];
+      if (lag < lag_floor) lag_floor = lag;
       if (lag > lag_peak) begin
         lag_peak = lag;
         lag_row  = y;
@@ -320,10 +323,10 @@ task automatic test_rate();
     burst     = most_records_on_one_row(job);
 
     $display(
-        "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
+        "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d and %0d above the least row, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
         cycle, job.name, width, job.height, job.limg_on ? " with label image" : "", stalls,
         job.model.kept.size(), burst, latency_max, latency_count ? latency_sum / latency_count : 0,
-        bound, lag_peak, lag_row, fill_peak, held, held_peak);
+        bound, lag_peak, lag_row, lag_peak - lag_floor, fill_peak, held, held_peak);
     if (chains > 0)
       $display(
           "[%0d] rate %s: %0d chains, %0d merges on each chain row", cycle, job.name, chains, merges
