@@ -96,10 +96,13 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        build and in the default build with the label image on: a comb, a
        two-sided comb repeated every eight rows, a checkerboard, spirals as
        high as the frame, nested U shapes whose arms merge up to 126 rows
-       down, and chains of 63 merges repeated every 67 rows with dense rows
-       between (section 12 of the interface specification). Each fails on any
-       input stall and on any record later than two line times plus 256
-       cycles, and prints the peak lag at the run encoder input
+       down, dashes that open and end 64 components on every row, and chains
+       of 63 merges repeated every 67 rows with dense rows between (section
+       12.1 of the interface specification). Each fails on any input stall
+       and on any record later than two line times plus 256 cycles. It prints
+       the peak lag of the run encoder input behind the block input, the peak
+       count of beats between the two, and the cycles the run encoder input
+       was held, which shows the run FIFO full
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``
