@@ -91,7 +91,7 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
        of their own, with zero input stalls (review R8 and F5). Sustained
-       rate on frames of 256 to 384 rows at width 8,192 with 32 cycles of
+       rate on frames of 128 to 512 rows at width 8,192 with 32 cycles of
        blanking and the memory under random backpressure, in the minimal
        build and in the default build with the label image on: a comb, a
        two-sided comb repeated every eight rows, a checkerboard, spirals as
