@@ -1102,6 +1102,7 @@ module tb_usk;
   `include "usk_tb_tests.svh"
   `include "usk_tb_tests_cover.svh"
   `include "usk_tb_tests_cams.svh"
+  `include "usk_tb_tests_rate.svh"
 
   // ===========================================================================
   // Main
@@ -1152,6 +1153,7 @@ module tb_usk;
       "hist":        test_hist();
       "probe":       test_probe();
       "cams":        test_cams();
+      "rate":        test_rate();
       default: begin
         bit found;
         test_cover(test_name, found);
