@@ -12,3 +12,12 @@ ELAB_CMD       = $(ELAB_BIN) lint --top $(2) --rules chip --no-latches $(3) -f $
 
 # Tool versions for the record
 TOOL_VERSIONS  = $(SIM_BIN) --version; $(ELAB_BIN) --version
+
+# Presence check of the tools that lint, elab, test and mutants call. The
+# synthesis, equivalence and layout targets stay out of CI.
+CI_TOOLS       = $(SIM_BIN) $(ELAB_BIN)
+TOOL_CHECK     = missing=; for tool in $(CI_TOOLS); do \
+                   command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
+                 done; \
+                 if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi; \
+                 echo "tools found: $(CI_TOOLS)"
