@@ -22,7 +22,7 @@ DEFS_default :=
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))
 dashdefs     = $(addprefix -D,$(DEFS_$(1)))
 
-.PHONY: all lint test elab clean versions
+.PHONY: all lint test elab clean versions check-tools
 all: lint test elab
 
 # =============================================================================
@@ -54,6 +54,9 @@ elab-%:
 
 versions:
 	@$(TOOL_VERSIONS)
+
+check-tools:
+	@$(TOOL_CHECK)
 
 clean:
 	rm -rf $(BUILD_DIR)
