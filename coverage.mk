@@ -7,19 +7,28 @@ COVERAGE_LISTS      ?= dv/tests.list
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
-COVERAGE_TIMEOUT    ?= 900
+COVERAGE_TIMEOUT    ?= 1800
 
-# Tests left out of the run, as a regular expression over their names. The
-# top-level tests of the builds "stages" and "stats" repeat those of the
-# shipped builds, and the twins tests repeat top-level tests with the formal
-# twins bound. Left out, they cost 4 of the 6 top-level builds and change the
-# merged figures by one line. COVERAGE_SKIP= runs the whole list.
-COVERAGE_SKIP       ?= ^top_(stages|stats|twins)_
+# Builds folded into the default build, as FILE_LIST:DEFINES:ARGS. Every
+# option is a generate block of its own, so the builds "stages" and "stats"
+# hold no line or branch that the default and minimal builds lack. A stats
+# test runs in the default build with the label image off in every set
+# (+limg=0), which leaves its stimulus as it is. A stages test then repeats
+# the stats test of the same arguments, because the histogram only adds
+# records, and runs once. The two folds save two of the four top-level builds.
+COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
+                       dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0
+
+# Tests left out, as a regular expression over their names. The twins tests
+# repeat top-level tests of the same arguments with the formal twins bound,
+# which are not RTL. COVERAGE_SKIP= runs them as well.
+COVERAGE_SKIP       ?= ^top_twins_
 
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
 COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
+                       $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 

@@ -148,11 +148,15 @@ clear in the third, and the pin must stay high through the collision.
 
 ``make coverage`` runs the tests under Verilator, lists each cover point with
 its hit count over the passing tests and the first tests that hit it, and
-fails when one is never hit. The top-level tests of the builds ``stages``
-and ``stats`` and the ``top_twins_*`` tests are left out unless
-``COVERAGE_SKIP`` is cleared. A covergroup bin is reported as
-``group.coverpoint.bin`` and a cover property by its label. The table below
-gives each cover point, its case and tests that hit it.
+fails when a point of the table below is never hit or is missing from the
+data. The tests of the builds ``stages`` and ``stats`` run in the default
+build with the label image off in every set (``+limg=0``), which keeps their
+stimulus, and each stages test is then left out as a repeat of the stats test
+with the same arguments. The ``top_twins_*`` tests repeat top-level tests with
+the formal twins bound and are left out unless ``COVERAGE_SKIP`` is cleared.
+A covergroup bin is reported as ``group.coverpoint.bin`` and a cover property
+by its label. The table below gives each cover point, its case and tests that
+hit it.
 
 .. list-table::
    :header-rows: 1

@@ -32,8 +32,8 @@ class Exclusion:
         self.kind = kind
         self.argument = argument
         self.reason = reason
-        self.lines = set()
-        self.points = 0
+        self.lines = {}
+        self.points = defaultdict(int)
         self.problem = ""
 
     def describe(self):
@@ -44,32 +44,46 @@ def squeeze(text):
     return " ".join(text.split())
 
 
-def match_exclusion(entry):
-    """Find the source lines an entry names, or say why it names none."""
-    if not os.path.exists(entry.path):
-        entry.problem = "file not found"
-        return
-    with open(entry.path, encoding="utf-8", errors="replace") as handle:
-        source = handle.read().splitlines()
+def match_lines(entry, source):
+    """Lines of one file that an entry names, or a reason why it names none."""
     if entry.kind == "line":
         wanted = squeeze(entry.argument)
-        entry.lines = {number for number, text in enumerate(source, 1) if squeeze(text) == wanted}
-        if not entry.lines:
-            entry.problem = "no line has this text"
-    elif entry.kind == "function":
+        lines = {number for number, text in enumerate(source, 1) if squeeze(text) == wanted}
+        return lines, "" if lines else "no line has this text"
+    if entry.kind == "function":
         pattern = re.compile(r"^\s*function\b.*\b" + re.escape(entry.argument) + r"\s*[(;]")
         starts = [number for number, text in enumerate(source, 1) if pattern.search(text)]
         if len(starts) != 1:
-            entry.problem = f"{len(starts)} functions of this name"
-            return
+            return set(), f"{len(starts)} functions of this name"
+        lines = set()
         for number in range(starts[0], len(source) + 1):
-            entry.lines.add(number)
+            lines.add(number)
             if re.match(r"^\s*endfunction\b", source[number - 1]):
-                break
+                return lines, ""
+        return set(), "function has no end"
+    return set(), f"unknown kind '{entry.kind}', expected 'line' or 'function'"
+
+
+def match_exclusion(entry):
+    """Find the source lines an entry names, or say why it names none.
+
+    The file may be a glob pattern, so that an entry still applies after its
+    module has been split into several files. It must match in at least one.
+    """
+    paths = sorted(os.path.normpath(path) for path in glob.glob(entry.path))
+    if not paths:
+        entry.problem = "file not found"
+        return
+    problems = []
+    for path in paths:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            lines, problem = match_lines(entry, handle.read().splitlines())
+        if lines:
+            entry.lines[path] = lines
         else:
-            entry.problem = "function has no end"
-    else:
-        entry.problem = f"unknown kind '{entry.kind}', expected 'line' or 'function'"
+            problems.append(problem)
+    if not entry.lines:
+        entry.problem = problems[0]
 
 
 def parse_exclusions(path):
@@ -95,7 +109,7 @@ def parse_exclusions(path):
 
 def excluded_by(entries, path, line):
     for entry in entries:
-        if entry.path == path and line in entry.lines:
+        if line in entry.lines.get(path, ()):
             return entry
     return None
 
@@ -154,6 +168,42 @@ def cover_hits(inputs):
     return tests
 
 
+def planned_points(path):
+    """Cover point names in the first column of the test plan's cover table.
+
+    A bare name after a dotted one in the same cell takes its group and
+    coverpoint, so "``cg_ring.cp_kind.full``, ``empty``" names two bins.
+    """
+    names = []
+    if not path:
+        return names
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    section = re.search(r"\n\d+ Cover Points\n=+\n(.*?)(\n\d+ [^\n]+\n=+\n|\Z)", text, re.S)
+    if not section:
+        sys.exit(f"{path}: no section 'Cover Points'")
+    cell = None
+    for text in section.group(1).splitlines() + ["   * -"]:
+        first = re.match(r"^\s*\* - (.*)$", text)
+        if first or re.match(r"^\s*- ", text):
+            if cell is not None:
+                prefix = ""
+                for name in re.findall(r"``([A-Za-z0-9_.]+)``", cell):
+                    if "." in name:
+                        prefix = name.rpartition(".")[0] + "."
+                        names.append(name)
+                    else:
+                        names.append(prefix + name)
+            cell = first.group(1) if first else None
+        elif cell is not None:
+            cell += " " + text.strip()
+    return names
+
+
+def point_matches(planned, name):
+    return name == planned or name.endswith("." + planned)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -182,6 +232,8 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=int, default=0, help="list up to N missed lines per file")
     parser.add_argument("--tests-shown", type=int, default=4, help="tests named per cover point")
+    parser.add_argument("--plan", default="doc/test_plan.rst",
+                        help="test plan whose cover table names the points that must be hit")
     args = parser.parse_args()
 
     # Merge
@@ -242,7 +294,7 @@ def main():
         for line, count in sorted(lines[path].items()):
             entry = excluded_by(entries, path, line)
             if entry:
-                entry.points += 1
+                entry.points[path] += 1
                 figures[4] += 1
                 continue
             figures[1] += 1
@@ -253,7 +305,7 @@ def main():
         for (line, _, _), count in branches[path].items():
             entry = excluded_by(entries, path, line)
             if entry:
-                entry.points += 1
+                entry.points[path] += 1
                 figures[4] += 1
                 continue
             figures[3] += 1
@@ -294,15 +346,16 @@ def main():
     print(f"exclusions: {len(entries)}")
     stale = []
     for entry in entries:
-        if not entry.problem and entry.points == 0:
+        if not entry.problem and not sum(entry.points.values()):
             entry.problem = "matches source but no coverage point"
         if entry.problem:
             stale.append(entry)
             print(f"    NO MATCH {entry.describe()}: {entry.problem}")
         else:
-            first, last = min(entry.lines), max(entry.lines)
-            span = f"{first}" if first == last else f"{first}-{last}"
-            print(f"    {entry.path}:{span} {entry.kind} {entry.argument}: {entry.points} points")
+            for path, numbers in sorted(entry.lines.items()):
+                first, last = min(numbers), max(numbers)
+                span = f"{first}" if first == last else f"{first}-{last}"
+                print(f"    {path}:{span} {entry.kind} {entry.argument}: {entry.points[path]} points")
 
     # ==========================================================================
     # Cover points
@@ -319,15 +372,31 @@ def main():
             shown += f" (+{len(tests) - args.tests_shown})"
         print(f"    {count:9} {name:44} {path}:{line}  {'NEVER HIT' if count == 0 else shown}")
 
+    # Every point that the plan names must be in the data and hit, so a point
+    # renamed or left out of every build fails as a missed one does
+    planned = planned_points(args.plan)
+    unplanned = []
+    for planned_name in planned:
+        counts = [count for (_, _, name), count in covers.items() if point_matches(planned_name, name)]
+        if not counts:
+            unplanned.append(f"{planned_name} (not in the data)")
+        elif not sum(counts):
+            unplanned.append(f"{planned_name} (never hit)")
+    print()
+    print(f"cover points of the test plan: {len(planned) - len(unplanned)} of {len(planned)} hit")
+    for text in unplanned:
+        print(f"    MISSED {text}")
+
     print()
     print(f"tests merged: {len(inputs)}")
     for other in others:
         print(f"    not merged: {other}")
     passed = (line_percent >= args.minimum and branch_percent >= args.minimum and not unmeasured
-              and not stale and not never)
+              and not stale and not never and not unplanned)
     print(f"{'PASS' if passed else 'FAIL'} line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
           f"minimum {args.minimum:.0f}%, {len(unmeasured)} files with logic not measured, "
-          f"{len(stale)} exclusions without a match, {len(never)} cover points never hit")
+          f"{len(stale)} exclusions without a match, {len(never)} cover points never hit, "
+          f"{len(unplanned)} of the plan's {len(planned)} missed")
     return 0 if passed else 1
 
 

@@ -53,6 +53,7 @@ class Test:
         self.state = "waiting"
         self.seconds = 0.0
         self.cpu = 0.0
+        self.fold = -1
 
 
 def source_size(flist):
@@ -83,8 +84,23 @@ def memory_free():
     return 1 << 40
 
 
-def read_lists(paths, builds, tests):
-    """Fill builds and tests from the test lists, first entry of a name wins."""
+def parse_folds(texts):
+    """Fold rules FILE_LIST:DEFINES:ARGS, from words of the command line."""
+    folds = []
+    for text in texts:
+        parts = text.split(":")
+        if len(parts) != 3 or not parts[1].startswith("+define+"):
+            sys.exit(f"fold '{text}': expected FILE_LIST:+define+...:ARGS")
+        folds.append((parts[0], parts[1], shlex.split(parts[2])))
+    return folds
+
+
+def read_lists(paths, builds, tests, folds=()):
+    """Fill builds and tests from the test lists, first entry of a name wins.
+
+    A test whose file list and define word match a fold rule is built without
+    that define word and runs with the rule's arguments added.
+    """
     for path in paths:
         if not os.path.exists(path):
             sys.exit(f"no test list {path}")
@@ -99,10 +115,17 @@ def read_lists(paths, builds, tests):
                     continue
                 defines = [word for word in words if word.startswith("+define+")]
                 plusargs = [word for word in words if not word.startswith("+define+")]
+                fold = -1
+                for index, (fold_list, fold_define, fold_args) in enumerate(folds):
+                    if fold < 0 and flist == fold_list and fold_define in defines:
+                        defines.remove(fold_define)
+                        plusargs += fold_args
+                        fold = index
                 key = top + "-" + hashlib.md5(" ".join([flist] + defines).encode()).hexdigest()[:8]
                 if key not in builds:
                     builds[key] = Build(key, flist, top, defines)
                 tests[name] = Test(name, builds[key], seed, random, plusargs)
+                tests[name].fold = fold
                 builds[key].tests.append(tests[name])
 
 
@@ -168,12 +191,38 @@ def main():
     parser.add_argument("--skip", default="", help="leave out tests whose name matches")
     parser.add_argument("--reuse", action="store_true", help="keep builds that exist")
     parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--fold", action="append", default=[],
+                        help="FILE_LIST:DEFINES:ARGS, run such tests without DEFINES, with ARGS")
+    parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
     args = parser.parse_args()
 
     builds = {}
     tests = {}
-    read_lists(args.lists, builds, tests)
+    read_lists(args.lists, builds, tests, parse_folds(args.fold))
     kept = {name for name in tests if not (args.skip and re.search(args.skip, name))}
+    left_out = sorted(set(tests) - kept)
+    if left_out:
+        print(f"left out by --skip '{args.skip}': {len(left_out)} tests: {' '.join(left_out)}",
+              flush=True)
+
+    # A test whose build, seed, start state and arguments equal those of
+    # another, mostly after a fold, would only repeat it. Unfolded tests and
+    # those of the first fold rules are kept.
+    runs = {}
+    repeats = []
+    for name, test in sorted(tests.items(), key=lambda item: item[1].fold):
+        if name not in kept:
+            continue
+        run = (test.build.key, test.seed, test.random, tuple(test.plusargs))
+        if run in runs:
+            kept.discard(name)
+            repeats.append(f"{name}={runs[run]}")
+        else:
+            runs[run] = name
+    if repeats:
+        print(f"left out as repeats: {len(repeats)} tests (name=repeated): {' '.join(repeats)}",
+              flush=True)
+    left_out = sorted(set(tests) - kept)
     for name in list(tests):
         if name not in kept or (args.only and not re.search(args.only, name)):
             tests[name].build.tests.remove(tests[name])
@@ -181,6 +230,13 @@ def main():
     builds = {key: build for key, build in builds.items() if build.tests}
     if not tests:
         sys.exit("no test selected")
+    if args.dry_run:
+        for build in builds.values():
+            print(f"build {build.key} {build.flist} {' '.join(build.defines)}")
+            for test in build.tests:
+                print(f"    {test.name} seed {test.seed} start {test.random} {' '.join(test.plusargs)}")
+        print(f"{len(builds)} builds, {len(tests)} tests")
+        return 0
     known = known_failures(args.known)
     times = read_times(os.path.join(args.out, "times.txt"))
     for folder in ("builds", "tests"):
@@ -353,6 +409,8 @@ def main():
                      f"{os.getloadavg()[0]:.1f} at the end\n")
         handle.write(f"processor time: {len(builds)} builds {build_cpu:.0f} s, "
                      f"{len(tests)} tests {test_cpu:.0f} s\n")
+        if left_out:
+            handle.write(f"left out: {len(left_out)} tests, {len(repeats)} of them as repeats\n")
         handle.write("slowest tests (wall, processor):\n")
         for test in sorted(tests.values(), key=lambda t: t.cpu, reverse=True)[:12]:
             handle.write(f"    {test.name:28} {test.seconds:6.0f} s {test.cpu:6.0f} s\n")
