@@ -262,8 +262,9 @@ The global registers are listed below.
    * - 0x000
      - ID
      - RO
-     - 0x55534B31
-     - Block identifier
+     - 0x55530100
+     - [7:0] minor version, [15:8] major version, [31:16] block code
+       0x5553
    * - 0x004
      - BUILD
      - RO
@@ -294,7 +295,8 @@ The global registers are listed below.
      - ERRLOG_COUNT
      - RO
      - 0
-     - [7:0] entries held, [31:16] entries lost (saturating)
+     - [7:0] entries held, [31:16] entries lost, with the errors lost in
+       front of the log (saturating)
    * - 0x024
      - ERRLOG_HEAD0
      - RO
@@ -324,8 +326,9 @@ The global registers are listed below.
      - INJECT
      - RW
      - 0
-     - [0] ARM, [3:1] memory, [4] DOUBLE. ARM clears when the injection
-       has been applied
+     - [0] ARM, [3:1] memory, [4] DOUBLE, [5] REFUSED (read-only). ARM
+       clears when the injection has been applied. Section 9.1 gives when
+       a write is refused
    * - 0x03C
      - INJECT_BITS
      - RW
@@ -981,48 +984,90 @@ set. The codes are listed below.
 NO_SOF and EXTRA_LINE carry the sequence number of the camera's last
 committed frame, or 0 before the first.
 
+Every uncorrectable error in the labeling core (memories 0, 1, 2, 4 and 5)
+is logged as an entry of its own, also when several come from one memory in
+the same clock cycle. The feature store logs at most one ECC_DOUBLE entry
+per cycle. The labeling core sends its entries to the log at one per cycle.
+Its ECC_DOUBLE and WATCH_FULL entries first wait in a queue that holds the
+errors of four cycles. The errors of one cycle leave in memory order, with
+WATCH_FULL last, and carry the camera and sequence number of the frame whose
+row the labeler was sweeping when they were detected. An EXHAUSTED entry
+goes ahead of the queue. When the queue holds four cycles of errors and none
+leaves it in a cycle, every error that arrives in that cycle is lost. Each
+one adds 1 to the lost count of ERRLOG_COUNT and ERR_IRQ.OVERFLOW is set, as
+for an entry that finds the log full. A cycle can bring up to 30 such errors
+(8 in each codeword of the equivalence table, 8 in the merge log, 2 in the
+free lists, 2 in the rightmost-run table and 2 full watch lists).
+
+ECC_UNCORR and the ecc_uncorrected count of the frame-end record take at
+most one error per cycle from the labeling core and one from the feature
+store, so they can count fewer errors than the log holds when two arrive in
+one cycle.
+
 9.1 Error Injection
 -------------------
 
 Writing INJECT with ARM set flips the chosen bit, or both chosen bits when
 DOUBLE is set, of the codeword presented to the decoder on the next read of
-the chosen memory, and ARM clears once that read has taken place. A
-single-bit injection is corrected and counted in ECC_CORR. A double-bit
-injection is counted in ECC_UNCORR and logged as ECC_DOUBLE with the memory
-number as its detail. What else it does depends on the memory, as the
-table below gives. Codeword widths are those of the default build, and a
-bit number must be below the width of the chosen memory.
+the chosen memory, and ARM clears once that read has taken place. The bit
+numbers are copied from INJECT_BITS when INJECT is written, so an
+INJECT_BITS write applies from the next INJECT write. A single-bit
+injection is corrected and counted in ECC_CORR. A double-bit injection is
+counted in ECC_UNCORR and logged as ECC_DOUBLE with the memory number as
+its detail. What else it does depends on the memory, as the table below
+gives.
+
+A write with ARM set is refused when the first bit, or the second bit with
+DOUBLE set, is at or above the codeword width of the chosen memory, or when
+the memory number is 6 or 7. A refused write stores the memory number and
+DOUBLE as written, leaves ARM clear, cancels any injection that was armed
+and sets REFUSED. No memory sees an injection from it. REFUSED reads as set
+until the next INJECT write.
+
+The codeword width is the data width plus the check bits of an extended
+Hamming code, which is the smallest r for which 2^(r-1) is at least the data
+width plus r. The data widths depend on the build through LABELS, MAX_WIDTH
+and MAX_HEIGHT (BUILD gives their logarithms). The table gives them with
+the codeword widths of a build with 8,192 labels, columns and rows, such as
+the default and minimal builds.
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Contents
-     - Codeword bits
+     - Data bits
+     - Codeword bits at 8,192
      - Double-bit error
    * - 0
      - Equivalence table, first codeword of an entry
+     - log2(LABELS) + log2(MAX_WIDTH) + log2(MAX_HEIGHT)
      - 46
      - Recovered from the second codeword. No record is poisoned
    * - 1
      - Equivalence table, second codeword of an entry
+     - log2(LABELS) + log2(MAX_WIDTH) + log2(MAX_HEIGHT)
      - 46
      - Recovered from the first codeword. No record is poisoned
    * - 2
      - Merge log, first codeword of an entry
+     - 2 log2(LABELS) + log2(MAX_WIDTH) + log2(MAX_HEIGHT) + 1
      - 60
      - Recovered from the entry's second codeword. No record is poisoned
    * - 3
      - Feature store, one 64-bit word of a record
+     - 64
      - 72
      - The record is poisoned. It still goes to the ring of the frame it
        belongs to
    * - 4
      - Free lists
+     - log2(LABELS) - 3
      - 15
      - The label read is never allocated again until reset
    * - 5
      - Rightmost-run table
+     - log2(MAX_WIDTH) - 1
      - 18
      - The root whose mark was read is watched, and it completes, poisoned,
        at the end of the first later row sweep that it does not continue
@@ -1033,8 +1078,9 @@ roots that the flatten writes) and every merge-log entry is kept in two
 separately protected codewords, so a double-bit error in one of them
 changes no record. The watch list holds eight roots. A root that would
 join a full list is not watched, and WATCH_FULL is logged. Its record is
-then lost, so the frame's component count is short by one, and its label is
-not freed again until reset.
+then lost, so the frame's component count is short by one and its
+fg_pixels by the component's area, and its label is not freed again until
+reset.
 
 10 Reset
 ========
@@ -1076,7 +1122,13 @@ as listed below.
    * - CAM_CTRL.RESTART in the cycle of a bus error on that ring
      - The ring is halted
    * - INJECT write while an injection is armed
-     - The new value replaces the armed one
+     - The new value replaces the armed one. A refused write cancels the
+       armed one (section 9.1)
+   * - INJECT_BITS write while an injection is armed
+     - The armed injection keeps the bits it was armed with
+   * - Errors lost in the labeler's queue in the cycle an entry finds the
+       log full
+     - Both add to the lost count
    * - LUT write while a frame is classified
      - Section 5.5
 

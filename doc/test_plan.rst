@@ -58,10 +58,19 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        feature store decoupled and any input stall failing the test. Double-bit
        errors in one or both table codewords, in the merge log and in the
        rightmost-run table, with every record kept and the watched roots
-       completed poisoned, and a lookup that must read the root array
+       completed poisoned, and a lookup that must read the root array.
+       The error queue with forced error counts in mid-frame: two errors of
+       one memory in consecutive cycles, every kind in one cycle, and eight
+       cycles of five errors that overrun the four-cycle queue, checked entry
+       by entry and loss by loss against a model of the queue. Double-bit
+       errors in every rightmost-run read of the row below nine bars, so the
+       ninth root finds the watch list full: one WATCH_FULL entry, eight
+       records poisoned, the ninth record, component and pixels missing from
+       the frame, and its label neither released nor allocated again while
+       240 labels of a 64-label build are taken in later frames
      - ``label*``, ``label_wide_inject``, ``label_lost``,
        ``label_inject_mark``, ``core_*``, ``core_lanes``, ``core_lab_*``,
-       ``core_watch``
+       ``core_watch``, ``core_ecc_queue``, ``core_watch_full``
    * - Feature store and filter
      - Merge chains, back-to-back merges, truncation rule, filter, ECC
        injection, per-frame ECC counts, two operations per clock on comb and
@@ -80,8 +89,13 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        responses, reset mid-burst, frame end behind many records
      - ``dma*``, ``top_ring``, ``top_reset``
    * - Registers and error log
-     - Reset values, read-back, PSLVERR, W1C and counter collisions, log
-       order and overflow, access right after reset
+     - Reset values, ID 0x55530100, read-back, PSLVERR, W1C and counter
+       collisions, log order and overflow (a full log, a partly lost cycle,
+       the lost count saturating at 65,535), queue losses counted with an
+       empty and a full log, access right after reset. INJECT at the top bit
+       of every memory taken, and at the codeword width, at bit 1023 and
+       with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
+       injection cancelled, and bits kept through an INJECT_BITS write
      - ``regs*``
    * - Throughput and latency
      - Comb, checkerboard, spiral, two-sided comb, staircase, stripes and
@@ -101,10 +115,15 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        counts and the ECC_DOUBLE entry, with every record exact except the
        one record that a feature-store or rightmost-run error may poison
        (review R13 and R14), and an armed injection replaced by a second
-       write
+       write. Writes refused for a bit at the codeword width of each memory
+       and for memories 6 and 7, with no error in the frame behind them, and
+       the top bit of the rightmost-run table taken after a refusal. Two
+       double-bit injections into the merge log, the second armed as soon as
+       the first is applied (14 cycles apart), logged as two entries and
+       counted twice
      - ``label_inject*``, ``feat``, ``top_inject`` (memories 0 to 2),
        ``top_inject_feat``, ``top_inject_free``, ``top_inject_watch``,
-       ``top_default_inject``
+       ``top_default_inject``, ``top_inject_range``, ``top_inject_twice``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with

@@ -43,25 +43,25 @@ module usk_mutant_m033_fv
   // ===========================================================================
   // Outputs are compared with the mutant copy only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    row_ready;
-  logic                    swap;
-  logic                    active;
-  logic [1:0][LABEL_W-1:0] group_label;
-  logic [1:0]              table_re;
-  logic [1:0][LABEL_W-1:0] table_raddr;
-  logic [1:0]              table_we;
-  logic [1:0][LABEL_W-1:0] table_waddr;
-  logic [1:0][LABEL_W-1:0] table_wparent;
-  logic [1:0][ RANK_W-1:0] table_wrank;
-  logic [1:0]              flat_valid;
-  logic [1:0][LABEL_W-1:0] flat_winner;
-  logic [1:0][LABEL_W-1:0] flat_loser;
-  logic [1:0]              flat_poison;
-  logic [1:0]              release_valid;
-  logic [1:0][LABEL_W-1:0] release_label;
-  logic                    inject_taken;
-  logic                    log_corr;
-  logic                    log_uncorr;
+  logic                                row_ready;
+  logic                                swap;
+  logic                                active;
+  logic [            1:0][LABEL_W-1:0] group_label;
+  logic [            1:0]              table_re;
+  logic [            1:0][LABEL_W-1:0] table_raddr;
+  logic [            1:0]              table_we;
+  logic [            1:0][LABEL_W-1:0] table_waddr;
+  logic [            1:0][LABEL_W-1:0] table_wparent;
+  logic [            1:0][ RANK_W-1:0] table_wrank;
+  logic [            1:0]              flat_valid;
+  logic [            1:0][LABEL_W-1:0] flat_winner;
+  logic [            1:0][LABEL_W-1:0] flat_loser;
+  logic [            1:0]              flat_poison;
+  logic [            1:0]              release_valid;
+  logic [            1:0][LABEL_W-1:0] release_label;
+  logic                                inject_taken;
+  logic                                log_corr;
+  logic [ECC_EVENT_W-1:0]              log_uncorr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   usk_eqt_flatten #(
@@ -236,25 +236,25 @@ module usk_mutant_m033_fv
   // Bounded check of the real mutant against the original from one common
   // start state, with every output compared in every cycle
   if (COPY) begin : g_copy
-    logic                    mutant_row_ready;
-    logic                    mutant_swap;
-    logic                    mutant_active;
-    logic [1:0][LABEL_W-1:0] mutant_group_label;
-    logic [1:0]              mutant_table_re;
-    logic [1:0][LABEL_W-1:0] mutant_table_raddr;
-    logic [1:0]              mutant_table_we;
-    logic [1:0][LABEL_W-1:0] mutant_table_waddr;
-    logic [1:0][LABEL_W-1:0] mutant_table_wparent;
-    logic [1:0][ RANK_W-1:0] mutant_table_wrank;
-    logic [1:0]              mutant_flat_valid;
-    logic [1:0][LABEL_W-1:0] mutant_flat_winner;
-    logic [1:0][LABEL_W-1:0] mutant_flat_loser;
-    logic [1:0]              mutant_flat_poison;
-    logic [1:0]              mutant_release_valid;
-    logic [1:0][LABEL_W-1:0] mutant_release_label;
-    logic                    mutant_inject_taken;
-    logic                    mutant_log_corr;
-    logic                    mutant_log_uncorr;
+    logic                                mutant_row_ready;
+    logic                                mutant_swap;
+    logic                                mutant_active;
+    logic [            1:0][LABEL_W-1:0] mutant_group_label;
+    logic [            1:0]              mutant_table_re;
+    logic [            1:0][LABEL_W-1:0] mutant_table_raddr;
+    logic [            1:0]              mutant_table_we;
+    logic [            1:0][LABEL_W-1:0] mutant_table_waddr;
+    logic [            1:0][LABEL_W-1:0] mutant_table_wparent;
+    logic [            1:0][ RANK_W-1:0] mutant_table_wrank;
+    logic [            1:0]              mutant_flat_valid;
+    logic [            1:0][LABEL_W-1:0] mutant_flat_winner;
+    logic [            1:0][LABEL_W-1:0] mutant_flat_loser;
+    logic [            1:0]              mutant_flat_poison;
+    logic [            1:0]              mutant_release_valid;
+    logic [            1:0][LABEL_W-1:0] mutant_release_label;
+    logic                                mutant_inject_taken;
+    logic                                mutant_log_corr;
+    logic [ECC_EVENT_W-1:0]              mutant_log_uncorr;
 
     usk_eqt_flatten_mutant #(
         .GROUP_W(GROUP_W)

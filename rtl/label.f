@@ -5,6 +5,7 @@ rtl/label/usk_label_window.sv
 rtl/label/usk_label_decide.sv
 rtl/label/usk_label_sweep.sv
 rtl/label/usk_label_retire.sv
+rtl/label/usk_label_errq.sv
 rtl/label/usk_label_ops.sv
 rtl/label/usk_labeler.sv
 rtl/label/usk_eqt_free.sv

@@ -27,7 +27,16 @@
 #define USK_LUT_ADDR                  0x040u
 #define USK_LUT_DATA                  0x044u
 
-#define USK_ID_VALUE                  0x55534B31u
+#define USK_ID_VALUE                  0x55530100u
+
+// ID
+#define USK_ID_MINOR_SHIFT            0
+#define USK_ID_MINOR_MASK             (0xFFu << USK_ID_MINOR_SHIFT)
+#define USK_ID_MAJOR_SHIFT            8
+#define USK_ID_MAJOR_MASK             (0xFFu << USK_ID_MAJOR_SHIFT)
+#define USK_ID_BLOCK_SHIFT            16
+#define USK_ID_BLOCK_MASK             (0xFFFFu << USK_ID_BLOCK_SHIFT)
+#define USK_ID_BLOCK                  0x5553u
 
 // BUILD
 #define USK_BUILD_GRAY_STAGE          (1u << 0)

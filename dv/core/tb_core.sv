@@ -506,6 +506,7 @@ module tb_core;
   // component whose upper run was read, found here by flood fill from that
   // run in the frame, and every component must still come out once.
   bit          watch_mode;
+  bit          watch_full_mode;
   bit          watch_injecting;
   usk_inject_t mark_inject;
   int          mark_singles;
@@ -581,9 +582,9 @@ module tb_core;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && watch_mode) begin
+    if (rst_n && (watch_mode || watch_full_mode)) begin
       if (u_labeler.u_upper.last_ecc_corr) mark_corrected++;
-      if (u_labeler.u_upper.last_ecc_uncorr) mark_detected++;
+      mark_detected += int'(u_labeler.u_upper.last_ecc_uncorr);
       for (int lane = 0; lane < 2; lane++) begin
         if (u_labeler.u_upper.stage_valid[5][lane] && u_labeler.u_upper.mark_lost[lane]) begin
           mark_lost++;
@@ -592,7 +593,7 @@ module tb_core;
                            int'(u_labeler.up_row));
         end
       end
-      if (u_labeler.u_retire.watch_full) fail("watch list full");
+      if (watch_mode && u_labeler.u_retire.watch_full != '0) fail("watch list full");
       watch_closes += $countones(u_labeler.u_retire.u_watch.close_valid);
       watch_leaves += $countones(u_labeler.u_retire.u_watch.leaves);
       for (int index = 0; index < 8; index++) begin
@@ -627,6 +628,230 @@ module tb_core;
       mark_inject.arm = 1'b0;
     end
   endtask
+
+  // ===========================================================================
+  // Error queue
+  // ===========================================================================
+  // With +test=ecc_queue the testbench forces the labeler's error counts in
+  // one frame: two errors of one memory back to back, every kind in one
+  // clock, and a flood that overruns the queue. A model of the four-word
+  // queue gives the entries and losses to expect.
+  localparam int ERRQ_DEPTH = 4;
+  localparam int ERR_KINDS = MEMS + 1;
+
+  typedef struct {
+    int       count[ERR_KINDS];
+    usk_tag_t tag;
+  } queue_word_t;
+
+  bit                                      queue_mode;
+  core_frame                               queue_frame;
+  logic        [MEMS-1:0][ECC_EVENT_W-1:0] forced_double;
+  logic        [     1:0]                  forced_watch;
+  queue_word_t                             model_words   [$];
+  usk_err_t                                expected_log  [$];
+  longint                                  model_lost;
+  longint                                  seen_lost;
+  longint                                  queue_entries;
+
+  function automatic usk_err_t queue_entry(int kind, usk_tag_t tag);
+    usk_err_t e;
+    e.code   = (kind == MEMS) ? ERR_WATCH_FULL : ERR_ECC_DOUBLE;
+    e.cam    = tag.cam;
+    e.seq    = tag.seq;
+    e.detail = (kind == MEMS) ? 16'd0 : 16'(kind);
+    return e;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && queue_mode) begin
+      queue_word_t arrival;
+      int          total;
+      if (model_words.size() > 0 && !u_labeler.u_ops.u_errq.exhaust) begin
+        int kind;
+        int left;
+        kind = 0;
+        while (model_words[0].count[kind] == 0) kind++;
+        expected_log.push_back(queue_entry(kind, model_words[0].tag));
+        model_words[0].count[kind]--;
+        left = 0;
+        foreach (model_words[0].count[k]) left += model_words[0].count[k];
+        if (left == 0) void'(model_words.pop_front());
+      end
+      total = 0;
+      for (int m = 0; m < MEMS; m++) begin
+        arrival.count[m] = int'(u_labeler.u_ops.u_errq.ecc_double[m]);
+        total += arrival.count[m];
+      end
+      arrival.count[MEMS] = int'(u_labeler.u_ops.u_errq.watch_full);
+      total += arrival.count[MEMS];
+      arrival.tag = slot_info[queue_frame.slot].tag;
+      if (total > 0) begin
+        if (model_words.size() < ERRQ_DEPTH) model_words.push_back(arrival);
+        else model_lost += total;
+      end
+      seen_lost += longint'(u_labeler.err_lost);
+    end
+  end
+
+  task automatic force_errors(int repeats, int memory_counts[MEMS], int watch);
+    repeat (repeats) begin
+      for (int m = 0; m < MEMS; m++) forced_double[m] = ECC_EVENT_W'(memory_counts[m]);
+      forced_watch = 2'(watch);
+      @(negedge clk);
+    end
+    forced_double = '0;
+    forced_watch  = '0;
+  endtask
+
+  task automatic drive_queue_errors();
+    int counts[MEMS];
+    forced_double = '0;
+    forced_watch  = '0;
+    @(negedge clk);
+    force u_labeler.ecc_double = forced_double;
+    force u_labeler.watch_full = forced_watch;
+    while (!(frames_sent > 0 && slot_busy[queue_frame.slot] &&
+             u_labeler.cur_slot == SLOT_W'(queue_frame.slot) && u_labeler.cur_row >= 10))
+      @(negedge clk);
+
+    // Two errors of the table's first codeword in consecutive clocks
+    counts = '{1, 0, 0, 0, 0, 0};
+    force_errors(2, counts, 0);
+    repeat (30) @(negedge clk);
+
+    // Every kind in one clock, two of some
+    counts = '{2, 1, 1, 0, 1, 2};
+    force_errors(1, counts, 2);
+    repeat (30) @(negedge clk);
+
+    // Five errors a clock for eight clocks overrun the queue
+    counts = '{0, 0, 3, 0, 2, 0};
+    force_errors(8, counts, 0);
+    repeat (100) @(negedge clk);
+    if (u_labeler.cur_slot != SLOT_W'(queue_frame.slot))
+      fail("the frame ended before the forced errors were logged");
+    release u_labeler.ecc_double;
+    release u_labeler.watch_full;
+  endtask
+
+  // ===========================================================================
+  // Full watch list
+  // ===========================================================================
+  // With +test=watch_full every rightmost-run read of the row below nine bars
+  // gets a double-bit error, so nine roots need the eight-entry watch list
+  // at once. The ninth is dropped: its record and its component are missing
+  // from the frame, and its label must never come back.
+  typedef struct {
+    int slot;
+    int x;
+    int y;
+  } mark_site_t;
+
+  logic       mark_window;
+  core_frame  bars_frame;
+  mark_site_t lost_sites    [$];
+  int         watch_joins;
+  int         full_seen;
+  int         full_logged;
+  int         dropped_labels[$];
+
+  function automatic int find_component(int slot, int x0, int y0, output longint area);
+    core_frame f = slot_frame[slot];
+    bit        seen                 [];
+    int        todo                 [$ ];
+    longint    sum_x;
+    longint    sum_y;
+    int        x_min;
+    int        x_max;
+    int        y_min;
+    int        y_max;
+    area = 0;
+    if (!f.pixel(x0, y0)) return -1;
+    seen  = new[f.width * f.height];
+    sum_x = 0;
+    sum_y = 0;
+    x_min = x0;
+    x_max = x0;
+    y_min = y0;
+    y_max = y0;
+    todo.push_back(y0 * f.width + x0);
+    seen[y0*f.width+x0] = 1'b1;
+    while (todo.size() > 0) begin
+      int i = todo.pop_front();
+      int x = i % f.width;
+      int y = i / f.width;
+      area++;
+      sum_x += x;
+      sum_y += y;
+      if (x < x_min) x_min = x;
+      if (x > x_max) x_max = x;
+      if (y < y_min) y_min = y;
+      if (y > y_max) y_max = y;
+      for (int dy = -1; dy <= 1; dy++) begin
+        for (int dx = -1; dx <= 1; dx++) begin
+          if (f.pixel(x + dx, y + dy) && !seen[(y+dy)*f.width+x+dx]) begin
+            seen[(y+dy)*f.width+x+dx] = 1'b1;
+            todo.push_back((y + dy) * f.width + x + dx);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < expected_recs[slot].size(); k++) begin
+      usk_comp_rec_t r = expected_recs[slot][k];
+      if (r.area == area && r.x_min == x_min && r.x_max == x_max && r.y_min == y_min &&
+          r.y_max == y_max && r.sum_x == sum_x && r.sum_y == sum_y)
+        return k;
+    end
+    return -1;
+  endfunction
+
+  // Rightmost-run reads for the bars on row 3 of the first frame
+  assign mark_window = watch_full_mode && (u_labeler.up_row == ROW_W'(3)) &&
+      slot_info[u_labeler.up_slot].busy && (slot_info[u_labeler.up_slot].tag.seq == '0);
+
+  // The dropped root's component gives no record, no completion and no label
+  function automatic void drop_component(mark_site_t site);
+    longint area;
+    int     k;
+    k = find_component(site.slot, site.x, site.y, area);
+    if (k < 0) begin
+      fail($sformatf("dropped root at %0d,%0d matches no expected record", site.x, site.y));
+      return;
+    end
+    expected_recs[site.slot].delete(k);
+    expected_end[site.slot].records--;
+    expected_end[site.slot].components--;
+    expected_end[site.slot].fg_pixels -= 27'(area);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && watch_full_mode) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_labeler.u_upper.stage_valid[5][lane] && u_labeler.u_upper.mark_lost[lane])
+          lost_sites.push_back('{int'(u_labeler.up_slot),
+                               int'(u_labeler.u_upper.stage_run[5][lane].x_start),
+                               int'(u_labeler.up_row)});
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_labeler.u_retire.u_watch.watch_valid[lane]) begin
+          mark_site_t site;
+          watch_joins++;
+          if (lost_sites.size() == 0) begin
+            fail("watch list join without a lost mark");
+          end else begin
+            site = lost_sites.pop_front();
+            if (u_labeler.u_retire.u_watch.join_new[lane] &&
+                !u_labeler.u_retire.u_watch.join_ok[lane]) begin
+              dropped_labels.push_back(int'(u_labeler.u_retire.u_watch.watch_root[lane]));
+              drop_component(site);
+            end
+          end
+        end
+      end
+      full_seen += int'(u_labeler.u_retire.watch_full);
+    end
+  end
 
   // ===========================================================================
   // Record sink and checks
@@ -736,7 +961,7 @@ module tb_core;
       diff = {diff, $sformatf(" fg_pixels %0d/%0d", got.fg_pixels, want.fg_pixels)};
     if (got.unlabeled != want.unlabeled)
       diff = {diff, $sformatf(" unlabeled %0d/%0d", got.unlabeled, want.unlabeled)};
-    if (watch_mode) begin
+    if (watch_mode || watch_full_mode) begin
       end_corrected += got.ecc_corrected;
       end_uncorrected += got.ecc_uncorrected;
     end else if (got.ecc_corrected != 0 || got.ecc_uncorrected != 0) begin
@@ -808,11 +1033,17 @@ module tb_core;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < int'(eqt.alloc_take); i++) begin
+        foreach (dropped_labels[d])
+        if (int'(eqt.alloc_label[i]) == dropped_labels[d])
+          fail($sformatf("dropped label %0d allocated again", dropped_labels[d]));
         label_out[eqt.alloc_label[i]] = 1'b1;
         bank_allocs[eqt.alloc_label[i][2:0]]++;
       end
       if (free.valid && free.ready) begin
         if (!label_out[free.label]) fail($sformatf("label %0d released twice", free.label));
+        foreach (dropped_labels[d])
+        if (int'(free.label) == dropped_labels[d])
+          fail($sformatf("dropped label %0d released", dropped_labels[d]));
         label_out[free.label] = 1'b0;
         frees_seen++;
       end
@@ -863,7 +1094,23 @@ module tb_core;
           slot_info[i].status.overflowed = 1'b1;
         end
       end
-      if (label_err.valid) begin
+      if (label_err.valid && queue_mode) begin
+        queue_entries++;
+        if (expected_log.size() == 0) fail($sformatf("unexpected labeler error %p", label_err.err));
+        else if (label_err.err != expected_log[0])
+          fail($sformatf("labeler error %p, expected %p", label_err.err, expected_log[0]));
+        if (expected_log.size() > 0) void'(expected_log.pop_front());
+      end else if (label_err.valid && watch_full_mode) begin
+        if (label_err.err.cam != CAM_W'(bars_frame.cam) ||
+            label_err.err.seq != SEQ_W'(bars_frame.seq))
+          fail($sformatf("labeler error %p not tagged with the bars frame", label_err.err));
+        if (label_err.err.code == ERR_ECC_DOUBLE && label_err.err.detail == 16'(MEM_MARK))
+          mark_logged++;
+        else if (label_err.err.code == ERR_WATCH_FULL && label_err.err.detail == 0) full_logged++;
+        else
+          fail($sformatf(
+               "labeler error code %0d detail %0d", label_err.err.code, label_err.err.detail));
+      end else if (label_err.valid) begin
         if (watch_mode && label_err.err.code == ERR_ECC_DOUBLE &&
             label_err.err.detail == 16'(MEM_MARK))
           mark_logged++;
@@ -872,7 +1119,8 @@ module tb_core;
                "labeler error code %0d detail %0d", label_err.err.code, label_err.err.detail));
       end
       // The table also counts the rightmost-run table's events
-      if ((!watch_mode && (table_ecc_corr || table_ecc_uncorr)) || store_ecc_corr || store_ecc_uncorr)
+      if ((!watch_mode && !watch_full_mode && (table_ecc_corr || table_ecc_uncorr)) ||
+          store_ecc_corr || store_ecc_uncorr)
         fail($sformatf(
              "ECC event without injection: table %b%b store %b%b, labeler on %s",
              table_ecc_corr,
@@ -1497,6 +1745,24 @@ module tb_core;
         list.push_back(comb_frame("watch_comb", 256, 4, 2));
         list.push_back(checker_frame("watch_checker", 96, 8));
       end
+      "ecc_queue": begin
+        queue_mode  = 1'b1;
+        queue_frame = new("queue_random", 300, 200);
+        queue_frame.random_fill(30);
+        list.push_back(queue_frame);
+      end
+      "watch_full": begin
+        watch_full_mode = 1'b1;
+        bars_frame      = new("nine_bars", 9 * 64, 6);
+        for (int k = 0; k < 9; k++) bars_frame.rect(16 + 64 * k, 0, 17 + 64 * k, 3);
+        list.push_back(bars_frame);
+        // Enough labels go round afterwards that a freed label would return
+        for (int i = 0; i < 12; i++) begin
+          core_frame f = new($sformatf("after_drop_%0d", i), 128, 8);
+          for (int k = 0; k < 20; k++) f.rect(6 * k, k % 3, 6 * k + 2, 4 + k % 3);
+          list.push_back(f);
+        end
+      end
       "dust": begin
         core_frame f;
         // Far more records than the record queue holds, drained slowly
@@ -1574,6 +1840,16 @@ module tb_core;
         $display("%s:", list[i].name);
         list[i].show();
       end
+    if (queue_mode) begin
+      fork
+        drive_queue_errors();
+      join_none
+    end
+    if (watch_full_mode) begin
+      mark_inject = '{arm: 1'b0, mem: MEM_MARK, double_bit: 1'b1, bit_a: 10'd0, bit_b: 10'd1};
+      force u_labeler.u_upper.inject = mark_inject;
+      force u_labeler.u_upper.stage5_inject = u_labeler.u_upper.stage5_live & {2{mark_window}};
+    end
     if (watch_mode) begin
       force u_labeler.u_upper.inject = mark_inject;
       watch_injecting = 1'b1;
@@ -1610,6 +1886,31 @@ module tb_core;
         fail("too few rightmost-run injections");
     end
 
+    if (queue_mode) begin
+      $display("STATS %s: %0d entries logged, %0d errors lost, %0d lost in the model", test_name,
+               queue_entries, seen_lost, model_lost);
+      if (expected_log.size() != 0 || model_words.size() != 0)
+        fail($sformatf("%0d entries expected but not logged", expected_log.size()));
+      if (seen_lost != model_lost)
+        fail($sformatf("%0d errors reported lost, %0d expected", seen_lost, model_lost));
+      if (model_lost == 0) fail("the flood overran nothing");
+      if (queue_entries + seen_lost != 51)
+        fail($sformatf("%0d entries and %0d lost for 51 errors", queue_entries, seen_lost));
+    end
+    if (watch_full_mode) begin
+      $display(
+          "STATS %s: %0d marks lost, %0d logged, %0d watch joins, %0d full, %0d WATCH_FULL logged, %0d poisoned",
+          test_name, mark_detected, mark_logged, watch_joins, full_seen, full_logged,
+          mark_poisoned);
+      if (mark_detected != 9 || mark_logged != 9 || watch_joins != 9)
+        fail("nine rightmost-run errors were not each detected, logged and watched");
+      if (full_seen != 1 || full_logged != 1 || dropped_labels.size() != 1)
+        fail("the ninth root did not find the watch list full exactly once");
+      if (mark_poisoned != 9) fail($sformatf("%0d records poisoned, expected 9", mark_poisoned));
+      if (end_uncorrected == 0 || end_uncorrected > 9)
+        fail($sformatf("frame-end records count %0d uncorrected errors", end_uncorrected));
+    end
+
     // A normal frame after exhaustion must come out exact
     if (exhaust_mode) begin
       core_frame f;
@@ -1634,6 +1935,14 @@ module tb_core;
     rec_ready_pct   = 70;
     exhaust_mode    = 1'b0;
     watch_mode      = 1'b0;
+    queue_mode      = 1'b0;
+    watch_full_mode = 1'b0;
+    model_lost      = 0;
+    seen_lost       = 0;
+    queue_entries   = 0;
+    watch_joins     = 0;
+    full_seen       = 0;
+    full_logged     = 0;
     mark_singles    = 0;
     mark_doubles    = 0;
     mark_corrected  = 0;

@@ -10,7 +10,7 @@ module usk_gls_reset_tb;
   localparam int unsigned CAMERAS = 4;
   localparam int unsigned AXIS_W = 48;
   localparam logic [15:0] REG_ID = 16'h000;
-  localparam logic [31:0] ID_VALUE = 32'h5553_4B31;
+  localparam logic [31:0] ID_VALUE = 32'h5553_0100;
 
   int unsigned     reset_cycles = 16;
   int unsigned     idle_cycles = 4000;

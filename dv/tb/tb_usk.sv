@@ -1101,6 +1101,7 @@ module tb_usk;
   // ===========================================================================
   `include "usk_tb_tests.svh"
   `include "usk_tb_tests_cover.svh"
+  `include "usk_tb_tests_errs.svh"
 
   // ===========================================================================
   // Main
@@ -1142,6 +1143,8 @@ module tb_usk;
       "throughput":  test_throughput();
       "single":      test_single();
       "inject":      test_inject();
+      "inj_range":   test_inject_range();
+      "inj_twice":   test_inject_twice();
       "stair_chain": test_stair_chain();
       "gray":        test_gray();
       "morph":       test_morph();

@@ -18,7 +18,8 @@ module usk_error_log_chk
     input logic     [               15:0] lost,
     input logic                           head_valid,
     input logic     [                1:0] irq_status,
-    input logic                           irq_err
+    input logic                           irq_err,
+    input logic     [     ECC_LOST_W-1:0] labeler_lost
 );
 
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
@@ -68,20 +69,17 @@ module usk_error_log_chk
   // ===========================================================================
   // Lost count and interrupts
   // ===========================================================================
+  // Entries the log had no room for and errors lost in front of it count alike
+  logic [16:0] lost_next;
+
+  assign lost_next = 17'(lost) + 17'(losses) + 17'(labeler_lost);
+
   a_lost_counts :
-  assert property (##1 lost == (($past(
-      lost
-  ) + 17'($past(
-      losses
-  ))) > 17'hFFFF ? 16'hFFFF : $past(
-      lost
-  ) + 16'($past(
-      losses
-  ))))
+  assert property (##1 lost == ($past(lost_next) > 17'hFFFF ? 16'hFFFF : 16'($past(lost_next))))
   else $error("usk_error_log: lost count does not follow losses");
 
   a_overflow_irq :
-  assert property (losses != '0 |=> irq_status[1])
+  assert property ((losses != '0) || (labeler_lost != '0) |=> irq_status[1])
   else $error("usk_error_log: loss without overflow interrupt");
 
   a_entry_irq :

@@ -26,16 +26,17 @@ bind usk_regs usk_regs_chk u_regs_chk (
 bind usk_error_log usk_error_log_chk #(
     .DEPTH(DEPTH)
 ) u_error_log_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .event_valid(event_valid),
-    .event_err  (event_err),
-    .head       (head),
-    .accept     (accept),
-    .pop        (pop),
-    .count      (count),
-    .lost       (lost),
-    .head_valid (head_valid),
-    .irq_status (irq_status),
-    .irq_err    (irq_err)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .event_valid (event_valid),
+    .event_err   (event_err),
+    .head        (head),
+    .accept      (accept),
+    .pop         (pop),
+    .count       (count),
+    .lost        (lost),
+    .head_valid  (head_valid),
+    .irq_status  (irq_status),
+    .irq_err     (irq_err),
+    .labeler_lost(labeler_lost)
 );

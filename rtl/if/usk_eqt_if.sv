@@ -19,59 +19,58 @@ interface usk_eqt_if (
   localparam int unsigned EQT_LANES = 2;
   localparam int unsigned OFFER = 4;
   localparam int unsigned OFFER_CNT_W = 5;
-  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
 
   // Root lookup of a label stored in the previous row
-  logic        [  EQT_LANES-1:0]              root_req;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] root_label;
-  logic        [  EQT_LANES-1:0]              root_merged;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] root_parent;
-  logic        [  EQT_LANES-1:0][ RANK_W-1:0] root_rank;
-  logic        [  EQT_LANES-1:0]              root_poison;
-  logic        [  EQT_LANES-1:0]              root_wait;
+  logic        [  EQT_LANES-1:0]                  root_req;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] root_label;
+  logic        [  EQT_LANES-1:0]                  root_merged;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] root_parent;
+  logic        [  EQT_LANES-1:0][     RANK_W-1:0] root_rank;
+  logic        [  EQT_LANES-1:0]                  root_poison;
+  logic        [  EQT_LANES-1:0]                  root_wait;
 
   // Link lookup of a previous-row root in the current row
-  logic        [  EQT_LANES-1:0]              link_req;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] link_label;
-  logic        [  EQT_LANES-1:0]              link_merged;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] link_parent;
-  logic        [  EQT_LANES-1:0][ RANK_W-1:0] link_rank;
-  logic        [  EQT_LANES-1:0]              link_poison;
+  logic        [  EQT_LANES-1:0]                  link_req;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] link_label;
+  logic        [  EQT_LANES-1:0]                  link_merged;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] link_parent;
+  logic        [  EQT_LANES-1:0][     RANK_W-1:0] link_rank;
+  logic        [  EQT_LANES-1:0]                  link_poison;
 
   // Merges of current-row roots into lower-ranked roots. Stored tells that
   // the current row's run list names the source, and it comes one cycle
   // after its merge.
-  logic        [  EQT_LANES-1:0]              merge_valid;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] merge_source;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] merge_target;
-  logic        [  EQT_LANES-1:0][ RANK_W-1:0] merge_rank;
-  logic        [  EQT_LANES-1:0]              merge_stored;
-  logic                                       merge_hold;
+  logic        [  EQT_LANES-1:0]                  merge_valid;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] merge_source;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] merge_target;
+  logic        [  EQT_LANES-1:0][     RANK_W-1:0] merge_rank;
+  logic        [  EQT_LANES-1:0]                  merge_stored;
+  logic                                           merge_hold;
 
   // Row end, flatten and the merges it hands to the feature store
-  logic                                       row_done;
-  logic                                       row_ready;
-  logic                                       flat_active;
-  logic        [  EQT_LANES-1:0]              flat_valid;
-  logic                                       flat_ready;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] flat_winner;
-  logic        [  EQT_LANES-1:0][LABEL_W-1:0] flat_loser;
-  logic        [  EQT_LANES-1:0]              flat_poison;
+  logic                                           row_done;
+  logic                                           row_ready;
+  logic                                           flat_active;
+  logic        [  EQT_LANES-1:0]                  flat_valid;
+  logic                                           flat_ready;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] flat_winner;
+  logic        [  EQT_LANES-1:0][    LABEL_W-1:0] flat_loser;
+  logic        [  EQT_LANES-1:0]                  flat_poison;
 
   // Label allocation
-  logic        [OFFER_CNT_W-1:0]              alloc_count;
-  logic        [      OFFER-1:0][LABEL_W-1:0] alloc_label;
-  logic                                       alloc_dry;
-  logic        [            1:0]              alloc_take;
+  logic        [OFFER_CNT_W-1:0]                  alloc_count;
+  logic        [      OFFER-1:0][    LABEL_W-1:0] alloc_label;
+  logic                                           alloc_dry;
+  logic        [            1:0]                  alloc_take;
 
-  // Uncorrectable errors, one pulse per event, by memory number
-  logic        [    MEM_IDS-1:0]              ecc_double;
+  // Uncorrectable errors of the clock, counted by memory number
+  logic        [       MEMS-1:0][ECC_EVENT_W-1:0] ecc_double;
 
   // The labeler's rightmost-run table takes its injections from the table's
   // register copy, and its error pulses are counted with the table's
-  usk_inject_t                                inject;
-  logic                                       mark_corr;
-  logic                                       mark_uncorr;
+  usk_inject_t                                    inject;
+  logic                                           mark_corr;
+  logic                                           mark_uncorr;
 
   modport lab(
       output root_req,

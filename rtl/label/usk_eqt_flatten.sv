@@ -9,55 +9,55 @@ module usk_eqt_flatten
     parameter int unsigned GROUP_W = 4,
     parameter int unsigned GROUP   = 2 ** GROUP_W
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Merges of the current row, lane 0 older, in creation order
-    input  logic [ 1:0]              append_valid,
-    input  logic [ 1:0][LABEL_W-1:0] append_source,
-    input  logic [ 1:0][LABEL_W-1:0] append_target,
-    input  logic [ 1:0][ RANK_W-1:0] append_rank,
-    input  logic [ 1:0]              append_stored,
+    input  logic [            1:0]              append_valid,
+    input  logic [            1:0][LABEL_W-1:0] append_source,
+    input  logic [            1:0][LABEL_W-1:0] append_target,
+    input  logic [            1:0][ RANK_W-1:0] append_rank,
+    input  logic [            1:0]              append_stored,
     // Row sequencing
-    input  logic                     row_done,
-    output logic                     row_ready,
-    output logic                     swap,
-    output logic                     active,
+    input  logic                                row_done,
+    output logic                                row_ready,
+    output logic                                swap,
+    output logic                                active,
     // Merged and written bits around the flatten targets, in the row being
     // flattened, picked by the targets' high bits
-    output logic [ 1:0][LABEL_W-1:0] group_label,
-    input  logic [ 1:0][  GROUP-1:0] merged_group,
-    input  logic [ 1:0][  GROUP-1:0] written_group,
+    output logic [            1:0][LABEL_W-1:0] group_label,
+    input  logic [            1:0][  GROUP-1:0] merged_group,
+    input  logic [            1:0][  GROUP-1:0] written_group,
     // Root array reads, answered one cycle later, newer entry in half 1
-    input  logic                     table_hold,
-    output logic [ 1:0]              table_re,
-    output logic [ 1:0][LABEL_W-1:0] table_raddr,
-    input  logic [ 1:0][LABEL_W-1:0] table_parent,
-    input  logic [ 1:0][ RANK_W-1:0] table_rank,
-    input  logic [ 1:0]              table_lost,
+    input  logic                                table_hold,
+    output logic [            1:0]              table_re,
+    output logic [            1:0][LABEL_W-1:0] table_raddr,
+    input  logic [            1:0][LABEL_W-1:0] table_parent,
+    input  logic [            1:0][ RANK_W-1:0] table_rank,
+    input  logic [            1:0]              table_lost,
     // Root array writes of flattened roots, registered
-    output logic [ 1:0]              table_we,
-    output logic [ 1:0][LABEL_W-1:0] table_waddr,
-    output logic [ 1:0][LABEL_W-1:0] table_wparent,
-    output logic [ 1:0][ RANK_W-1:0] table_wrank,
+    output logic [            1:0]              table_we,
+    output logic [            1:0][LABEL_W-1:0] table_waddr,
+    output logic [            1:0][LABEL_W-1:0] table_wparent,
+    output logic [            1:0][ RANK_W-1:0] table_wrank,
     // Merges handed to the feature store, a pair at a time
-    output logic [ 1:0]              flat_valid,
-    input  logic                     flat_ready,
-    output logic [ 1:0][LABEL_W-1:0] flat_winner,
-    output logic [ 1:0][LABEL_W-1:0] flat_loser,
-    output logic [ 1:0]              flat_poison,
+    output logic [            1:0]              flat_valid,
+    input  logic                                flat_ready,
+    output logic [            1:0][LABEL_W-1:0] flat_winner,
+    output logic [            1:0][LABEL_W-1:0] flat_loser,
+    output logic [            1:0]              flat_poison,
     // Labels merged away, released to the free lists
-    output logic [ 1:0]              release_valid,
-    output logic [ 1:0][LABEL_W-1:0] release_label,
-    input  logic                     release_room,
+    output logic [            1:0]              release_valid,
+    output logic [            1:0][LABEL_W-1:0] release_label,
+    input  logic                                release_room,
     // Error injection on the next log read, and decoder events
-    input  logic                     inject_pending,
+    input  logic                                inject_pending,
     // Only the codeword's low bits can be flipped
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [63:0]              inject_bits,
+    input  logic [           63:0]              inject_bits,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                     inject_taken,
-    output logic                     log_corr,
-    output logic                     log_uncorr
+    output logic                                inject_taken,
+    output logic                                log_corr,
+    output logic [ECC_EVENT_W-1:0]              log_uncorr
 );
 
   // ===========================================================================
@@ -346,12 +346,14 @@ module usk_eqt_flatten
 
   always_comb begin
     log_corr   = 1'b0;
-    log_uncorr = 1'b0;
+    log_uncorr = '0;
     for (int half = 0; half < 2; half++) begin
       if (stage1_live[half] && |flat_single[half]) log_corr = 1'b1;
       if (release_live[half] && |free_single[half]) log_corr = 1'b1;
-      if (stage1_live[half] && |flat_double[half]) log_uncorr = 1'b1;
-      if (release_live[half] && |free_double[half]) log_uncorr = 1'b1;
+      for (int code = 0; code < 2; code++) begin
+        log_uncorr = log_uncorr + ECC_EVENT_W'(stage1_live[half] && flat_double[half][code]) +
+            ECC_EVENT_W'(release_live[half] && free_double[half][code]);
+      end
     end
   end
 

@@ -5,31 +5,31 @@
 module usk_eqt_free
   import usk_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Labels merged away, released by the flatten sequencer
-    input  logic [        1:0]              merged_valid,
-    input  logic [        1:0][LABEL_W-1:0] merged_label,
-    output logic                            merged_room,
+    input  logic [            1:0]              merged_valid,
+    input  logic [            1:0][LABEL_W-1:0] merged_label,
+    output logic                                merged_room,
     // Completed roots returned by the filter
-    input  logic                            done_valid,
-    output logic                            done_ready,
-    input  logic [LABEL_W-1:0]              done_label,
+    input  logic                                done_valid,
+    output logic                                done_ready,
+    input  logic [    LABEL_W-1:0]              done_label,
     // Allocation: the first labels of the buffer, and how many the labeler
     // took in the cycle before
-    output logic [        4:0]              alloc_count,
-    output logic [        3:0][LABEL_W-1:0] alloc_label,
-    output logic                            alloc_dry,
-    input  logic [        1:0]              alloc_take,
+    output logic [            4:0]              alloc_count,
+    output logic [            3:0][LABEL_W-1:0] alloc_label,
+    output logic                                alloc_dry,
+    input  logic [            1:0]              alloc_take,
     // Error injection on the next list read, and decoder events
-    input  logic                            inject_pending,
+    input  logic                                inject_pending,
     // Only the codeword's low bits can be flipped
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [       63:0]              inject_bits,
+    input  logic [           63:0]              inject_bits,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            inject_taken,
-    output logic                            list_corr,
-    output logic                            list_uncorr
+    output logic                                inject_taken,
+    output logic                                list_corr,
+    output logic [ECC_EVENT_W-1:0]              list_uncorr
 );
 
   // ===========================================================================
@@ -332,8 +332,9 @@ module usk_eqt_free
   end
 
   assign inject_taken = |read_inject;
-  assign list_corr    = |(read_live & read_single);
-  assign list_uncorr  = |(read_live & read_double);
+  assign list_corr = |(read_live & read_single);
+  assign list_uncorr  = ECC_EVENT_W'(read_live[0] && read_double[0]) +
+      ECC_EVENT_W'(read_live[1] && read_double[1]);
 
   for (genvar lane = 0; lane < FETCH; lane++) begin : g_fetch
     usk_secded_dec #(

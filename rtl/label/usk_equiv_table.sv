@@ -27,7 +27,6 @@ module usk_equiv_table
   localparam int unsigned CODE_W = secded_code_w(DATA_W);
   localparam int unsigned WORD_W = 2 * CODE_W;
   localparam int unsigned READS = 8;
-  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
   localparam int unsigned GROUP_W = (LABEL_W > 6) ? 4 : 2;
   localparam int unsigned GROUP = 2 ** GROUP_W;
   localparam int unsigned QUEUE = 16;
@@ -288,14 +287,14 @@ module usk_equiv_table
   // ===========================================================================
   // Error pulses
   // ===========================================================================
-  logic [  READS-1:0][1:0] read_single;
-  logic [  READS-1:0][1:0] read_double;
-  logic                    corr_event;
-  logic [MEM_IDS-1:0]      double_event;
-  logic                    log_corr;
-  logic                    log_uncorr;
-  logic                    list_corr;
-  logic                    list_uncorr;
+  logic [      READS-1:0][            1:0] read_single;
+  logic [      READS-1:0][            1:0] read_double;
+  logic                                    corr_event;
+  logic [       MEMS-1:0][ECC_EVENT_W-1:0] double_event;
+  logic                                    log_corr;
+  logic [ECC_EVENT_W-1:0]                  log_uncorr;
+  logic                                    list_corr;
+  logic [ECC_EVENT_W-1:0]                  list_uncorr;
 
   assign read_single = {root_single, link_single};
   assign read_double = {root_double, link_double};
@@ -306,8 +305,8 @@ module usk_equiv_table
     for (int read = 0; read < READS; read++) begin
       if (read_live[read]) begin
         if (|read_single[read]) corr_event = 1'b1;
-        if (read_double[read][0]) double_event[MEM_EQUIV] = 1'b1;
-        if (read_double[read][1]) double_event[MEM_PARENT] = 1'b1;
+        double_event[MEM_EQUIV]  = double_event[MEM_EQUIV] + ECC_EVENT_W'(read_double[read][0]);
+        double_event[MEM_PARENT] = double_event[MEM_PARENT] + ECC_EVENT_W'(read_double[read][1]);
       end
     end
     double_event[MEM_LOG]  = log_uncorr;
@@ -321,7 +320,7 @@ module usk_equiv_table
       eqt.ecc_double <= '0;
     end else begin
       ecc_corr       <= corr_event;
-      ecc_uncorr     <= (|double_event) || eqt.mark_uncorr;
+      ecc_uncorr     <= (double_event != '0) || eqt.mark_uncorr;
       eqt.ecc_double <= double_event;
     end
   end

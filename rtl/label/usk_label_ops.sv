@@ -38,12 +38,13 @@ module usk_label_ops
     output logic featop_valid,
     input logic featop_ready,
     output usk_featop_t featop_data,
-    // Frame slots, and uncorrectable errors by memory number
+    // Frame slots, and uncorrectable errors counted by memory number
     input usk_slot_t [SLOTS-1:0] slot_info,
-    input logic [2**$bits(usk_mem_e)-1:0] ecc_double,
-    input logic watch_full,
+    input logic [MEMS-1:0][ECC_EVENT_W-1:0] ecc_double,
+    input logic [1:0] watch_full,
     output logic err_valid,
-    output usk_err_t err_data
+    output usk_err_t err_data,
+    output logic [ECC_LOST_W-1:0] err_lost
 );
 
   // ===========================================================================
@@ -270,59 +271,18 @@ module usk_label_ops
   // ===========================================================================
   // Errors
   // ===========================================================================
-  // Uncorrectable errors wait here, one bit per memory, and leave one per
-  // clock behind an exhaustion entry and ahead of a full watch list. Two
-  // events of one kind that meet here are logged once, while the error
-  // counters still count both.
-  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
-
-  logic [MEM_IDS-1:0] ecc_pending;
-  logic [MEM_IDS-1:0] ecc_waiting;
-  logic [MEM_IDS-1:0] ecc_first;
-  logic               exhaust_event;
-  logic               watch_pending;
-  logic               watch_waiting;
-
-  assign exhaust_event = any_exhausted && !exhaust_reported;
-  assign ecc_waiting   = ecc_pending | ecc_double;
-  assign ecc_first     = ecc_waiting & (~ecc_waiting + MEM_IDS'(1));
-  assign watch_waiting = watch_pending || watch_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid     <= 1'b0;
-      err_data      <= '0;
-      ecc_pending   <= '0;
-      watch_pending <= 1'b0;
-    end else begin
-      err_valid <= 1'b0;
-      if (watch_full) watch_pending <= 1'b1;
-      if (exhaust_event) begin
-        err_valid       <= 1'b1;
-        err_data.code   <= ERR_EXHAUSTED;
-        err_data.cam    <= slot_info[cur_slot].tag.cam;
-        err_data.seq    <= slot_info[cur_slot].tag.seq;
-        err_data.detail <= 16'(cur_row);
-        ecc_pending     <= ecc_waiting;
-      end else if (ecc_waiting != '0) begin
-        err_valid       <= 1'b1;
-        err_data.code   <= ERR_ECC_DOUBLE;
-        err_data.cam    <= slot_info[cur_slot].tag.cam;
-        err_data.seq    <= slot_info[cur_slot].tag.seq;
-        err_data.detail <= '0;
-        for (int memory = 0; memory < MEM_IDS; memory++) begin
-          if (ecc_first[memory]) err_data.detail <= 16'(memory);
-        end
-        ecc_pending <= ecc_waiting & ~ecc_first;
-      end else if (watch_waiting) begin
-        err_valid       <= 1'b1;
-        err_data.code   <= ERR_WATCH_FULL;
-        err_data.cam    <= slot_info[cur_slot].tag.cam;
-        err_data.seq    <= slot_info[cur_slot].tag.seq;
-        err_data.detail <= '0;
-        watch_pending   <= 1'b0;
-      end
-    end
-  end
+  usk_label_errq u_errq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_info (slot_info),
+      .cur_slot  (cur_slot),
+      .cur_row   (cur_row),
+      .exhaust   (any_exhausted && !exhaust_reported),
+      .ecc_double(ecc_double),
+      .watch_full(watch_full),
+      .err_valid (err_valid),
+      .err_data  (err_data),
+      .lost      (err_lost)
+  );
 
 endmodule

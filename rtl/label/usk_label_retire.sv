@@ -30,7 +30,7 @@ module usk_label_retire
     output usk_lab_tally_t  [LAB_LANES-1:0]              add_tally,
     output logic            [LAB_LANES-1:0]              close_valid,
     output logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label,
-    output logic                                         watch_full,
+    output logic            [          1:0]              watch_full,
     output logic                                         empty
 );
 

@@ -6,34 +6,34 @@ module usk_label_upper
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
     // Whole runs of the current row, written a cycle after they end, lane 1
     // after lane 0
-    input  logic           [LAB_LANES-1:0]                run_we,
-    input  logic           [LAB_LANES-1:0][RUN_IDX_W-1:0] run_index,
-    input  usk_lab_run_t   [LAB_LANES-1:0]                run_entry,
+    input  logic           [  LAB_LANES-1:0]                run_we,
+    input  logic           [  LAB_LANES-1:0][RUN_IDX_W-1:0] run_index,
+    input  usk_lab_run_t   [  LAB_LANES-1:0]                run_entry,
     // Row control, parity names the list being written
-    input  logic                                          parity,
-    input  logic                                          row_start,
-    input  logic           [  RUN_IDX_W:0]                row_count,
+    input  logic                                            parity,
+    input  logic                                            row_start,
+    input  logic           [    RUN_IDX_W:0]                row_count,
     // Root lookups in the equivalence table, answered two cycles later
-    output logic           [LAB_LANES-1:0]                root_req,
-    output logic           [LAB_LANES-1:0][  LABEL_W-1:0] root_label,
-    input  logic           [LAB_LANES-1:0]                root_merged,
-    input  logic           [LAB_LANES-1:0][  LABEL_W-1:0] root_parent,
-    input  logic           [LAB_LANES-1:0][   RANK_W-1:0] root_rank,
-    input  logic           [LAB_LANES-1:0]                root_poison,
-    input  logic           [LAB_LANES-1:0]                root_wait,
+    output logic           [  LAB_LANES-1:0]                root_req,
+    output logic           [  LAB_LANES-1:0][  LABEL_W-1:0] root_label,
+    input  logic           [  LAB_LANES-1:0]                root_merged,
+    input  logic           [  LAB_LANES-1:0][  LABEL_W-1:0] root_parent,
+    input  logic           [  LAB_LANES-1:0][   RANK_W-1:0] root_rank,
+    input  logic           [  LAB_LANES-1:0]                root_poison,
+    input  logic           [  LAB_LANES-1:0]                root_wait,
     // Upper runs in column order, oldest in lane 0
-    output logic           [LAB_LANES-1:0]                upper_valid,
-    input  logic           [          1:0]                upper_take,
-    output usk_lab_upper_t [LAB_LANES-1:0]                upper_data,
+    output logic           [  LAB_LANES-1:0]                upper_valid,
+    input  logic           [            1:0]                upper_take,
+    output usk_lab_upper_t [  LAB_LANES-1:0]                upper_data,
     // Rightmost-run table queues, error injection and ECC events
-    output logic                                          last_hold,
-    input  usk_inject_t                                   inject = '0,
-    output logic                                          last_ecc_corr,
-    output logic                                          last_ecc_uncorr
+    output logic                                            last_hold,
+    input  usk_inject_t                                     inject = '0,
+    output logic                                            last_ecc_corr,
+    output logic           [ECC_EVENT_W-1:0]                last_ecc_uncorr
 );
 
   // ===========================================================================
@@ -384,10 +384,11 @@ module usk_label_upper
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_ecc_corr   <= 1'b0;
-      last_ecc_uncorr <= 1'b0;
+      last_ecc_uncorr <= '0;
     end else begin
-      last_ecc_corr   <= |(stage5_live & last_single);
-      last_ecc_uncorr <= |(stage5_live & last_double);
+      last_ecc_corr <= |(stage5_live & last_single);
+      last_ecc_uncorr <= ECC_EVENT_W'(stage5_live[0] && last_double[0]) +
+          ECC_EVENT_W'(stage5_live[1] && last_double[1]);
     end
   end
 

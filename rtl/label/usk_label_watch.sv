@@ -26,7 +26,7 @@ module usk_label_watch
     input  logic [          1:0]              close_room,
     output logic [LAB_LANES-1:0]              close_valid,
     output logic [LAB_LANES-1:0][LABEL_W-1:0] close_root,
-    output logic                              full,
+    output logic [          1:0]              full,
     output logic                              empty
 );
 
@@ -152,9 +152,9 @@ module usk_label_watch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      full <= 1'b0;
+      full <= '0;
     end else begin
-      full <= |(join_new & ~join_ok);
+      full <= 2'(join_new[0] && !join_ok[0]) + 2'(join_new[1] && !join_ok[1]);
     end
   end
 

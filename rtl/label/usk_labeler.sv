@@ -6,13 +6,15 @@ module usk_labeler
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-          usk_run_if.dst    runs,
-          usk_featop_if.src featop,
-          usk_eqt_if.lab    eqt,
-          usk_err_if.src    err,
-          usk_slot_if.user  slots
+    input  logic                              clk,
+    input  logic                              rst_n,
+           usk_run_if.dst                     runs,
+           usk_featop_if.src                  featop,
+           usk_eqt_if.lab                     eqt,
+           usk_err_if.src                     err,
+           usk_slot_if.user                   slots,
+    // Errors that the error queue had no room for
+    output logic             [ECC_LOST_W-1:0] err_lost
 );
 
   // ===========================================================================
@@ -52,17 +54,17 @@ module usk_labeler
   // ===========================================================================
   // Run lists and upper-run prefetch
   // ===========================================================================
-  logic                                          parity;
-  logic                                          upper_start;
-  logic           [  RUN_IDX_W:0]                upper_count;
-  logic           [LAB_LANES-1:0]                upper_valid;
-  logic           [          1:0]                upper_take;
-  usk_lab_upper_t [LAB_LANES-1:0]                upper_data;
-  logic           [LAB_LANES-1:0]                run_we;
-  logic           [LAB_LANES-1:0][RUN_IDX_W-1:0] run_index;
-  usk_lab_run_t   [LAB_LANES-1:0]                run_entry;
-  logic                                          last_hold;
-  logic                                          mark_uncorr;
+  logic                                            parity;
+  logic                                            upper_start;
+  logic           [    RUN_IDX_W:0]                upper_count;
+  logic           [  LAB_LANES-1:0]                upper_valid;
+  logic           [            1:0]                upper_take;
+  usk_lab_upper_t [  LAB_LANES-1:0]                upper_data;
+  logic           [  LAB_LANES-1:0]                run_we;
+  logic           [  LAB_LANES-1:0][RUN_IDX_W-1:0] run_index;
+  usk_lab_run_t   [  LAB_LANES-1:0]                run_entry;
+  logic                                            last_hold;
+  logic           [ECC_EVENT_W-1:0]                mark_uncorr;
 
   usk_label_upper u_upper (
       .clk            (clk),
@@ -89,7 +91,7 @@ module usk_labeler
       .last_ecc_uncorr(mark_uncorr)
   );
 
-  assign eqt.mark_uncorr = mark_uncorr;
+  assign eqt.mark_uncorr = (mark_uncorr != '0);
 
   // ===========================================================================
   // Upper-run window
@@ -231,7 +233,7 @@ module usk_labeler
   usk_lab_tally_t  [LAB_LANES-1:0]              add_tally;
   logic            [LAB_LANES-1:0]              close_valid;
   logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label;
-  logic                                         watch_full;
+  logic            [          1:0]              watch_full;
 
   usk_label_retire u_retire (
       .clk        (clk),
@@ -261,9 +263,7 @@ module usk_labeler
   // ===========================================================================
   // Feature operations, frame ends and errors
   // ===========================================================================
-  localparam int unsigned MEM_IDS = 2 ** $bits(usk_mem_e);
-
-  logic [MEM_IDS-1:0] ecc_double;
+  logic [MEMS-1:0][ECC_EVENT_W-1:0] ecc_double;
 
   always_comb begin
     ecc_double           = eqt.ecc_double;
@@ -300,7 +300,8 @@ module usk_labeler
       .ecc_double  (ecc_double),
       .watch_full  (watch_full),
       .err_valid   (err.valid),
-      .err_data    (err.err)
+      .err_data    (err.err),
+      .err_lost    (err_lost)
   );
 
   // ===========================================================================

@@ -539,6 +539,25 @@ package usk_pkg;
     return data_w + secded_check_w(data_w);
   endfunction
 
+  // Codeword width of each memory that INJECT reaches, 0 for numbers not used.
+  // The data widths follow the table entry, the merge-log entry, the feature
+  // word, the free-list entry (label less its list number) and the run index.
+  function automatic int unsigned mem_code_w(input int unsigned memory);
+    case (memory)
+      0, 1:    return secded_code_w(LABEL_W + RANK_W);
+      2:       return secded_code_w(2 * LABEL_W + RANK_W + 1);
+      3:       return secded_code_w(64);
+      4:       return secded_code_w(LABEL_W - 3);
+      5:       return secded_code_w($clog2(MAX_WIDTH / 2));
+      default: return 0;
+    endcase
+  endfunction
+
+  // Uncorrectable errors of one memory in one clock, as the labeling core
+  // reports them, and the errors that its error queue can lose in one clock
+  localparam int unsigned ECC_EVENT_W = 4;
+  localparam int unsigned ECC_LOST_W = 6;
+
   // ===========================================================================
   // Internal register bus
   // ===========================================================================
@@ -607,7 +626,11 @@ package usk_pkg;
   // ===========================================================================
   localparam int unsigned APB_ADDR_W = 16;
 
-  localparam logic [31:0] ID_VALUE = 32'h5553_4B31;
+  // Block code and release number read from ID
+  localparam logic [15:0] ID_BLOCK = 16'h5553;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_BUILD = 16'h0004;

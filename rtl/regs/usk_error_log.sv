@@ -10,11 +10,13 @@ module usk_error_log
     input logic clk,
     input logic rst_n,
 
-    usk_err_if.dst ingress_err,
-    usk_err_if.dst labeler_err,
-    usk_err_if.dst completion_err,
-    usk_err_if.dst dma_err,
-    usk_err_if.dst ecc_err,
+          usk_err_if.dst                  ingress_err,
+          usk_err_if.dst                  labeler_err,
+          usk_err_if.dst                  completion_err,
+          usk_err_if.dst                  dma_err,
+          usk_err_if.dst                  ecc_err,
+    // Errors that the labeler's queue had no room for
+    input logic          [ECC_LOST_W-1:0] labeler_lost = '0,
 
     input  logic                           pop,
     input  logic     [                1:0] irq_clear,
@@ -34,6 +36,7 @@ module usk_error_log
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned OFFSET_W = $clog2(LOG_SOURCES + 1);
+  localparam int unsigned DROP_W = ECC_LOST_W + 1;
   localparam int unsigned LOST_W = 16;
   localparam int unsigned IRQ_ENTRY = 0;
   localparam int unsigned IRQ_OVERFLOW = 1;
@@ -100,9 +103,11 @@ module usk_error_log
   // ===========================================================================
   // Pointers and counts
   // ===========================================================================
-  logic [LOST_W:0] lost_sum;
+  logic [DROP_W-1:0] drop_total;
+  logic [  LOST_W:0] lost_sum;
 
-  assign lost_sum = {1'b0, lost} + (LOST_W + 1)'(dropped);
+  assign drop_total = DROP_W'(dropped) + DROP_W'(labeler_lost);
+  assign lost_sum   = {1'b0, lost} + (LOST_W + 1)'(drop_total);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,7 +132,7 @@ module usk_error_log
   logic [1:0] irq_set;
 
   assign irq_set[IRQ_ENTRY]    = (accepted != '0);
-  assign irq_set[IRQ_OVERFLOW] = (dropped != '0);
+  assign irq_set[IRQ_OVERFLOW] = (drop_total != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -180,10 +180,28 @@ module usk_regs
   logic                  inject_arm;
   logic [           2:0] inject_mem;
   logic                  inject_double;
+  logic                  inject_refused;
+  logic [           9:0] armed_bit_a;
+  logic [           9:0] armed_bit_b;
   logic [   COUNT_W-1:0] ecc_corr_count;
   logic [   COUNT_W-1:0] ecc_uncorr_count;
   logic [ECC_STEP_W-1:0] ecc_corr_step;
   logic [ECC_STEP_W-1:0] ecc_uncorr_step;
+
+  // Codeword widths by memory number, 0 for the numbers that name no memory
+  localparam int unsigned INJECT_MEMS = 8;
+
+  logic [9:0] code_width          [INJECT_MEMS];
+  logic [9:0] write_width;
+  logic       inject_out_of_range;
+
+  for (genvar memory = 0; memory < INJECT_MEMS; memory++) begin : g_code_width
+    assign code_width[memory] = 10'(mem_code_w(memory));
+  end
+
+  assign write_width = code_width[wdata[3:1]];
+  assign inject_out_of_range = (inject_bit_a >= write_width) ||
+                               (wdata[4] && (inject_bit_b >= write_width));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,8 +210,11 @@ module usk_regs
       inject_arm     <= 1'b0;
       inject_mem     <= '0;
       inject_double  <= 1'b0;
+      inject_refused <= 1'b0;
       inject_bit_a   <= '0;
       inject_bit_b   <= '0;
+      armed_bit_a    <= '0;
+      armed_bit_b    <= '0;
     end else begin
       if (write_enable && (address == REG_CTRL)) begin
         global_enable <= wdata[0];
@@ -202,11 +223,16 @@ module usk_regs
         err_irq_enable <= wdata[1:0];
       end
 
-      // A new write wins over the completion of the armed injection
+      // A new write wins over the completion of the armed injection. The
+      // bit numbers are copied, so a later INJECT_BITS write cannot move an
+      // armed injection out of its memory's codeword.
       if (write_enable && (address == REG_INJECT)) begin
-        inject_arm    <= wdata[0];
-        inject_mem    <= wdata[3:1];
-        inject_double <= wdata[4];
+        inject_arm     <= wdata[0] && !inject_out_of_range;
+        inject_mem     <= wdata[3:1];
+        inject_double  <= wdata[4];
+        inject_refused <= wdata[0] && inject_out_of_range;
+        armed_bit_a    <= inject_bit_a;
+        armed_bit_b    <= inject_bit_b;
       end else if (inject_done) begin
         inject_arm <= 1'b0;
       end
@@ -236,8 +262,8 @@ module usk_regs
   assign inject.arm        = inject_arm && !inject_rearm;
   assign inject.mem        = usk_mem_e'(inject_mem);
   assign inject.double_bit = inject_double;
-  assign inject.bit_a      = inject_bit_a;
-  assign inject.bit_b      = inject_bit_b;
+  assign inject.bit_a      = armed_bit_a;
+  assign inject.bit_b      = armed_bit_b;
 
   // ===========================================================================
   // ECC counters
@@ -325,7 +351,7 @@ module usk_regs
       REG_ERRLOG_HEAD1: global_rdata = {log_head_valid, 15'd0, log_head.detail};
       REG_ECC_CORR:     global_rdata = ecc_corr_count;
       REG_ECC_UNCORR:   global_rdata = ecc_uncorr_count;
-      REG_INJECT:       global_rdata[4:0] = {inject_double, inject_mem, inject_arm};
+      REG_INJECT:       global_rdata[5:0] = {inject_refused, inject_double, inject_mem, inject_arm};
       REG_INJECT_BITS:  global_rdata = {6'd0, inject_bit_b, 6'd0, inject_bit_a};
       default:          global_rdata = '0;
     endcase

@@ -286,14 +286,17 @@ module usk_top
   // ===========================================================================
   // Labeling core
   // ===========================================================================
+  logic [ECC_LOST_W-1:0] labeler_lost;
+
   usk_labeler u_labeler (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .runs  (labeler_runs),
-      .featop(featop),
-      .eqt   (eqt),
-      .err   (labeler_err),
-      .slots (slots)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .runs    (labeler_runs),
+      .featop  (featop),
+      .eqt     (eqt),
+      .err     (labeler_err),
+      .slots   (slots),
+      .err_lost(labeler_lost)
   );
 
   usk_equiv_table u_equiv_table (
@@ -564,6 +567,7 @@ module usk_top
       .completion_err(completion_err),
       .dma_err       (dma_err),
       .ecc_err       (ecc_err),
+      .labeler_lost  (labeler_lost),
       .pop           (log_pop),
       .irq_clear     (log_irq_clear),
       .irq_enable    (log_irq_enable),

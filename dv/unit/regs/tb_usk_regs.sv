@@ -29,6 +29,7 @@ module tb_usk_regs;
   logic                           pslverr;
 
   logic                           log_pop;
+  logic          [ECC_LOST_W-1:0] labeler_lost;
   logic          [           1:0] log_irq_clear;
   logic          [           1:0] log_irq_enable;
   logic          [   LEVEL_W-1:0] log_count;
@@ -113,6 +114,7 @@ module tb_usk_regs;
       .completion_err(source_err[2]),
       .dma_err       (source_err[3]),
       .ecc_err       (source_err[4]),
+      .labeler_lost  (labeler_lost),
       .pop           (log_pop),
       .irq_clear     (log_irq_clear),
       .irq_enable    (log_irq_enable),
@@ -261,6 +263,7 @@ module tb_usk_regs;
     ecc_uncorr    = '0;
     inject_done   = 1'b0;
     source_valid  = '0;
+    labeler_lost  = '0;
     for (int c = 0; c < CAMERAS; c++) begin
       cam_stat[c].frame_done = 1'b0;
       cam_stat[c].drop       = 1'b0;
@@ -375,7 +378,7 @@ module tb_usk_regs;
 
   task automatic test_reset_values();
     logic [31:0] data;
-    expect_read(REG_ID, ID_VALUE, "ID");
+    expect_read(REG_ID, 32'h5553_0100, "ID, block code and version 1.0");
     expect_read(REG_BUILD, BUILD_WANT, "BUILD");
     expect_read(REG_CTRL, 0, "CTRL");
     expect_read(REG_STATUS, 0, "STATUS");
@@ -732,7 +735,7 @@ module tb_usk_regs;
   endtask
 
   task automatic test_inject();
-    apb_write(REG_INJECT_BITS, 32'h0155_0033);
+    apb_write(REG_INJECT_BITS, 32'h0045_0013);
     apb_write(REG_INJECT, 32'h17);
     expect_read(REG_INJECT, 32'h17, "INJECT armed");
     apb_write(REG_ERR_IRQ_EN, 32'h0);
@@ -740,7 +743,7 @@ module tb_usk_regs;
     expect_read(REG_INJECT, 32'h17, "INJECT stays armed across other writes");
     check(inject.arm === 1'b1 && inject.mem === MEM_FEAT && inject.double_bit === 1'b1,
           "inject output");
-    check(inject.bit_a === 10'h033 && inject.bit_b === 10'h155, "inject bits output");
+    check(inject.bit_a === 10'h013 && inject.bit_b === 10'h045, "inject bits output");
     pulse(EV_INJECT_DONE, 0, 0);
     expect_read(REG_INJECT, 32'h16, "ARM clears when applied");
     check(inject.arm === 1'b0, "inject output disarmed");
@@ -767,6 +770,82 @@ module tb_usk_regs;
       check(low_cycles == 1, $sformatf("rearm dropped ARM for %0d cycles", low_cycles));
       check(inject.arm === 1'b1 && inject.mem === MEM_PARENT, "rearmed with the new value");
     end
+    apb_write(REG_INJECT, 0);
+    apb_write(REG_INJECT_BITS, 0);
+  endtask
+
+  // Codeword widths of memories 0 to 7 at the full frame size, 0 where no
+  // memory has the number
+  localparam int CODE_WIDTH[8] = '{46, 46, 60, 72, 15, 18, 0, 0};
+
+  task automatic expect_inject(input logic [31:0] want, input bit armed, input string what);
+    expect_read(REG_INJECT, want, what);
+    check(inject.arm === armed, $sformatf("%s: inject output ARM %b", what, inject.arm));
+  endtask
+
+  task automatic test_inject_range();
+    logic  [31:0] single;
+    logic  [31:0] double;
+    logic  [31:0] refused;
+    int           width;
+    string        name;
+    for (int memory = 0; memory < 8; memory++) begin
+      width  = CODE_WIDTH[memory];
+      single = {27'b0, 1'b0, 3'(memory), 1'b1};
+      double = {27'b0, 1'b1, 3'(memory), 1'b1};
+      name   = $sformatf("memory %0d", memory);
+      check(mem_code_w(memory) == width, $sformatf(
+            "%s: codeword width %0d, expected %0d", name, mem_code_w(memory), width));
+
+      // The top bit of the codeword is taken, and a single-bit injection
+      // ignores the second bit
+      if (width > 0) begin
+        apb_write(REG_INJECT_BITS, {6'b0, 10'(width - 1), 6'b0, 10'(width - 1)});
+        apb_write(REG_INJECT, single);
+        expect_inject(single, 1, {name, " single at the top bit"});
+        check(inject.bit_a === 10'(width - 1), {name, ": first bit output"});
+        apb_write(REG_INJECT_BITS, {6'b0, 10'(width - 1), 6'b0, 10'd0});
+        apb_write(REG_INJECT, double);
+        expect_inject(double, 1, {name, " double with the top bit second"});
+        apb_write(REG_INJECT_BITS, {6'b0, 10'h3FF, 6'b0, 10'd0});
+        apb_write(REG_INJECT, single);
+        expect_inject(single, 1, {name, " single with the second bit out of range"});
+      end
+
+      // Refused writes cancel the armed injection and set REFUSED
+      refused = {26'b0, 1'b1, 1'b0, 3'(memory), 1'b0};
+      apb_write(REG_INJECT_BITS, {6'b0, 10'd0, 6'b0, 10'(width)});
+      apb_write(REG_INJECT, single);
+      expect_inject(refused, 0, {name, " first bit at the width"});
+      apb_write(REG_INJECT, 32'h0);
+      expect_inject(32'h0, 0, {name, " REFUSED cleared by a write"});
+      refused[4] = 1'b1;
+      apb_write(REG_INJECT_BITS, {6'b0, 10'(width), 6'b0, 10'd0});
+      apb_write(REG_INJECT, double);
+      expect_inject(refused, 0, {name, " double with the second bit at the width"});
+      apb_write(REG_INJECT_BITS, {6'b0, 10'd0, 6'b0, 10'h3FF});
+      apb_write(REG_INJECT, double);
+      expect_inject(refused, 0, {name, " double with the first bit at 1023"});
+      repeat (20) begin
+        @(negedge clk);
+        check(inject.arm === 1'b0, {name, ": nothing armed after a refused write"});
+      end
+
+      // A write with ARM clear is never refused
+      apb_write(REG_INJECT, {27'b0, 1'b1, 3'(memory), 1'b0});
+      expect_inject({27'b0, 1'b1, 3'(memory), 1'b0}, 0, {name, " written unarmed"});
+    end
+
+    // The bit numbers are copied when INJECT is written
+    apb_write(REG_INJECT_BITS, {6'b0, 10'd5, 6'b0, 10'd3});
+    apb_write(REG_INJECT, {27'b0, 1'b1, 3'(MEM_MARK), 1'b1});
+    apb_write(REG_INJECT_BITS, 32'h03FF_03FF);
+    expect_read(REG_INJECT_BITS, 32'h03FF_03FF, "INJECT_BITS rewritten while armed");
+    check(inject.arm === 1'b1 && inject.bit_a === 10'd3 && inject.bit_b === 10'd5,
+          "the armed injection keeps its bits");
+    expect_read(REG_INJECT, {27'b0, 1'b1, 3'(MEM_MARK), 1'b1}, "INJECT still armed");
+    pulse(EV_INJECT_DONE, 0, 0);
+    expect_inject({27'b0, 1'b1, 3'(MEM_MARK), 1'b0}, 0, "armed injection applied");
     apb_write(REG_INJECT, 0);
     apb_write(REG_INJECT_BITS, 0);
   endtask
@@ -923,6 +1002,38 @@ module tb_usk_regs;
     model_lost = log_lost;
   endtask
 
+  // Errors lost in the labeler's queue count in ERRLOG_COUNT and set
+  // ERR_IRQ.OVERFLOW whether or not the log has room
+  task automatic test_queue_loss();
+    int serial = 1000;
+    int base;
+    apb_write(REG_ERR_IRQ, 32'h3);
+    model.delete();
+    model_lost   = log_lost;
+    base         = model_lost;
+    labeler_lost = 5;
+    @(negedge clk);
+    labeler_lost = 0;
+    model_lost += 5;
+    expect_log_count("queue losses with an empty log");
+    expect_read(REG_ERR_IRQ, 32'h2, "ERR_IRQ.OVERFLOW without an entry");
+
+    // With a full log, a lost entry and queue losses in one cycle
+    apb_write(REG_ERR_IRQ, 32'h3);
+    for (int g = 0; g < 3; g++) log_cycle(5'b11111, 300 + g, serial);
+    log_cycle(5'b00001, 303, serial);
+    expect_log_count("log full");
+    labeler_lost = ECC_LOST_W'(2 ** ECC_LOST_W - 1);
+    log_cycle(5'b00010, 304, serial);
+    labeler_lost = 0;
+    model_lost += 2 ** ECC_LOST_W - 1;
+    expect_log_count("entry and queue losses in one cycle");
+    check(model_lost == base + 5 + 1 + 2 ** ECC_LOST_W - 1, "queue loss total");
+    expect_read(REG_ERR_IRQ, 32'h3, "ERR_IRQ after losses on a full log");
+    while (model.size() > 0) pop_and_check("pop after queue losses");
+    apb_write(REG_ERR_IRQ, 32'h3);
+  endtask
+
   // The lost count saturates at 16 bits
   task automatic test_lost_saturation();
     logic [31:0] data;
@@ -1010,7 +1121,9 @@ module tb_usk_regs;
     test_cam_irq();
     test_counters();
     test_inject();
+    test_inject_range();
     test_error_log();
+    test_queue_loss();
     test_lost_saturation();
     test_reset_mid_access();
     test_reset_values();

@@ -1,0 +1,144 @@
+// =============================================================================
+// usk_tb_tests_errs.svh : injection range and repeated-error cases
+// =============================================================================
+
+// ===========================================================================
+// Shared setup
+// ===========================================================================
+task automatic errs_setup();
+  for (int c = 0; c < CAMERAS; c++) begin
+    usk_ref_ctx ctx;
+    ctx             = make_ctx(INJECT_WIDTH, INJECT_HEIGHT);
+    ctx.label_image = 0;
+    program_set(c, 1, ctx);
+    select_set(c, 1);
+  end
+  apb.wr(REG_ERR_IRQ, 3);
+  apb.wr(REG_ECC_CORR, 0);
+  apb.wr(REG_ECC_UNCORR, 0);
+  ecc_corrected_seen   = 0;
+  ecc_uncorrected_seen = 0;
+  poisoned_seen        = 0;
+endtask
+
+// ===========================================================================
+// inject_range
+// ===========================================================================
+// A bit number at or above the chosen memory's codeword width, and memory
+// numbers 6 and 7, are refused: INJECT reads back with ARM clear and REFUSED
+// set, and a frame behind the write sees no error. The top bit of each
+// codeword is still taken.
+task automatic test_inject_range();
+  usk_tb_frame        job;
+  logic        [31:0] data;
+  logic        [31:0] single;
+  logic        [31:0] double;
+  int                 width;
+  int                 refused;
+  string              what;
+
+  errs_setup();
+  refused = 0;
+  for (int memory = 0; memory < 8; memory++) begin
+    width  = (memory < INJECT_MEMORIES) ? CODEWORD_BITS[memory] : 0;
+    single = {27'b0, 1'b0, 3'(memory), 1'b1};
+    double = {27'b0, 1'b1, 3'(memory), 1'b1};
+    what   = $sformatf("inject range memory %0d", memory);
+
+    apb.wr(REG_INJECT_BITS, {6'b0, 10'd0, 6'b0, 10'(width)});
+    apb.wr(REG_INJECT, single);
+    expect_reg(REG_INJECT, '1, {26'b0, 1'b1, 1'b0, 3'(memory), 1'b0}, {what, ": first bit"});
+    apb.wr(REG_INJECT_BITS, {6'b0, 10'(width), 6'b0, 10'd0});
+    apb.wr(REG_INJECT, double);
+    expect_reg(REG_INJECT, '1, {26'b0, 1'b1, 1'b1, 3'(memory), 1'b0}, {what, ": second bit"});
+    refused += 2;
+
+    // Nothing armed reaches the memory in the next frame
+    send_inject_frame(memory % CAMERAS, memory[0], -1, 0, {what, " frame"}, job);
+    wait_done(50_000, what);
+    expect_reg(REG_INJECT, 32'h1, 0, {what, ": ARM after a frame"});
+    expect_reg(REG_ECC_CORR, '1, 0, {what, ": ECC_CORR"});
+    expect_reg(REG_ECC_UNCORR, '1, 0, {what, ": ECC_UNCORR"});
+    check_error_log(what);
+  end
+
+  // The top bit of a codeword is taken after a refusal
+  apb.wr(REG_INJECT_BITS, {6'b0, 10'd0, 6'b0, 10'(CODEWORD_BITS[MEM_RUN_MARKS] - 1)});
+  apb.wr(REG_INJECT, {27'b0, 1'b0, 3'(MEM_RUN_MARKS), 1'b1});
+  apb.rd(REG_INJECT, data);
+  if (data[5] || !data[0]) fail($sformatf("inject range: top bit of memory 5 reads %h", data));
+  for (int tries = 0; tries < 3 && data[0]; tries++) begin
+    send_inject_frame(tries % CAMERAS, tries[0], MEM_RUN_MARKS, 0, "inject range top bit", job);
+    wait_done(50_000, "inject range top bit");
+    apb.rd(REG_INJECT, data);
+  end
+  if (data[0]) fail("inject range: the top-bit injection was never applied");
+  expect_reg(REG_ECC_CORR, '1, 1, "inject range top bit: ECC_CORR");
+  check_error_log("inject range top bit");
+  apb.wr(REG_INJECT, 0);
+  $display("[%0d] inject_range: %0d writes refused", cycle, refused);
+endtask
+
+// ===========================================================================
+// inject_twice
+// ===========================================================================
+// Two double-bit injections into one memory, the second armed as soon as
+// the first reads back applied, give two ECC_DOUBLE entries and count two
+// in ECC_UNCORR and in the frame-end records.
+task automatic test_inject_twice();
+  usk_tb_frame        job;
+  logic        [31:0] data;
+  logic        [31:0] arm;
+  longint             event_cycle[$];
+  int                 applied;
+  int                 memory;
+  bit                 watching;
+  string              what;
+
+  memory = MEM_MERGE_LOG;
+  void'($value$plusargs("twice_memory=%d", memory));
+  what = $sformatf("inject twice memory %0d", memory);
+  errs_setup();
+  watching = 1;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (dut.table_ecc_uncorr || dut.store_ecc_uncorr) event_cycle.push_back(cycle);
+    end
+  join_none
+
+  arm = {27'b0, 1'b1, 3'(memory), 1'b1};
+  apb.wr(REG_INJECT_BITS, {6'b0, 10'd9, 6'b0, 10'd4});
+  apb.wr(REG_INJECT, arm);
+  applied = 0;
+  for (int tries = 0; tries < 4 && applied < 2; tries++) begin
+    send_inject_frame(0, tries[0], memory, 1, what, job);
+    while (!job.started) @(posedge clk);
+    while (applied < 2 && !all_done()) begin
+      apb.rd(REG_INJECT, data);
+      if (!data[0]) begin
+        applied++;
+        if (applied == 1) apb.wr(REG_INJECT, arm);
+      end
+    end
+    wait_done(50_000, what);
+  end
+  watching = 0;
+  send_inject_frame(0, 0, -1, 0, {what, " then clean"}, job);
+  wait_done(50_000, what);
+
+  if (applied != 2) fail($sformatf("%s: %0d injections applied", what, applied));
+  if (event_cycle.size() == 2)
+    $display("[%0d] %s: errors %0d cycles apart", cycle, what, event_cycle[1] - event_cycle[0]);
+  else fail($sformatf("%s: %0d uncorrectable events seen", what, event_cycle.size()));
+  expect_reg(REG_INJECT, 32'h1, 0, {what, ": INJECT.ARM"});
+  expect_reg(REG_ECC_UNCORR, '1, 2, {what, ": ECC_UNCORR"});
+  if (ecc_uncorrected_seen != 2)
+    fail($sformatf("%s: frame-end records count %0d uncorrected errors", what, ecc_uncorrected_seen
+         ));
+  if (poisoned_seen != 0) fail($sformatf("%s: %0d poisoned records", what, poisoned_seen));
+  // Free lists may be read ahead of the frame that takes the label
+  expect_error(ERR_ECC_DOUBLE, 0, 0, memory, 1, 0, memory == MEM_FREE_LISTS);
+  expect_error(ERR_ECC_DOUBLE, 0, 0, memory, 1, 0, memory == MEM_FREE_LISTS);
+  check_error_log(what);
+endtask
