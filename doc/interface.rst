@@ -1014,22 +1014,15 @@ numbers are copied from INJECT_BITS when INJECT is written, so an
 INJECT_BITS write applies from the next INJECT write. A single-bit
 injection is corrected and counted in ECC_CORR. A double-bit injection is
 counted in ECC_UNCORR and logged as ECC_DOUBLE with the memory number as
-its detail. What else it does depends on the memory, as the table below
-gives.
-
-A write with ARM set is refused when the first bit, or the second bit with
-DOUBLE set, is at or above the codeword width of the chosen memory, or when
-the memory number is 6 or 7. A refused write stores the memory number and
-DOUBLE as written, leaves ARM clear, cancels any injection that was armed
-and sets REFUSED. No memory sees an injection from it. REFUSED reads as set
-until the next INJECT write.
+its detail. What else it does depends on the memory.
 
 The codeword width is the data width plus the check bits of an extended
 Hamming code, which is the smallest r for which 2^(r-1) is at least the data
 width plus r. The data widths depend on the build through LABELS, MAX_WIDTH
-and MAX_HEIGHT (BUILD gives their logarithms). The table gives them with
-the codeword widths of a build with 8,192 labels, columns and rows, such as
-the default and minimal builds.
+and MAX_HEIGHT (BUILD gives their logarithms). The table below gives the
+data widths, the codeword widths of a build with 8,192 labels, columns and
+rows (such as the default and minimal builds) and what a double-bit error
+does.
 
 .. list-table::
    :header-rows: 1
@@ -1081,6 +1074,13 @@ join a full list is not watched, and WATCH_FULL is logged. Its record is
 then lost, so the frame's component count is short by one and its
 fg_pixels by the component's area, and its label is not freed again until
 reset.
+
+A write with ARM set is refused when the first bit, or the second bit with
+DOUBLE set, is at or above the codeword width of the chosen memory, or when
+the memory number is 6 or 7. A refused write stores the memory number and
+DOUBLE as written, leaves ARM clear, cancels any injection that was armed
+and sets REFUSED. No memory sees an injection from it. REFUSED reads as set
+until the next INJECT write.
 
 10 Reset
 ========

@@ -7,6 +7,7 @@ rtl/chk/usk_feature_store_chk.sv
 rtl/chk/usk_fifo_chk.sv
 rtl/chk/usk_ingress_chk.sv
 rtl/chk/usk_labeler_chk.sv
+rtl/chk/usk_label_errq_chk.sv
 rtl/chk/usk_record_dma_chk.sv
 rtl/chk/usk_label_image_chk.sv
 rtl/chk/usk_regs_chk.sv
@@ -20,6 +21,7 @@ rtl/chk/usk_context_bind.sv
 rtl/chk/usk_feat_bind.sv
 rtl/chk/usk_ingress_bind.sv
 rtl/chk/usk_label_bind.sv
+rtl/chk/usk_label_errq_bind.sv
 rtl/chk/usk_pixel_bind.sv
 rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_record_dma_bind.sv

@@ -85,6 +85,7 @@
 #define USK_INJECT_MEM_SHIFT          1
 #define USK_INJECT_MEM_MASK           (0x7u << USK_INJECT_MEM_SHIFT)
 #define USK_INJECT_DOUBLE             (1u << 4)
+#define USK_INJECT_REFUSED            (1u << 5)
 
 // INJECT_BITS
 #define USK_INJECT_FIRST_SHIFT        0

@@ -18,8 +18,10 @@ rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_ram_banked_chk.sv
 rtl/chk/usk_ram_banked_bind.sv
 rtl/chk/usk_labeler_chk.sv
+rtl/chk/usk_label_errq_chk.sv
 rtl/chk/usk_equiv_table_chk.sv
 rtl/chk/usk_label_bind.sv
+rtl/chk/usk_label_errq_bind.sv
 rtl/chk/usk_feature_store_chk.sv
 rtl/chk/usk_completion_chk.sv
 rtl/chk/usk_feat_bind.sv

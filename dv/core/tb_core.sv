@@ -653,6 +653,8 @@ module tb_core;
   longint                                  model_lost;
   longint                                  seen_lost;
   longint                                  queue_entries;
+  int                                      table_burst;
+  int                                      burst_seen;
 
   function automatic usk_err_t queue_entry(int kind, usk_tag_t tag);
     usk_err_t e;
@@ -691,6 +693,8 @@ module tb_core;
         else model_lost += total;
       end
       seen_lost += longint'(u_labeler.err_lost);
+      if (int'(u_labeler.u_ops.u_errq.ecc_double[MEM_EQUIV]) > burst_seen)
+        burst_seen = int'(u_labeler.u_ops.u_errq.ecc_double[MEM_EQUIV]);
     end
   end
 
@@ -729,10 +733,19 @@ module tb_core;
     counts = '{0, 0, 3, 0, 2, 0};
     force_errors(8, counts, 0);
     repeat (100) @(negedge clk);
-    if (u_labeler.cur_slot != SLOT_W'(queue_frame.slot))
-      fail("the frame ended before the forced errors were logged");
     release u_labeler.ecc_double;
     release u_labeler.watch_full;
+
+    // Both codewords of every live table read fail in one cycle, so each
+    // memory counts as many errors as there are live reads
+    while ($countones(u_table.read_live) < 2) @(negedge clk);
+    table_burst = $countones(u_table.read_live);
+    force u_table.read_double = '1;
+    @(negedge clk);
+    release u_table.read_double;
+    repeat (100) @(negedge clk);
+    if (u_labeler.cur_slot != SLOT_W'(queue_frame.slot))
+      fail("the frame ended before the forced errors were logged");
   endtask
 
   // ===========================================================================
@@ -961,7 +974,7 @@ module tb_core;
       diff = {diff, $sformatf(" fg_pixels %0d/%0d", got.fg_pixels, want.fg_pixels)};
     if (got.unlabeled != want.unlabeled)
       diff = {diff, $sformatf(" unlabeled %0d/%0d", got.unlabeled, want.unlabeled)};
-    if (watch_mode || watch_full_mode) begin
+    if (watch_mode || watch_full_mode || queue_mode) begin
       end_corrected += got.ecc_corrected;
       end_uncorrected += got.ecc_uncorrected;
     end else if (got.ecc_corrected != 0 || got.ecc_uncorrected != 0) begin
@@ -1119,7 +1132,7 @@ module tb_core;
                "labeler error code %0d detail %0d", label_err.err.code, label_err.err.detail));
       end
       // The table also counts the rightmost-run table's events
-      if ((!watch_mode && !watch_full_mode && (table_ecc_corr || table_ecc_uncorr)) ||
+      if ((!watch_mode && !watch_full_mode && !queue_mode && (table_ecc_corr || table_ecc_uncorr)) ||
           store_ecc_corr || store_ecc_uncorr)
         fail($sformatf(
              "ECC event without injection: table %b%b store %b%b, labeler on %s",
@@ -1887,15 +1900,24 @@ module tb_core;
     end
 
     if (queue_mode) begin
-      $display("STATS %s: %0d entries logged, %0d errors lost, %0d lost in the model", test_name,
-               queue_entries, seen_lost, model_lost);
+      $display(
+          "STATS %s: %0d entries logged, %0d errors lost, %0d lost in the model, %0d table reads failed in one cycle",
+          test_name, queue_entries, seen_lost, model_lost, table_burst);
       if (expected_log.size() != 0 || model_words.size() != 0)
         fail($sformatf("%0d entries expected but not logged", expected_log.size()));
       if (seen_lost != model_lost)
         fail($sformatf("%0d errors reported lost, %0d expected", seen_lost, model_lost));
       if (model_lost == 0) fail("the flood overran nothing");
-      if (queue_entries + seen_lost != 51)
-        fail($sformatf("%0d entries and %0d lost for 51 errors", queue_entries, seen_lost));
+      if (queue_entries + seen_lost != 51 + 2 * table_burst)
+        fail($sformatf(
+             "%0d entries and %0d lost for %0d errors",
+             queue_entries,
+             seen_lost,
+             51 + 2 * table_burst
+             ));
+      if (burst_seen != table_burst)
+        fail($sformatf(
+             "%0d table reads failed in one cycle, the queue took %0d", table_burst, burst_seen));
     end
     if (watch_full_mode) begin
       $display(
@@ -1940,6 +1962,8 @@ module tb_core;
     model_lost      = 0;
     seen_lost       = 0;
     queue_entries   = 0;
+    table_burst     = 0;
+    burst_seen      = 0;
     watch_joins     = 0;
     full_seen       = 0;
     full_logged     = 0;
