@@ -7,15 +7,16 @@ module usk_error_log_fv
 #(
     parameter int unsigned DEPTH = 4
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           pick,
-    input logic     [2:0] pick_source,
-    input logic     [4:0] event_valid,
-    input usk_err_t [4:0] event_err,
-    input logic           pop,
-    input logic     [1:0] irq_clear,
-    input logic     [1:0] irq_enable
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      pick,
+    input logic     [           2:0] pick_source,
+    input logic     [           4:0] event_valid,
+    input usk_err_t [           4:0] event_err,
+    input logic                      pop,
+    input logic     [           1:0] irq_clear,
+    input logic     [           1:0] irq_enable,
+    input logic     [ECC_LOST_W-1:0] labeler_lost
 );
 
   logic     [$clog2(DEPTH+1)-1:0] count;
@@ -57,6 +58,7 @@ module usk_error_log_fv
       .completion_err(err_bus[2]),
       .dma_err       (err_bus[3]),
       .ecc_err       (err_bus[4]),
+      .labeler_lost  (labeler_lost),
       .pop           (pop),
       .irq_clear     (irq_clear),
       .irq_enable    (irq_enable),
@@ -80,6 +82,7 @@ module usk_error_log_fv
       .pop        (pop),
       .count      (count),
       .lost       (lost),
+      .queue_lost (labeler_lost),
       .head       (head),
       .head_valid (head_valid)
   );

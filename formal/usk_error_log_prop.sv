@@ -16,6 +16,7 @@ module usk_error_log_prop
     input logic                           pop,
     input logic     [$clog2(DEPTH+1)-1:0] count,
     input logic     [               15:0] lost,
+    input logic     [     ECC_LOST_W-1:0] queue_lost,
     input usk_err_t                       head,
     input logic                           head_valid
 );
@@ -42,6 +43,7 @@ module usk_error_log_prop
       .event_valid(event_valid),
       .event_err  (event_err),
       .pop        (pop),
+      .queue_lost (queue_lost),
       .level      (level),
       .lost_ref   (lost_ref),
       .tracking   (tracking),

@@ -14,6 +14,7 @@ module usk_error_log_track
     input  logic     [                4:0] event_valid,
     input  usk_err_t [                4:0] event_err,
     input  logic                           pop,
+    input  logic     [     ECC_LOST_W-1:0] queue_lost,
     output logic     [$clog2(DEPTH+1)-1:0] level,
     output logic     [               15:0] lost_ref,
     output logic                           tracking,
@@ -29,7 +30,7 @@ module usk_error_log_track
   // Reference occupancy and lost count
   // ===========================================================================
   // Arrivals of one cycle take the free entries in source order and the rest
-  // are lost.
+  // are lost, together with the errors lost in the labeler's queue.
   logic               popped;
   logic [LEVEL_W-1:0] space;
   logic [LEVEL_W-1:0] arrivals;
@@ -49,7 +50,8 @@ module usk_error_log_track
     accepted = arrivals < space ? arrivals : space;
   end
 
-  assign lost_sum = {1'b0, lost_ref} + (LOST_W + 1)'(arrivals - accepted);
+  assign lost_sum = {1'b0, lost_ref} + (LOST_W + 1)'(arrivals - accepted) +
+      (LOST_W + 1)'(queue_lost);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

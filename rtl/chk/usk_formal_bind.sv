@@ -27,6 +27,7 @@ bind usk_error_log usk_error_log_formal_chk #(
     .pop        (pop),
     .count      (count),
     .lost       (lost),
+    .queue_lost (labeler_lost),
     .head       (head),
     .head_valid (head_valid)
 );
