@@ -991,13 +991,14 @@ per cycle. The labeling core sends its entries to the log at one per cycle.
 Its ECC_DOUBLE and WATCH_FULL entries first wait in a queue that holds the
 errors of four cycles. The errors of one cycle leave in memory order, with
 WATCH_FULL last, and carry the camera and sequence number of the frame whose
-row the labeler was sweeping when they were detected. An EXHAUSTED entry
-goes ahead of the queue. When the queue holds four cycles of errors and none
-leaves it in a cycle, every error that arrives in that cycle is lost. Each
-one adds 1 to the lost count of ERRLOG_COUNT and ERR_IRQ.OVERFLOW is set, as
-for an entry that finds the log full. A cycle can bring up to 30 such errors
-(8 in each codeword of the equivalence table, 8 in the merge log, 2 in the
-free lists, 2 in the rightmost-run table and 2 full watch lists).
+row the labeler is sweeping when they reach the queue, a cycle after they
+are detected. An EXHAUSTED entry goes ahead of the queue. When the queue
+holds four cycles of errors and none leaves it in a cycle, every error that
+arrives in that cycle is lost. Each one adds 1 to the lost count of
+ERRLOG_COUNT and ERR_IRQ.OVERFLOW is set, as for an entry that finds the log
+full. A cycle can bring up to 30 such errors (8 in each codeword of the
+equivalence table, 8 in the merge log, 2 in the free lists, 2 in the
+rightmost-run table and 2 full watch lists).
 
 ECC_UNCORR and the ecc_uncorrected count of the frame-end record take at
 most one error per cycle from the labeling core and one from the feature
