@@ -1103,6 +1103,7 @@ module tb_usk;
   `include "usk_tb_tests_cover.svh"
   `include "usk_tb_tests_cams.svh"
   `include "usk_tb_tests_rate.svh"
+  `include "usk_tb_tests_errs.svh"
 
   // ===========================================================================
   // Main
@@ -1144,6 +1145,8 @@ module tb_usk;
       "throughput":  test_throughput();
       "single":      test_single();
       "inject":      test_inject();
+      "inj_range":   test_inject_range();
+      "inj_twice":   test_inject_twice();
       "stair_chain": test_stair_chain();
       "gray":        test_gray();
       "morph":       test_morph();
