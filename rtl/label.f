@@ -3,6 +3,8 @@ rtl/label/usk_label_input.sv
 rtl/label/usk_label_upper.sv
 rtl/label/usk_label_window.sv
 rtl/label/usk_label_decide.sv
+rtl/label/usk_label_geometry.sv
+rtl/label/usk_label_step.sv
 rtl/label/usk_label_sweep.sv
 rtl/label/usk_label_retire.sv
 rtl/label/usk_label_ops.sv

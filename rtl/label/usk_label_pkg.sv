@@ -12,6 +12,9 @@ package usk_label_pkg;
   // Two current runs, two upper runs and two merges per clock
   localparam int unsigned LAB_LANES = 2;
 
+  // Upper runs that the sweep compares with its lanes each clock
+  localparam int unsigned LAB_WINDOW = 3;
+
   // One run or piece from a transfer, with the transfer's progress fields on
   // its last event. A transfer without runs gives one event with no piece.
   typedef struct packed {

@@ -74,65 +74,8 @@ module usk_label_sweep
     ST_WAIT
   } state_e;
 
-  localparam int unsigned WINDOW = 3;
+  localparam int unsigned WINDOW = LAB_WINDOW;
   localparam int unsigned CANDS = WINDOW + 1;
-
-  // One lane's walk along the upper window. The lane touches, passes or
-  // stops at each slot in order, and stops before a touch that could make a
-  // third merge in the clock.
-  typedef struct packed {
-    logic              done;
-    logic [WINDOW-1:0] touch;
-    logic [1:0]        next;
-    logic [1:0]        passes;
-    logic [1:0]        merges;
-    logic              group;
-  } walk_t;
-
-  function automatic walk_t walk(input logic [WINDOW-1:0] valid, input logic [WINDOW-1:0] exists,
-                                 input logic [WINDOW-1:0] live, input logic [WINDOW-1:0] prior,
-                                 input logic [WINDOW-1:0] left, input logic [WINDOW-1:0] right,
-                                 input logic [WINDOW-1:0] covers, input logic [WINDOW-1:0] beyond,
-                                 input logic group, input logic [1:0] start,
-                                 input logic [1:0] passes, input logic [1:0] merges);
-    walk_t result;
-    logic  stop;
-    logic  grows;
-    result = '{done: 1'b0, touch: '0, next: start, passes: passes, merges: merges, group: group};
-    stop   = 1'b0;
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      if (!result.done && !stop && (2'(slot) == result.next)) begin
-        grows = result.group && live[slot] && !prior[slot];
-        if (!exists[slot]) begin
-          result.done = 1'b1;
-        end else if (!valid[slot]) begin
-          stop = 1'b1;
-        end else if (left[slot]) begin
-          if (result.passes == 2'd2) begin
-            stop = 1'b1;
-          end else begin
-            result.passes = result.passes + 2'd1;
-            result.next   = 2'(slot + 1);
-          end
-        end else if (right[slot]) begin
-          result.done = 1'b1;
-        end else if ((covers[slot] && (result.passes == 2'd2)) ||
-                     ((result.merges == 2'd2) && grows)) begin
-          stop = 1'b1;
-        end else begin
-          result.touch[slot] = 1'b1;
-          result.merges      = result.merges + 2'(grows);
-          result.group       = result.group || live[slot];
-          if (covers[slot]) begin
-            result.passes = result.passes + 2'd1;
-            result.next   = 2'(slot + 1);
-          end
-          if (beyond[slot]) result.done = 1'b1;
-        end
-      end
-    end
-    return result;
-  endfunction
 
   // ===========================================================================
   // Row state
@@ -146,7 +89,6 @@ module usk_label_sweep
   logic                        piece_taken;
   logic                        row_finish;
   logic                        do_row_end;
-  logic          [  COL_W-1:0] scan_seen;
   logic          [ LABELS-1:0] stored;
   logic          [        1:0] take_q;
   logic          [        1:0] take_now;
@@ -158,33 +100,17 @@ module usk_label_sweep
   // ===========================================================================
   // Geometry of both lanes against the window
   // ===========================================================================
-  // Compares are made a cycle early for every piece and entry that can reach
-  // a lane or a slot, and the shifts of this cycle pick the registered
-  // results. This keeps the compares out of the loop through the step plan
-  // and the queue shifts.
-  localparam int unsigned AHEAD_EVENTS = 6;
-  localparam int unsigned AHEAD_SLOTS = WINDOW + 2;
-  localparam int unsigned SCAN_CANDS = 3;
-  localparam int unsigned LEFT_FLAGS = WINDOW + 4;
-
-  usk_run_t [   LAB_LANES-1:0]                  piece;
-  logic     [   LAB_LANES-1:0][     WINDOW-1:0] left;
-  logic     [   LAB_LANES-1:0][     WINDOW-1:0] right;
-  logic     [   LAB_LANES-1:0][     WINDOW-1:0] covers;
-  logic     [   LAB_LANES-1:0][     WINDOW-1:0] beyond;
-  logic     [      WINDOW-1:0]                  exists;
-  logic     [             3:0]                  left_equal;
-  logic     [      WINDOW-1:0]                  live;
-  logic     [      WINDOW-1:0]                  scan_ok;
-  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_left;
-  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_right;
-  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_covers;
-  logic     [AHEAD_EVENTS-1:0][AHEAD_SLOTS-1:0] pair_beyond;
-  logic     [ AHEAD_SLOTS-1:0][ SCAN_CANDS-1:0] pair_scan;
-  logic     [  SCAN_CANDS-1:0][      COL_W-1:0] scan_cand;
-  logic     [  LEFT_FLAGS-1:0]                  base_above;
-  logic     [  LEFT_FLAGS-1:0]                  base_equal;
-  logic     [     RUN_IDX_W:0]                  left_base;
+  usk_run_t [LAB_LANES-1:0]             piece;
+  logic     [LAB_LANES-1:0][WINDOW-1:0] left;
+  logic     [LAB_LANES-1:0][WINDOW-1:0] right;
+  logic     [LAB_LANES-1:0][WINDOW-1:0] covers;
+  logic     [LAB_LANES-1:0][WINDOW-1:0] beyond;
+  logic     [   WINDOW-1:0]             exists;
+  logic     [          3:0]             left_equal;
+  logic     [   WINDOW-1:0]             live;
+  logic     [   WINDOW-1:0]             scan_ok;
+  logic     [          1:0]             passes_total;
+  logic     [          1:0]             takes;
 
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) piece[lane] = event_data[lane].piece;
@@ -193,305 +119,82 @@ module usk_label_sweep
     end
   end
 
-  // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1
-  always_comb begin
-    scan_cand[0] = scan_seen;
-    scan_cand[1] = event_data[0].scan_col;
-    scan_cand[2] = event_data[1].scan_col;
-    for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
-      logic [COL_W:0] start_m1;
-      logic [COL_W:0] end_p1;
-      start_m1 = {1'b0, event_ahead_start[event_index]} - (COL_W + 1)'(1);
-      end_p1   = {1'b0, event_ahead_end[event_index]} + (COL_W + 1)'(1);
-      for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
-        pair_left[event_index][entry] = (event_ahead_start[event_index] != '0) &&
-            ({1'b0, slot_ahead_end[entry]} < start_m1);
-        pair_right[event_index][entry] = {1'b0, slot_ahead_start[entry]} > end_p1;
-        pair_covers[event_index][entry] = slot_ahead_end[entry] <= event_ahead_end[event_index];
-        pair_beyond[event_index][entry] = slot_ahead_end[entry] >= event_ahead_end[event_index];
-      end
-    end
-    for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
-      for (int cand = 0; cand < SCAN_CANDS; cand++) begin
-        pair_scan[entry][cand] =
-            ({1'b0, slot_ahead_end[entry]} + (COL_W + 1)'(1)) <= {1'b0, scan_cand[cand]};
-      end
-    end
-  end
-
-  // Upper runs left in the row, against each count that can pass this cycle
-  always_comb begin
-    logic [RUN_IDX_W:0] count_next;
-    count_next = row_finish ? run_count : upper_count;
-    left_base  = count_next - (row_begin ? '0 : passed);
-    for (int flag = 0; flag < LEFT_FLAGS; flag++) begin
-      base_above[flag] = left_base > (RUN_IDX_W + 1)'(flag);
-      base_equal[flag] = left_base == (RUN_IDX_W + 1)'(flag);
-    end
-  end
+  usk_label_geometry u_geometry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .event_data       (event_data),
+      .event_ahead_start(event_ahead_start),
+      .event_ahead_end  (event_ahead_end),
+      .event_ahead_pick (event_ahead_pick),
+      .slot_ahead_start (slot_ahead_start),
+      .slot_ahead_end   (slot_ahead_end),
+      .takes            (takes),
+      .passes_total     (passes_total),
+      .row_begin        (row_begin),
+      .row_finish       (row_finish),
+      .run_count        (run_count),
+      .upper_count      (upper_count),
+      .passed           (passed),
+      .left             (left),
+      .right            (right),
+      .covers           (covers),
+      .beyond           (beyond),
+      .exists           (exists),
+      .left_equal       (left_equal),
+      .scan_ok          (scan_ok)
+  );
 
   // ===========================================================================
   // Step plan
   // ===========================================================================
-  // Upper runs that the scan has passed leave first. Lane 0 then takes the
-  // head event, and lane 1 the next one once the head is gone. A row-end
-  // marker retires every upper run left, two per clock.
-  logic  [          4:0] avail;
-  logic                  lane0_piece;
-  logic                  lane0_end;
-  logic                  pop0;
-  logic                  lane1_go;
-  logic                  lane1_piece;
-  logic                  lane1_cont;
-  logic                  lane1_end;
-  logic                  pop1;
-  logic                  taken_next;
-  logic                  hold;
-  logic                  group_a;
-  logic                  group_b;
-  logic                  need0;
-  logic                  need1;
-  logic                  got0;
-  logic                  got1;
-  walk_t                 walk0;
-  // The merge count after lane 1 is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  walk_t                 walk1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [          1:0] pre_passes;
-  logic  [          1:0] passes_total;
-  logic  [   WINDOW-1:0] touch0;
-  logic  [   WINDOW-1:0] touch1;
-  logic  [          1:0] takes;
-  logic  [LAB_LANES-1:0] lane_done;
-  logic  [LAB_LANES-1:0] lane_work;
+  logic                 lane1_cont;
+  logic                 got0;
+  logic                 got1;
+  logic                 taken_next;
+  logic [   WINDOW-1:0] touch0;
+  logic [   WINDOW-1:0] touch1;
+  logic [LAB_LANES-1:0] lane_done;
+  logic [LAB_LANES-1:0] lane_work;
+  logic                 running_live;
 
-  always_comb begin
-    logic  [1:0] pass0;
-    logic  [1:0] next0;
-    logic  [1:0] pass1;
-    logic  [1:0] next1;
-    logic        done0;
-    logic        done1;
-    walk_t       first_walk;
+  assign running_live = v.label != NO_LABEL;
 
-    avail      = alloc_count - 5'(take_q);
-
-    // Scan and first-row passes
-    pre_passes = 2'd0;
-    for (int slot = 0; slot < 2; slot++) begin
-      if ((2'(slot) == pre_passes) && slot_valid[slot] && (cur_first || scan_ok[slot])) begin
-        pre_passes = pre_passes + 2'd1;
-      end
-    end
-
-    // Lane 0
-    lane0_piece = event_valid[0] && event_data[0].has_piece && !piece_taken;
-    lane0_end = event_data[0].has_marker && event_data[0].row_end;
-    first_walk = '{
-        done: 1'b1,
-        touch: '0,
-        next: pre_passes,
-        passes: pre_passes,
-        merges: 2'd0,
-        group: lane0_piece && (v.label != NO_LABEL)
-    };
-    walk0 = first_walk;
-    if (lane0_piece && !cur_first) begin
-      walk0 = walk(
-        slot_valid,
-        exists,
-        live,
-        '0,
-        left[0],
-        right[0],
-        covers[0],
-        beyond[0],
-        first_walk.group,
-        pre_passes,
-        pre_passes,
-        2'd0
-      );
-    end
-    done0  = !lane0_piece || walk0.done;
-    touch0 = lane0_piece ? walk0.touch : '0;
-    pass0  = walk0.passes;
-    next0  = walk0.next;
-
-    // A row-end marker waits for every upper run
-    if (event_valid[0] && done0 && lane0_end) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        if ((2'(slot) == next0) && slot_valid[slot] && (pass0 != 2'd2)) begin
-          pass0 = pass0 + 2'd1;
-          next0 = next0 + 2'd1;
-        end
-      end
-    end
-    pop0 = event_valid[0] && done0 && (!lane0_end || left_equal[pass0]);
-    group_a = walk0.group;
-    need0 = lane0_piece && done0 && !group_a;
-    got0 = need0 && (avail != 5'd0);
-    hold = need0 && !got0 && !alloc_dry;
-
-    // Lane 1, for an event after the head. A continuation of a run that has
-    // no label yet waits a clock, so its label is allocated only once.
-    lane1_piece = event_data[1].has_piece;
-    lane1_cont = lane1_piece && !event_data[1].piece.head;
-    lane1_end = event_data[1].has_marker && event_data[1].row_end;
-    lane1_go = pop0 && !lane0_end && event_valid[1] &&
-        (!lane1_cont || cur_first || group_a || (!lane0_piece && (v.label != NO_LABEL)));
-    walk1 = '{
-        done: 1'b1,
-        touch: '0,
-        next: next0,
-        passes: pass0,
-        merges: walk0.merges,
-        group: lane1_cont && (lane0_piece ? group_a : (v.label != NO_LABEL))
-    };
-    if (lane1_go && lane1_piece && !cur_first) begin
-      walk1 = walk(
-        slot_valid,
-        exists,
-        live,
-        touch0,
-        left[1],
-        right[1],
-        covers[1],
-        beyond[1],
-        walk1.group,
-        next0,
-        pass0,
-        walk0.merges
-      );
-    end
-    done1  = !lane1_piece || walk1.done;
-    touch1 = (lane1_go && lane1_piece) ? walk1.touch : '0;
-    pass1  = walk1.passes;
-    next1  = walk1.next;
-    if (lane1_go && done1 && lane1_end) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        if ((2'(slot) == next1) && slot_valid[slot] && (pass1 != 2'd2)) begin
-          pass1 = pass1 + 2'd1;
-          next1 = next1 + 2'd1;
-        end
-      end
-    end
-    group_b = walk1.group;
-    need1   = lane1_go && lane1_piece && done1 && !lane1_cont && !group_b;
-    got1    = need1 && (avail > 5'(got0));
-
-    // A lane-1 label that cannot be allocated now waits for the next clock
-    if (need1 && !got1) begin
-      lane1_go = 1'b0;
-      touch1   = '0;
-      done1    = 1'b0;
-      pass1    = pass0;
-    end
-    pop1       = lane1_go && done1 && (!lane1_end || left_equal[pass1]);
-    taken_next = 1'b0;
-    if (lane1_go && lane1_piece && done1 && !pop1) taken_next = 1'b1;
-    else if (!pop0 && lane0_piece && done0) taken_next = 1'b1;
-    else if (!pop0) taken_next = piece_taken;
-
-    passes_total = lane1_go ? pass1 : pass0;
-    takes        = 2'(pop0) + 2'(pop1);
-    lane_done[0] = lane0_piece && done0;
-    lane_done[1] = lane1_go && lane1_piece && done1;
-    lane_work[0] = lane0_piece;
-    lane_work[1] = lane1_go && lane1_piece;
-
-    if (!sweeping || !go || hold || merge_hold) begin
-      takes        = 2'd0;
-      passes_total = 2'd0;
-      touch0       = '0;
-      touch1       = '0;
-      lane_done    = '0;
-      lane_work    = '0;
-      got0         = 1'b0;
-      got1         = 1'b0;
-      lane1_go     = 1'b0;
-      taken_next   = piece_taken;
-    end
-  end
+  usk_label_step u_step (
+      .event_valid (event_valid),
+      .event_data  (event_data),
+      .slot_valid  (slot_valid),
+      .live        (live),
+      .left        (left),
+      .right       (right),
+      .covers      (covers),
+      .beyond      (beyond),
+      .exists      (exists),
+      .left_equal  (left_equal),
+      .scan_ok     (scan_ok),
+      .cur_first   (cur_first),
+      .running_live(running_live),
+      .piece_taken (piece_taken),
+      .alloc_count (alloc_count),
+      .take_q      (take_q),
+      .alloc_dry   (alloc_dry),
+      .sweeping    (sweeping),
+      .go          (go),
+      .merge_hold  (merge_hold),
+      .takes       (takes),
+      .passes_total(passes_total),
+      .touch0      (touch0),
+      .touch1      (touch1),
+      .lane_done   (lane_done),
+      .lane_work   (lane_work),
+      .lane1_cont  (lane1_cont),
+      .got0        (got0),
+      .got1        (got1),
+      .taken_next  (taken_next)
+  );
 
   assign event_take = takes;
   assign pass_count = passes_total;
   assign touch_mark = touch0 | touch1;
-
-  // ===========================================================================
-  // Compare results for the next cycle
-  // ===========================================================================
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LAB_LANES; lane++) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        logic [AHEAD_SLOTS-1:0] pick_left;
-        logic [AHEAD_SLOTS-1:0] pick_right;
-        logic [AHEAD_SLOTS-1:0] pick_covers;
-        logic [AHEAD_SLOTS-1:0] pick_beyond;
-        pick_left   = '0;
-        pick_right  = '0;
-        pick_covers = '0;
-        pick_beyond = '0;
-        for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
-          if (event_ahead_pick[lane][event_index]) begin
-            pick_left   = pick_left | pair_left[event_index];
-            pick_right  = pick_right | pair_right[event_index];
-            pick_covers = pick_covers | pair_covers[event_index];
-            pick_beyond = pick_beyond | pair_beyond[event_index];
-          end
-        end
-        case (passes_total)
-          2'd1: begin
-            left[lane][slot]   <= pick_left[slot+1];
-            right[lane][slot]  <= pick_right[slot+1];
-            covers[lane][slot] <= pick_covers[slot+1];
-            beyond[lane][slot] <= pick_beyond[slot+1];
-          end
-          2'd2: begin
-            left[lane][slot]   <= pick_left[slot+2];
-            right[lane][slot]  <= pick_right[slot+2];
-            covers[lane][slot] <= pick_covers[slot+2];
-            beyond[lane][slot] <= pick_beyond[slot+2];
-          end
-          default: begin
-            left[lane][slot]   <= pick_left[slot];
-            right[lane][slot]  <= pick_right[slot];
-            covers[lane][slot] <= pick_covers[slot];
-            beyond[lane][slot] <= pick_beyond[slot];
-          end
-        endcase
-      end
-    end
-  end
-
-  // The scan column that a taken marker brings in is picked as it is stored
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      exists     <= '0;
-      left_equal <= 4'b0001;
-      scan_ok    <= '0;
-    end else begin
-      logic [1:0] scan_pick;
-      scan_pick = 2'd0;
-      for (int lane = 0; lane < LAB_LANES; lane++) begin
-        if ((takes > 2'(lane)) && event_data[lane].has_marker &&
-            (event_data[lane].scan_col > scan_seen)) begin
-          scan_pick = 2'(lane + 1);
-        end
-      end
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        exists[slot] <= base_above[slot+int'(passes_total)];
-        case (passes_total)
-          2'd1:    scan_ok[slot] <= !row_begin && pair_scan[slot+1][scan_pick];
-          2'd2:    scan_ok[slot] <= !row_begin && pair_scan[slot+2][scan_pick];
-          default: scan_ok[slot] <= !row_begin && pair_scan[slot][scan_pick];
-        endcase
-      end
-      for (int flag = 0; flag < 4; flag++) begin
-        left_equal[flag] <= base_equal[flag+int'(passes_total)];
-      end
-    end
-  end
 
   // ===========================================================================
   // Merge decision
@@ -691,7 +394,6 @@ module usk_label_sweep
       v_poison    <= 1'b0;
       run_start   <= '0;
       piece_taken <= 1'b0;
-      scan_seen   <= '0;
       take_q      <= '0;
     end else begin
       v           <= v_next;
@@ -699,16 +401,6 @@ module usk_label_sweep
       piece_taken <= taken_next;
       take_q      <= take_now;
       if (start_set) run_start <= start_next;
-      if (row_begin) begin
-        scan_seen <= '0;
-      end else begin
-        for (int lane = 0; lane < LAB_LANES; lane++) begin
-          if ((takes > 2'(lane)) && event_data[lane].has_marker &&
-              (event_data[lane].scan_col > scan_seen)) begin
-            scan_seen <= event_data[lane].scan_col;
-          end
-        end
-      end
     end
   end
 
