@@ -391,11 +391,12 @@ module tb_label;
       if (dense || $urandom_range(99) < 60) scan = (safe > scan) ? safe : scan;
       beat.scan_col = COL_W'(scan);
 
-      // Tallies follow the scan, sometimes late
+      // Tallies follow the scan, sometimes late, and all go once the scan
+      // reaches the row end
       for (int lane = 0; lane < 2 && tally_pos < tallies.size(); lane++) begin
         if ((up_ends[tally_pos] + 1 <= scan && $urandom_range(
                 99
-            ) < 70) || (piece_pos >= pieces.size())) begin
+            ) < 70) || (piece_pos >= pieces.size() && scan >= w - 1)) begin
           beat.tally[lane].valid = 1'b1;
           beat.tally[lane].q1    = RUN_QUAD_W'(tallies[tally_pos]);
           tally_pos++;
