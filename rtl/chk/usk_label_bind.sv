@@ -21,7 +21,12 @@ bind usk_labeler usk_labeler_chk u_labeler_chk (
     .close_valid      (u_retire.close_valid),
     .close_label      (u_retire.close_label),
     .loser_valid      (eqt.flat_valid & {2{eqt.flat_ready}}),
-    .loser_label      (eqt.flat_loser)
+    .loser_label      (eqt.flat_loser),
+    .mark_parity      (u_upper.parity),
+    .mark_we          (u_upper.last_we),
+    .mark_waddr       (u_upper.last_waddr),
+    .mark_read        (u_upper.read_live),
+    .mark_raddr       (u_upper.last_raddr)
 );
 
 // Flatten results are taken as they are resolved, a cycle before their
