@@ -62,6 +62,15 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
      - ``label*``, ``label_wide_inject``, ``label_lost``,
        ``label_inject_mark``, ``core_*``, ``core_lanes``, ``core_lab_*``,
        ``core_watch``
+   * - Labeler stream rules
+     - Tallies sent ahead of the scan column by a run-stream model with lazy
+       pieces, which the labeler's checker must catch for the test to pass.
+       A tally may lead the scan column only as far as the column before the
+       beat that holds its upper run's last pixel. Every test that contains
+       the labeler also checks that no two runs of one label on one row
+       overlap and that the rightmost-run table is read only for roots
+       written in the row before
+     - ``core_tally_ahead``, every test that contains the labeler
    * - Feature store and filter
      - Merge chains, back-to-back merges, truncation rule, filter, ECC
        injection, per-frame ECC counts, two operations per clock on comb and

@@ -346,6 +346,10 @@ module tb_core;
   bit                          need_lanes;
   longint                      max_input_stalls;
 
+  // Set by a case that breaks the tally rule on purpose, so the labeler's
+  // checker must have caught it
+  bit                          tally_rule_broken;
+
   // Stall statistics per row at the labeler input
   int                          label_row;
   longint                      row_stall               [int];
@@ -1508,8 +1512,9 @@ module tb_core;
         end
       end
       "tally_ahead": begin
-        enc_opts.lazy   = 1'b1;
-        watchdog_cycles = 50000;
+        enc_opts.lazy     = 1'b1;
+        watchdog_cycles   = 50000;
+        tally_rule_broken = 1'b1;
         list.push_back(comb_frame("comb_lazy", 40, 1, 0));
       end
       "tp_comb": begin
@@ -1673,9 +1678,10 @@ module tb_core;
     if (!$value$plusargs("test=%s", test_name)) test_name = "u_shape";
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("stall=%d", stall_cycles));
-    trace       = $test$plusargs("trace");
-    store_queue = $test$plusargs("store_queue");
-    need_lanes  = $test$plusargs("need_lanes");
+    trace             = $test$plusargs("trace");
+    store_queue       = $test$plusargs("store_queue");
+    need_lanes        = $test$plusargs("need_lanes");
+    tally_rule_broken = 1'b0;
     if (!$value$plusargs("max_stall=%d", max_input_stalls)) max_input_stalls = -1;
 
     repeat (5) @(posedge clk);
@@ -1709,6 +1715,12 @@ module tb_core;
     if (need_lanes && (same_root_pairs == 0 || shared_uppers == 0 || piece_pairs == 0 ||
                        lane_forwards == 0))
       fail("a two-lane event was never seen");
+    if (tally_rule_broken) begin
+      $display("STATS %s: %0d tallies ahead of the scan column caught by the checker", test_name,
+               u_labeler.u_labeler_chk.tally_ahead_count);
+      if (u_labeler.u_labeler_chk.tally_ahead_count == 0)
+        fail("no tally ahead of the scan column was caught");
+    end
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
