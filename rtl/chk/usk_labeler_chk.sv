@@ -200,7 +200,7 @@ module usk_labeler_chk
   always_ff @(posedge clk) begin
     if (runs_take) begin
       scan_high <= scan_now;
-      if (run_closed[0] && (run_total < (RUN_IDX_W + 1)'(RUNS))) begin
+      if (run_closed[0]) begin
         run_end[row_side][run_total[RUN_IDX_W-1:0]] <= runs_data.run[0].x_end;
       end
       if (run_closed[1]) begin
