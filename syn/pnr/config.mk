@@ -50,6 +50,6 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 # Units dense in memories leave more room between the macros.
-ifneq ($(filter usk_top usk_equiv_table usk_labeler usk_feature_store,$(DESIGN_NAME)),)
+ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_feature_store usk_label_image,$(DESIGN_NAME)),)
 export CORE_UTILIZATION    = 35
 endif

@@ -26,16 +26,24 @@ set block [ord::get_db_block]
 # =============================================================================
 # Cells and macros
 # =============================================================================
+# Area is that of the cells and macros, without fill and taps, in um^2.
 set cells  0
 set macros 0
+set area   0.0
+set dbu    [[ord::get_db_tech] getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set size   [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   if {[$master isBlock]} {
     incr macros
+    set area [expr {$area + $size}]
   } elseif {[$master isCore] && ![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
     incr cells
+    set area [expr {$area + $size}]
   }
 }
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
 
 # =============================================================================
 # Signal nets without wire
@@ -78,6 +86,8 @@ set summary [open $::env(REPORTS_DIR)/signoff.txt w]
 puts $summary [format "%-16s %s" design $::env(DESIGN_NAME)]
 puts $summary [format "%-16s %d" cells $cells]
 puts $summary [format "%-16s %d" macros $macros]
+puts $summary [format "%-16s %.1f" area_um2 $area]
+puts $summary [format "%-16s %.1f" die_um2 $die_area]
 puts $summary [format "%-16s %d" signal_nets $signal_nets]
 puts $summary [format "%-16s %d" unrouted_nets $unrouted]
 puts $summary [format "%-16s %d" route_drc $violations]
@@ -85,7 +95,9 @@ puts $summary [format "%-16s %s" parasitics $parasitics]
 foreach corner $::env(CORNERS) {
   foreach {name min_max} {setup -max hold -min} {
     set slack [worst_slack $min_max -corner $corner]
+    set total [total_negative_slack $min_max -corner $corner]
     puts $summary [format "%-16s %.1f" "${name}_ws_$corner" $slack]
+    puts $summary [format "%-16s %.1f" "${name}_tns_$corner" $total]
   }
 }
 close $summary

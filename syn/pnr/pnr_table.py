@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_table.py : one table of the finished layouts
+# =============================================================================
+
+"""Table of the sign-off figures, run times and proofs of laid-out blocks.
+
+Exits 1 when a report or a figure in it is missing, and 2 when a block
+misses a target.
+"""
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+EQUIVALENCE = {0: "equal", 1: "differ", 2: "no answer"}
+
+SIGNOFF_KEYS = (
+    ["design", "cells", "macros", "area_um2", "unrouted_nets", "route_drc"]
+    + [f"{check}_{kind}_{corner}" for corner in CORNERS for check in CHECKS
+       for kind in ("ws", "tns")]
+)
+
+
+class MissingReport(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise MissingReport(f"no sign-off summary {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) >= 2:
+            values[words[0]] = words[1]
+    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    if missing:
+        raise MissingReport(f"{path} lacks {', '.join(missing)}")
+    return values
+
+
+def read_seconds(path, word):
+    if not path.is_file():
+        raise MissingReport(f"no run time {path}")
+    match = re.search(rf"^{word} ([0-9.]+) s", path.read_text(), re.MULTILINE)
+    if not match:
+        raise MissingReport(f"{path} has no line '{word} N s'")
+    return float(match.group(1))
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise MissingReport(f"no equivalence result {path}")
+    match = re.search(r"^exit (\d+)", path.read_text(), re.MULTILINE)
+    if not match:
+        raise MissingReport(f"{path} has no exit code")
+    code = int(match.group(1))
+    return EQUIVALENCE.get(code, f"not run ({code})")
+
+
+def block_row(folder, design, check_equivalence):
+    reports = folder / design / "reports" / "asap7" / design / "base"
+    values = read_signoff(reports / "signoff.txt")
+    wall = read_seconds(folder / design / "synth_time.txt", "synth")
+    wall += read_seconds(folder / design / "time.txt", "wall")
+    if check_equivalence:
+        equivalence = read_equivalence(folder / design / "eq" / "result.txt")
+    else:
+        equivalence = "not run"
+    row = dict(values)
+    row["wall_s"] = f"{wall:.0f}"
+    row["equivalence"] = equivalence
+    return row
+
+
+def misses(row, check_equivalence):
+    found = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            if float(row[f"{check}_ws_{corner}"]) < 0.0:
+                found.append(f"{check} {corner}")
+    if int(row["route_drc"]):
+        found.append("router DRC")
+    if int(row["unrouted_nets"]):
+        found.append("unrouted nets")
+    if check_equivalence and row["equivalence"] != "equal":
+        found.append("equivalence")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, type=pathlib.Path,
+                        help="layout folder, one subfolder a design")
+    parser.add_argument("--no-equivalence", action="store_true",
+                        help="leave the equivalence column out of the pass rule")
+    parser.add_argument("--rst", action="store_true",
+                        help="print a reStructuredText list-table")
+    parser.add_argument("designs", nargs="+")
+    args = parser.parse_args()
+    check_equivalence = not args.no_equivalence
+
+    # Columns
+    columns = [("block", "design"), ("cells", "cells"), ("macros", "macros"),
+               ("area_um2", "area_um2")]
+    for corner in CORNERS:
+        for check in CHECKS:
+            columns.append((f"{check}_{corner}", f"{check}_ws_{corner}"))
+            columns.append((f"tns_{check}_{corner}", f"{check}_tns_{corner}"))
+    columns += [("drc", "route_drc"), ("unrouted", "unrouted_nets"),
+                ("equivalence", "equivalence"), ("wall_s", "wall_s")]
+
+    # Rows
+    rows = []
+    errors = []
+    failed = []
+    for design in args.designs:
+        try:
+            row = block_row(args.dir, design, check_equivalence)
+        except MissingReport as error:
+            errors.append(f"{design}: {error}")
+            row = {key: "-" for _, key in columns}
+            row["design"] = design
+            row["equivalence"] = "missing"
+        else:
+            found = misses(row, check_equivalence)
+            if found:
+                failed.append(f"{design}: {', '.join(found)}")
+        rows.append(row)
+
+    # Output
+    if args.rst:
+        print(".. list-table::\n   :header-rows: 1\n")
+        for cells in [[title for title, _ in columns]] + \
+                [[row[key] for _, key in columns] for row in rows]:
+            print("   * - " + "\n     - ".join(cells))
+    else:
+        widths = [max(len(title), *(len(row[key]) for row in rows))
+                  for title, key in columns]
+        print("  ".join(title.rjust(width) for (title, _), width
+                        in zip(columns, widths)))
+        for row in rows:
+            print("  ".join(row[key].rjust(width) for (_, key), width
+                            in zip(columns, widths)))
+
+    for line in errors:
+        print(f"missing: {line}", file=sys.stderr)
+    for line in failed:
+        print(f"miss: {line}", file=sys.stderr)
+    if errors:
+        return 1
+    return 2 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
