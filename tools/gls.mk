@@ -1,23 +1,25 @@
 # =============================================================================
 # gls.mk : gate-level simulation of the synthesized top in Poppy
 # =============================================================================
-# make gls          netlist of the minimal build at full size, then the
-#                   top-level smoke test on it
+# make gls          netlist of the build at full size, then the top-level
+#                   smoke test on it
 # make gls-reset    the same netlist from X through reset, control outputs
 #                   checked for known values
 # make gls-synth    the netlist alone
-# GLS_SIZE=layout takes the layout size (2,048 pixels and 2,048 labels)
-# instead of the full size, and GLS_TEST=name another top-level test.
+# GLS_BUILD=default takes the default build instead of the minimal one,
+# GLS_SIZE=layout the layout size (2,048 pixels and 2,048 labels) instead of
+# the full size, and GLS_TEST=name another top-level test.
 # Results land in $(GLS_DIR): synth/ holds the netlist and its reports,
 # <test>.log and reset.log the runs, and *_time.txt their times.
 
 # The full size is the default, because the smoke test reads back the set
 # registers at their full field widths, which a narrower build lacks.
+GLS_BUILD       ?= minimal
 GLS_SIZE        ?= full
 GLS_DEFS_full   :=
 GLS_DEFS_layout := USK_MAX_WIDTH=2048 USK_LABELS=2048
 GLS_DEFS         = $(GLS_DEFS_$(GLS_SIZE))
-GLS_DIR         ?= $(BUILD_DIR)/gls/$(GLS_SIZE)
+GLS_DIR         ?= $(BUILD_DIR)/gls/$(GLS_BUILD)_$(GLS_SIZE)
 GLS_TEST        ?= smoke
 GLS_NETLIST      = $(GLS_DIR)/synth/usk_top.v
 GLS_SEED        ?= 1
@@ -31,7 +33,11 @@ GLS_CELL_DIR     = $(SYN_FLOW)/platforms/asap7/verilog/stdcell
 GLS_CELLS        = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 GLS_SIM          = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps --threads $(GLS_THREADS) \
                    --seed $(GLS_SEED) $(addprefix -v ,$(GLS_CELLS)) \
-                   $(addprefix +define+,$(DEFS_minimal) $(GLS_DEFS))
+                   $(addprefix +define+,$(DEFS_$(GLS_BUILD)) $(GLS_DEFS))
+
+ifeq ($(filter $(GLS_BUILD),$(BUILDS)),)
+$(error GLS_BUILD must be one of: $(BUILDS))
+endif
 
 .PHONY: gls gls-reset gls-synth
 
@@ -47,7 +53,7 @@ $(GLS_NETLIST): $(wildcard rtl/*.f rtl/*/*.sv)
 	@cat $(GLS_DIR)/synth_time.txt
 
 .PHONY: gls-synth-run
-gls-synth-run: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_minimal) $(GLS_DEFS)
+gls-synth-run: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(GLS_BUILD)) $(GLS_DEFS)
 gls-synth-run:
 	$(call syn_run,usk_top,$(GLS_DIR)/synth,-f rtl/usk.f)
 

@@ -1,14 +1,17 @@
 # =============================================================================
 # pnr.mk : layout with gatesyn, laypnr and eqcheck
 # =============================================================================
-# make pnr                        every block in PNR_BLOCKS, then the table
+# make pnr                        every block in PNR_BLOCKS, their proofs, then
+#                                 the table
 # make pnr-block BLOCK=regs       one block (a unit name, or top)
 # make pnr-eq BLOCK=regs          its routed netlist proved against the RTL
 # make pnr-report                 one line a block from the finished runs
-# The layout build is the minimal build at 2,048 pixels and 2,048 labels.
-# Each block lands in $(PNR_DIR)/<module>/: synth/ holds the netlist, eq/ the
-# proof, and the flow's logs, reports and results lie beside them.
-# signoff.txt in the reports holds the figures of the table.
+# The layout build is the default build at 2,048 pixels and 2,048 labels
+# (PNR_BUILD=minimal for the other). The labeler and the equivalence table
+# are laid out together as label_core. Each block lands in
+# $(PNR_DIR)/<module>/: synth/ holds the netlist, eq/ the proof, and the
+# flow's logs, reports and results lie beside them. signoff.txt in the
+# reports holds the figures of the table, and syn/pnr/pnr_table.py reads it.
 
 PNR_BIN      ?= $(shell command -v laypnr)
 PNR_FLOW     ?= $(SYN_FLOW)
@@ -16,10 +19,12 @@ PNR_CONFIG   := $(abspath syn/pnr/config.mk)
 PNR_SIGNOFF  := $(abspath syn/pnr/signoff.tcl)
 PNR_DIR      ?= $(abspath $(BUILD_DIR)/pnr)
 PNR_CORES    ?= $(shell nproc)
+PNR_BUILD    ?= default
 PNR_DEFS     ?= USK_MAX_WIDTH=2048 USK_LABELS=2048
 PNR_TARGET   ?= finish
-PNR_BLOCKS   ?= record_dma regs classifier run_encoder ingress error_log completion \
-                context feature_store labeler equiv_table
+PNR_TABLE    := syn/pnr/pnr_table.py
+PNR_BLOCKS   ?= label_core feature_store completion ingress gray_stage morph histogram \
+                label_image context classifier run_encoder record_dma regs error_log
 
 # Options of laypnr itself, passed to the flow as its variables
 PNR_OPTIONS  ?= PNR_EFFORT=normal
@@ -41,9 +46,17 @@ pnr_flow    = cd $(call pnr_home,$(1)) && \
               -o $(call pnr_results,$(1))/1_2_yosys.v \
               -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
+ifeq ($(filter $(PNR_BUILD),$(BUILDS)),)
+$(error PNR_BUILD must be one of: $(BUILDS))
+endif
+
 .PHONY: pnr pnr-block pnr-eq pnr-report
 
+# A failed proof does not stop the other blocks, and the table reports it.
 pnr: $(addprefix pnr-block-,$(PNR_BLOCKS))
+	@for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-eq-$$block || echo "pnr-eq-$$block failed"; \
+	done
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-block: pnr-block-$(BLOCK)
@@ -53,11 +66,14 @@ pnr-eq: pnr-eq-$(BLOCK)
 # =============================================================================
 # Netlist at the layout size
 # =============================================================================
-pnr-synth-% pnr-eq-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_minimal) $(PNR_DEFS)
+pnr-synth-% pnr-eq-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(PNR_BUILD)) $(PNR_DEFS)
 
 pnr-synth-%:
 	$(call pnr_check,$*)
+	@mkdir -p $(call pnr_home,$*) && date +%s > $(call pnr_home,$*)/synth_start.txt
 	$(call syn_run,$(call pnr_design,$*),$(call pnr_home,$*)/synth,$(call pnr_sources,$*),-stages)
+	@echo "synth $$(( $$(date +%s) - $$(cat $(call pnr_home,$*)/synth_start.txt) )) s" \
+	  > $(call pnr_home,$*)/synth_time.txt
 
 # =============================================================================
 # Flow from the netlist to GDS
@@ -83,7 +99,8 @@ pnr-block-%: pnr-synth-%
 # Equivalence of a routed netlist
 # =============================================================================
 # eqcheck runs in eq/ and reads its inputs from eq/in/. The stages of the
-# layout-size synthesis guide its search.
+# layout-size synthesis guide its search. result.txt keeps its exit code
+# (0 equal, 1 not equal, 2 no answer, above 2 not run) for the table.
 pnr-eq-%:
 	$(call pnr_check,$*)
 	@rm -rf $(call pnr_home,$*)/eq
@@ -110,21 +127,12 @@ pnr-eq-%:
 	   echo "log_file: eq_log.txt"; \
 	   echo "budget_wall_s: $(EQ_WALL)"; \
 	 } > $(call pnr_home,$*)/eq/job.yaml
-	cd $(call pnr_home,$*)/eq && $(EQ_BIN) --config job.yaml
+	cd $(call pnr_home,$*)/eq && { $(EQ_BIN) --config job.yaml > run_log.txt 2>&1; \
+	  status=$$?; echo "exit $$status" > result.txt; tail -n 5 run_log.txt; exit $$status; }
 
 # =============================================================================
 # Table of the finished blocks
 # =============================================================================
 pnr-report:
-	@printf '%-20s %8s %6s %8s %5s %9s %9s %9s %9s %8s\n' block cells macros unrouted drc \
-	  setup_WC hold_WC setup_BC hold_BC wall_s
-	@for design in $(foreach block,$(PNR_BLOCKS),$(call pnr_design,$(block))); do \
-	  file=$(PNR_DIR)/$$design/reports/asap7/$$design/base/signoff.txt; \
-	  test -f $$file || { printf '%-20s not laid out\n' $$design; continue; }; \
-	  wall=$$(sed -n 's/^wall \([0-9.]*\) s.*/\1/p' $(PNR_DIR)/$$design/time.txt); \
-	  awk -v wall="$$wall" '{value[$$1] = $$2} END { \
-	    printf "%-20s %8s %6s %8s %5s %9s %9s %9s %9s %8.0f\n", value["design"], \
-	      value["cells"], value["macros"], value["unrouted_nets"], value["route_drc"], \
-	      value["setup_ws_WC"], value["hold_ws_WC"], value["setup_ws_BC"], \
-	      value["hold_ws_BC"], wall}' $$file; \
-	done
+	python3 $(PNR_TABLE) --dir $(PNR_DIR) \
+	  $(foreach block,$(PNR_BLOCKS),$(call pnr_design,$(block)))
