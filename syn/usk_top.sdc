@@ -12,16 +12,21 @@ set clk_period 1739.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Port delays refer to a virtual twin of clk. The router gives it the latency
+# of this block's own tree, because the neighbors are clocked from the same
+# balanced tree, so a port path is not charged the insertion delay twice.
+create_clock -name clk_io -period $clk_period
+
 # Setup keeps 5% of the period for PLL jitter and for the skew that clock tree
 # synthesis leaves. Hold keeps room for that skew alone.
-set_clock_uncertainty -setup 87.0 [get_clocks clk]
-set_clock_uncertainty -hold  20.0 [get_clocks clk]
+set_clock_uncertainty -setup 87.0 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold  20.0 [get_clocks {clk clk_io}]
 
 # =============================================================================
 # Port budgets
 # =============================================================================
 # Every neighbor (camera receivers, APB host, AXI interconnect, or another
-# unit when one is synthesized alone) launches and captures on clk. It is
+# unit when one is laid out alone) launches and captures on clk. It is
 # given up to 40% of the period for its own register, logic and wire on each
 # side, which leaves the block 60%. The earliest change at a port is 50 ps
 # after the edge, a fast clock-to-output delay with no logic behind it.
@@ -31,15 +36,15 @@ set port_min  50.0
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay  -clock clk -max $port_max $data_inputs
-set_input_delay  -clock clk -min $port_min $data_inputs
-set_output_delay -clock clk -max $port_max [all_outputs]
-set_output_delay -clock clk -min $port_min [all_outputs]
+set_input_delay  -clock clk_io -max $port_max $data_inputs
+set_input_delay  -clock clk_io -min $port_min $data_inputs
+set_output_delay -clock clk_io -max $port_max [all_outputs]
+set_output_delay -clock clk_io -min $port_min [all_outputs]
 
 # The reset comes straight from the SoC's reset synchronizer register, with
 # no logic behind it, so it gets 20%. The block needs the rest for the reset's
 # own fan-out tree and for the ready and valid outputs that it holds low.
-set_input_delay  -clock clk -max $reset_max [get_ports rst_n]
+set_input_delay  -clock clk_io -max $reset_max [get_ports rst_n]
 
 # =============================================================================
 # Port drive and load
