@@ -26,8 +26,15 @@ PNR_TABLE    := syn/pnr/pnr_table.py
 PNR_BLOCKS   ?= label_core feature_store completion ingress gray_stage morph histogram \
                 label_image context classifier run_encoder record_dma regs error_log
 
-# Options of laypnr itself, passed to the flow as its variables
+# Options of laypnr itself, passed to the flow as its variables. The port
+# delays of syn/usk_top.sdc refer to the virtual clock clk_io, which the hook
+# keeps at the latency of the block's own tree. The flow installed here does
+# not act on PNR_ALIGN_VIRTUAL_CLOCKS, so the hook runs at each step that
+# times the design.
 PNR_OPTIONS  ?= PNR_EFFORT=normal
+PNR_HOOK     := $(abspath tools/pnr_hooks.tcl)
+PNR_HOOKS    := POST_FLOORPLAN PRE_GLOBAL_PLACE PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE \
+                PRE_FINAL_REPORT
 
 pnr_design  = $(if $(filter top,$(1)),usk_top,$(call syn_top,$(1)))
 pnr_sources = $(if $(filter top,$(1)),-f rtl/usk.f,$(call syn_sources,$(1)))
@@ -43,6 +50,7 @@ pnr_flow    = cd $(call pnr_home,$(1)) && \
               DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(call pnr_design,$(1)) \
               PNR_DIR=$(PNR_DIR) FLOW_HOME=$(PNR_FLOW) OPENROAD_EXE=$(PNR_BIN) \
               NUM_CORES=$(PNR_CORES) $(PNR_OPTIONS) \
+              $(foreach hook,$(PNR_HOOKS),$(hook)_TCL=$(PNR_HOOK)) \
               -o $(call pnr_results,$(1))/1_2_yosys.v \
               -o $(call pnr_results,$(1))/1_2_yosys.sdc
 
@@ -68,12 +76,32 @@ pnr-eq: pnr-eq-$(BLOCK)
 # =============================================================================
 pnr-synth-% pnr-eq-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(PNR_BUILD)) $(PNR_DEFS)
 
+# A netlist is kept while its defines are the same and no source, wrapper or
+# constraint is newer. The defines and the time taken lie beside it.
+pnr_netlist = $(call pnr_home,$(1))/synth/$(call pnr_design,$(1)).v
+pnr_stamp   = $(call pnr_home,$(1))/synth/defines.txt
+pnr_fresh   = test -f $(call pnr_netlist,$(1)) -a -f $(call pnr_stamp,$(1)) && \
+              test "$$(cat $(call pnr_stamp,$(1)))" = "$(SYN_DEFS)" && \
+              test -z "$$(find rtl syn/wrappers $(SYN_SDC) $(SYN_SCRIPT) -type f \
+                -newer $(call pnr_netlist,$(1)) | head -n 1)"
+
 pnr-synth-%:
 	$(call pnr_check,$*)
-	@mkdir -p $(call pnr_home,$*) && date +%s > $(call pnr_home,$*)/synth_start.txt
+	@if $(call pnr_fresh,$*); then \
+	  echo "$(call pnr_netlist,$*) is up to date"; \
+	else \
+	  rm -f $(call pnr_stamp,$*); \
+	  mkdir -p $(call pnr_home,$*) && date +%s > $(call pnr_home,$*)/synth_start.txt && \
+	  $(MAKE) --no-print-directory pnr-synth-run-$* && \
+	  echo "synth $$(( $$(date +%s) - $$(cat $(call pnr_home,$*)/synth_start.txt) )) s" \
+	    > $(call pnr_home,$*)/synth_time.txt && \
+	  echo "$(SYN_DEFS)" > $(call pnr_stamp,$*); \
+	fi
+
+pnr-synth-run-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(PNR_BUILD)) $(PNR_DEFS)
+
+pnr-synth-run-%:
 	$(call syn_run,$(call pnr_design,$*),$(call pnr_home,$*)/synth,$(call pnr_sources,$*),-stages)
-	@echo "synth $$(( $$(date +%s) - $$(cat $(call pnr_home,$*)/synth_start.txt) )) s" \
-	  > $(call pnr_home,$*)/synth_time.txt
 
 # =============================================================================
 # Flow from the netlist to GDS

@@ -61,10 +61,10 @@ SYN_LIST_regs          := rtl/regs/usk_regs_counter.sv rtl/regs/usk_regs_cam.sv 
                           rtl/regs/usk_regs.sv rtl/regs/usk_error_log.sv
 SYN_LIST_error_log     := $(SYN_LIST_regs)
 SYN_LIST_label_core    := -f rtl/label.f
-SYN_LIST_gray_stage    := -f rtl/gray.f
+SYN_LIST_gray_stage    := rtl/morph/usk_row_window.sv -f rtl/gray.f
 SYN_LIST_morph         := -f rtl/morph.f
 SYN_LIST_histogram     := -f rtl/hist.f
-SYN_LIST_label_image   := -f rtl/limg.f
+SYN_LIST_label_image   := rtl/ingress/usk_ingress_pkg.sv -f rtl/limg.f
 
 SYN_UNITS := ingress context classifier run_encoder labeler equiv_table label_core \
              feature_store completion record_dma regs error_log gray_stage morph \
