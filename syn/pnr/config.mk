@@ -45,6 +45,10 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# Hold is repaired to 10 ps, because the extracted wires of the sign-off can
+# take a few ps from paths that the repair left just met.
+export HOLD_SLACK_MARGIN  ?= 10
+
 # The units pass whole records across their ports, thousands of pins on a
 # small die, so pins may take every track.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
