@@ -154,6 +154,7 @@ pnr-eq-%:
 	   echo "report_json: report.json"; \
 	   echo "log_file: eq_log.txt"; \
 	   echo "budget_wall_s: $(EQ_WALL)"; \
+	   echo "threads: $(PNR_CORES)"; \
 	 } > $(call pnr_home,$*)/eq/job.yaml
 	cd $(call pnr_home,$*)/eq && { $(EQ_BIN) --config job.yaml > run_log.txt 2>&1; \
 	  status=$$?; echo "exit $$status" > result.txt; tail -n 5 run_log.txt; exit $$status; }
