@@ -133,7 +133,8 @@ module usk_gls_reset_tb;
   // ===========================================================================
   // Handshakes and interrupts must be low from the first edge in reset.
   // Tie-offs and the APB error flag must be known once reset ends. Payloads
-  // qualified by a valid are only reported.
+  // qualified by a valid are only reported. The write strobe is payload of
+  // the W channel, and it is no tie-off in a build with the label image.
   logic [12:0] low_in_reset;
   logic        payload_unknown;
 
@@ -141,7 +142,7 @@ module usk_gls_reset_tb;
     s_axis_tready, pready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq_cam, irq_err
   };
   assign payload_unknown = $isunknown(
-      {prdata, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_wdata, m_axi_wlast}
+      {prdata, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   );
 
   function automatic string unknown_controls();
@@ -156,7 +157,6 @@ module usk_gls_reset_tb;
     if ($isunknown(m_axi_awcache)) text = {text, " m_axi_awcache"};
     if ($isunknown(m_axi_awprot)) text = {text, " m_axi_awprot"};
     if ($isunknown(m_axi_wvalid)) text = {text, " m_axi_wvalid"};
-    if ($isunknown(m_axi_wstrb)) text = {text, " m_axi_wstrb"};
     if ($isunknown(m_axi_bready)) text = {text, " m_axi_bready"};
     if ($isunknown(irq_cam)) text = {text, " irq_cam"};
     if ($isunknown(irq_err)) text = {text, " irq_err"};
