@@ -54,6 +54,12 @@ export HOLD_SLACK_MARGIN  ?= 10
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 # Units dense in memories leave more room between the macros.
-ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_feature_store usk_label_image,$(DESIGN_NAME)),)
+ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_feature_store,$(DESIGN_NAME)),)
 export CORE_UTILIZATION    = 35
+endif
+
+# The label image is mostly macro area, so a low utilization gives a die
+# whose port-to-port wires alone miss the clock.
+ifeq ($(DESIGN_NAME),usk_label_image)
+export CORE_UTILIZATION    = 60
 endif
