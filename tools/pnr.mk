@@ -31,10 +31,13 @@ PNR_BLOCKS   ?= label_core feature_store completion ingress gray_stage morph his
 # keeps at the latency of the block's own tree. The flow installed here does
 # not act on PNR_ALIGN_VIRTUAL_CLOCKS, so the hook runs at each step that
 # times the design.
-PNR_OPTIONS  ?= PNR_EFFORT=normal
+PNR_OPTIONS  ?= PNR_EFFORT=$(or $(PNR_EFFORT_$(1)),normal)
 PNR_HOOK     := $(abspath tools/pnr_hooks.tcl)
 PNR_HOOKS    := POST_FLOORPLAN PRE_GLOBAL_PLACE PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE \
                 PRE_FINAL_REPORT
+
+# A feedthrough ready path of completion misses by a few ps at normal effort.
+PNR_EFFORT_completion := high
 
 pnr_design  = $(if $(filter top,$(1)),usk_top,$(call syn_top,$(1)))
 pnr_sources = $(if $(filter top,$(1)),-f rtl/usk.f,$(call syn_sources,$(1)))
@@ -127,8 +130,10 @@ pnr-block-%: pnr-synth-%
 # Equivalence of a routed netlist
 # =============================================================================
 # eqcheck runs in eq/ and reads its inputs from eq/in/. The stages of the
-# layout-size synthesis guide its search. result.txt keeps its exit code
-# (0 equal, 1 not equal, 2 no answer, above 2 not run) for the table.
+# layout-size synthesis guide its search. The routed netlist can start in
+# states that the RTL lacks, so both are compared from reset. result.txt keeps
+# its exit code (0 equal, 1 not equal, 2 no answer, above 2 not run) for the
+# table.
 pnr-eq-%:
 	$(call pnr_check,$*)
 	@rm -rf $(call pnr_home,$*)/eq
@@ -150,6 +155,8 @@ pnr-eq-%:
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   echo "reset: {rst_n: 0}"; \
+	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/stages']"; \
 	   echo "report_json: report.json"; \
 	   echo "log_file: eq_log.txt"; \
