@@ -52,14 +52,21 @@ def read_seconds(path, word):
     return float(match.group(1))
 
 
+# Both parts of the proof must pass: RTL against the layout-size netlist, and
+# that netlist against the routed one.
 def read_equivalence(path):
     if not path.is_file():
         raise MissingReport(f"no equivalence result {path}")
-    match = re.search(r"^exit (\d+)", path.read_text(), re.MULTILINE)
-    if not match:
-        raise MissingReport(f"{path} has no exit code")
-    code = int(match.group(1))
-    return EQUIVALENCE.get(code, f"not run ({code})")
+    codes = dict(re.findall(r"^(rtl|route) (\d+)", path.read_text(), re.MULTILINE))
+    missing = [part for part in ("rtl", "route") if part not in codes]
+    if missing:
+        raise MissingReport(f"{path} lacks {', '.join(missing)}")
+    results = {part: EQUIVALENCE.get(int(code), f"not run ({code})")
+               for part, code in codes.items()}
+    if all(result == "equal" for result in results.values()):
+        return "equal"
+    return ", ".join(f"{part} {results[part]}" for part in ("rtl", "route")
+                     if results[part] != "equal")
 
 
 def block_row(folder, design, check_equivalence):
