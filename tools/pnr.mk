@@ -112,11 +112,14 @@ pnr-synth-run-%:
 # The flow's own synthesis step is skipped by handing it the netlist and SDC
 # as finished results, marked old (-o) so that make never remakes them. The
 # figures are gathered also from a layout that failed in its last steps.
+# PNR_RESUME=1 keeps the finished steps of the last run and goes on from them.
 pnr-block-%: pnr-synth-%
+ifeq ($(PNR_RESUME),)
 	@rm -rf $(addprefix $(call pnr_home,$*)/,logs objects reports results)
 	@mkdir -p $(call pnr_results,$*)
 	cp -p $(call pnr_home,$*)/synth/$(call pnr_design,$*).v $(call pnr_results,$*)/1_2_yosys.v
 	cp -p $(SYN_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+endif
 	@status=0; \
 	/usr/bin/time -f 'wall %e s, peak %M kB' -o $(call pnr_home,$*)/time.txt \
 	  sh -c '$(call pnr_flow,$*) $(PNR_TARGET) > flow.log 2>&1' \
@@ -129,28 +132,33 @@ pnr-block-%: pnr-synth-%
 # =============================================================================
 # Equivalence of a routed netlist
 # =============================================================================
-# eqcheck runs in eq/ and reads its inputs from eq/in/. The stages of the
-# layout-size synthesis guide its search. The routed netlist can start in
-# states that the RTL lacks, so both are compared from reset. result.txt keeps
-# its exit code (0 equal, 1 not equal, 2 no answer, above 2 not run) for the
-# table.
+# The proof has two parts, each run by eqcheck in its own folder with the
+# inputs one folder below. eq/rtl/ proves the layout-size netlist against the
+# RTL from reset, guided by the stages of that synthesis. eq/route/ proves the
+# routed netlist against that netlist register by register, as layout renames
+# and moves no register. result.txt keeps both exit codes (0 equal, 1 not
+# equal, 2 no answer, above 2 not run) for the table.
+pnr_eq_libs = [$(subst $(syn_space),$(syn_comma) ,$(patsubst %,'%',$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)))]
+pnr_eq_run  = ( cd $(1) && $(EQ_BIN) --config job.yaml > run_log.txt 2>&1; \
+                echo "$(2) $$?" >> ../result.txt; tail -n 1 run_log.txt )
+
 pnr-eq-%:
 	$(call pnr_check,$*)
 	@rm -rf $(call pnr_home,$*)/eq
-	@mkdir -p $(call pnr_home,$*)/eq/in
-	cp -p $(call pnr_results,$*)/6_final.v $(call pnr_home,$*)/eq/in/routed.v
-	cp -rp $(call pnr_home,$*)/synth/stages $(call pnr_home,$*)/eq/in/stages
+	@mkdir -p $(call pnr_home,$*)/eq/rtl/in $(call pnr_home,$*)/eq/route/in
+	cp -p $(call pnr_netlist,$*) $(call pnr_home,$*)/eq/rtl/in/synth.v
+	cp -rp $(call pnr_home,$*)/synth/stages $(call pnr_home,$*)/eq/rtl/in/stages
 	$(SYN_BIN) ref --top $(call pnr_design,$*) $(addprefix -D,$(SYN_DEFS)) \
-	  $(addprefix --lib ,$(SYN_MACRO_LIBS)) -o $(call pnr_home,$*)/eq/in/ref.v \
-	  --findings $(call pnr_home,$*)/eq/in/findings.txt \
-	  $(call pnr_sources,$*) > $(call pnr_home,$*)/eq/ref_log.txt 2>&1 \
-	  || { tail -n 20 $(call pnr_home,$*)/eq/ref_log.txt; exit 1; }
+	  $(addprefix --lib ,$(SYN_MACRO_LIBS)) -o $(call pnr_home,$*)/eq/rtl/in/ref.v \
+	  --findings $(call pnr_home,$*)/eq/rtl/in/findings.txt \
+	  $(call pnr_sources,$*) > $(call pnr_home,$*)/eq/rtl/ref_log.txt 2>&1 \
+	  || { tail -n 20 $(call pnr_home,$*)/eq/rtl/ref_log.txt; exit 1; }
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
 	   echo "verilog_design1_top: '$(call pnr_design,$*)'"; \
 	   echo "verilog_design2_top: '$(call pnr_design,$*)'"; \
-	   echo "liberty_files: [$(subst $(syn_space),$(syn_comma) ,$(patsubst %,'%',$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)))]"; \
+	   echo "liberty_files: $(pnr_eq_libs)"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
@@ -162,9 +170,25 @@ pnr-eq-%:
 	   echo "log_file: eq_log.txt"; \
 	   echo "budget_wall_s: $(EQ_WALL)"; \
 	   echo "threads: $(PNR_CORES)"; \
-	 } > $(call pnr_home,$*)/eq/job.yaml
-	cd $(call pnr_home,$*)/eq && { $(EQ_BIN) --config job.yaml > run_log.txt 2>&1; \
-	  status=$$?; echo "exit $$status" > result.txt; tail -n 5 run_log.txt; exit $$status; }
+	 } > $(call pnr_home,$*)/eq/rtl/job.yaml
+	cp -p $(call pnr_netlist,$*) $(call pnr_home,$*)/eq/route/in/synth.v
+	cp -p $(call pnr_results,$*)/6_final.v $(call pnr_home,$*)/eq/route/in/routed.v
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/synth.v']"; \
+	   echo "  - ['in/routed.v']"; \
+	   echo "verilog_design1_top: '$(call pnr_design,$*)'"; \
+	   echo "verilog_design2_top: '$(call pnr_design,$*)'"; \
+	   echo "liberty_files: $(pnr_eq_libs)"; \
+	   echo "registers: paired"; \
+	   echo "clock: ['clk']"; \
+	   echo "report_json: report.json"; \
+	   echo "log_file: eq_log.txt"; \
+	   echo "budget_wall_s: $(EQ_WALL)"; \
+	   echo "threads: $(PNR_CORES)"; \
+	 } > $(call pnr_home,$*)/eq/route/job.yaml
+	@$(call pnr_eq_run,$(call pnr_home,$*)/eq/route,route)
+	@$(call pnr_eq_run,$(call pnr_home,$*)/eq/rtl,rtl)
+	@! grep -qv ' 0$$' $(call pnr_home,$*)/eq/result.txt
 
 # =============================================================================
 # Table of the finished blocks
