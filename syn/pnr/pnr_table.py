@@ -69,18 +69,28 @@ def read_equivalence(path):
                      if results[part] != "equal")
 
 
-def block_row(folder, design, check_equivalence):
+def block_row(folder, design, check_equivalence, errors):
     reports = folder / design / "reports" / "asap7" / design / "base"
-    values = read_signoff(reports / "signoff.txt")
-    wall = read_seconds(folder / design / "synth_time.txt", "synth")
-    wall += read_seconds(folder / design / "time.txt", "wall")
+    row = {key: "-" for key in SIGNOFF_KEYS}
+    row["design"] = design
+    try:
+        row.update(read_signoff(reports / "signoff.txt"))
+    except MissingReport as error:
+        errors.append(f"{design}: {error}")
+    try:
+        wall = read_seconds(folder / design / "synth_time.txt", "synth")
+        wall += read_seconds(folder / design / "time.txt", "wall")
+        row["wall_s"] = f"{wall:.0f}"
+    except MissingReport as error:
+        errors.append(f"{design}: {error}")
+        row["wall_s"] = "-"
+    row["equivalence"] = "not run"
     if check_equivalence:
-        equivalence = read_equivalence(folder / design / "eq" / "result.txt")
-    else:
-        equivalence = "not run"
-    row = dict(values)
-    row["wall_s"] = f"{wall:.0f}"
-    row["equivalence"] = equivalence
+        try:
+            row["equivalence"] = read_equivalence(folder / design / "eq" / "result.txt")
+        except MissingReport as error:
+            errors.append(f"{design}: {error}")
+            row["equivalence"] = "missing"
     return row
 
 
@@ -126,14 +136,9 @@ def main():
     errors = []
     failed = []
     for design in args.designs:
-        try:
-            row = block_row(args.dir, design, check_equivalence)
-        except MissingReport as error:
-            errors.append(f"{design}: {error}")
-            row = {key: "-" for _, key in columns}
-            row["design"] = design
-            row["equivalence"] = "missing"
-        else:
+        count = len(errors)
+        row = block_row(args.dir, design, check_equivalence, errors)
+        if len(errors) == count:
             found = misses(row, check_equivalence)
             if found:
                 failed.append(f"{design}: {', '.join(found)}")
