@@ -59,9 +59,9 @@ export CORE_UTILIZATION    = 35
 endif
 
 # The labeling core misses by some 900 ps after placement, on the error
-# flags that gather every bank's decoder across the die. Setup repair is left
-# out, because it cannot close that and would take hours, so the figures show
-# the placed and routed design as it stands.
+# flags that gather every bank's decoder across the die. Setup repair is told
+# to stop at -1000 ps to bound its run time on a block that cannot close, and
+# the router still takes the worst paths to about -220 ps.
 ifeq ($(DESIGN_NAME),usk_label_core_syn)
 export SETUP_SLACK_MARGIN  = -1000
 endif
