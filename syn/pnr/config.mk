@@ -45,11 +45,29 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# Hold is repaired to 10 ps, because the extracted wires of the sign-off can
+# take a few ps from paths that the repair left just met.
+export HOLD_SLACK_MARGIN  ?= 10
+
 # The units pass whole records across their ports, thousands of pins on a
 # small die, so pins may take every track.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 # Units dense in memories leave more room between the macros.
-ifneq ($(filter usk_top usk_equiv_table usk_labeler usk_feature_store,$(DESIGN_NAME)),)
+ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_feature_store,$(DESIGN_NAME)),)
 export CORE_UTILIZATION    = 35
+endif
+
+# The labeling core misses by some 900 ps after placement, on the error
+# flags that gather every bank's decoder across the die. Setup repair is told
+# to stop at -1000 ps to bound its run time on a block that cannot close, and
+# the router still takes the worst paths to about -220 ps.
+ifeq ($(DESIGN_NAME),usk_label_core_syn)
+export SETUP_SLACK_MARGIN  = -1000
+endif
+
+# The label image is mostly macro area, so a low utilization gives a die
+# whose port-to-port wires alone miss the clock.
+ifeq ($(DESIGN_NAME),usk_label_image)
+export CORE_UTILIZATION    = 60
 endif
