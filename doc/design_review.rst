@@ -281,13 +281,17 @@ The table below lists every finding.
      - Serious
      - A staircase of 4,095 chained merges in a log of two entries per
        single-port word takes 2,048 cycles to flatten.
-     - Planned: log and root array banked four ways, eight entries per
-       clock. Built: two entries per clock.
+     - At least two entries per clock, with the worst sustained lag derived
+       in the interface specification (section 12.2). Built: two entries per
+       clock.
      - ``core_tp_stair``, ``core_lab_stair``, ``top_stair_chain`` and
-       ``top_stair_split``, flatten cycles and stalls reported
-     - Not built as planned: the flatten resolves two entries per clock, so a
-       4,095-merge chain takes 2,065 cycles. The staircase followed by dense
-       rows still runs with zero input stalls (known issue)
+       ``top_stair_split``, flatten cycles and stalls reported. Repeated
+       chains over 268 rows in ``top_rate_chain`` and
+       ``top_default_rate_chain``
+     - A single 4,095-merge chain flattens in 2,065 cycles and the staircase
+       followed by dense rows runs with zero input stalls. Chains of 63
+       merges repeated every 67 rows stall the input, so the flatten must be
+       widened (known issue)
    * - F6
      - Serious
      - A blob can leave on the bus before a short line below it reveals the

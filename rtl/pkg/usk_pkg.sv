@@ -214,8 +214,9 @@ package usk_pkg;
   } usk_tally_t;
 
   // One run-stream transfer. run[0] lies left of run[1], and tallies follow
-  // the order of the upper row's runs. A tally never goes out ahead of the
-  // transfer whose scan_col reaches its upper run's end column plus one.
+  // the order of the upper row's runs. A tally never goes out before the
+  // transfer whose scan_col reaches the column before the beat that holds
+  // its upper run's last pixel.
   typedef struct packed {
     usk_run_t [RUN_LANES-1:0]   run;
     usk_tally_t [RUN_LANES-1:0] tally;
