@@ -6,8 +6,11 @@ formal/usk_error_log_track.sv
 formal/usk_error_log_formal_chk.sv
 formal/usk_context_track.sv
 formal/usk_context_formal_chk.sv
+formal/usk_record_dma_track.sv
 formal/usk_record_dma_formal_chk.sv
+formal/usk_feat_track.sv
 formal/usk_feat_formal_chk.sv
+formal/usk_label_track.sv
 formal/usk_label_formal_chk.sv
 rtl/chk/usk_formal_bind.sv
 -f dv/tb/tb.f

@@ -8,10 +8,7 @@ module usk_label_formal_chk
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   beat_take,
-    // Only the foreground and frame flags of a beat are watched
-    /* verilator lint_off UNUSEDSIGNAL */
     input usk_beat_t                              beat_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Two allocations, merges and releases per clock
     input logic        [        1:0]              alloc_take,
     input logic        [        1:0][LABEL_W-1:0] alloc_label,
@@ -20,168 +17,115 @@ module usk_label_formal_chk
     input logic        [        1:0][LABEL_W-1:0] merge_source,
     input logic        [        1:0][LABEL_W-1:0] merge_target,
     input logic        [        1:0][ RANK_W-1:0] merge_rank,
+    input logic        [        1:0]              merge_stored,
+    input logic                                   swap,
+    input logic                                   row_done,
+    // Lookups and their answers
+    input logic        [        1:0]              root_req,
+    input logic        [        1:0][LABEL_W-1:0] root_label,
+    input logic        [        1:0]              root_merged,
+    input logic        [        1:0][LABEL_W-1:0] root_parent,
+    input logic        [        1:0][ RANK_W-1:0] root_rank,
+    input logic        [        1:0]              root_poison,
+    input logic        [        1:0]              root_wait,
+    input logic        [        1:0]              link_req,
+    input logic        [        1:0][LABEL_W-1:0] link_label,
+    input logic        [        1:0]              link_merged,
+    input logic        [        1:0][LABEL_W-1:0] link_parent,
+    input logic        [        1:0][ RANK_W-1:0] link_rank,
+    input logic        [        1:0]              link_poison,
+    // Flattened merges towards the feature store
+    input logic        [        1:0]              flat_valid,
+    input logic                                   flat_ready,
+    input logic        [        1:0][LABEL_W-1:0] flat_winner,
+    input logic        [        1:0][LABEL_W-1:0] flat_loser,
+    input logic        [        1:0]              flat_poison,
+    // Root array writes of the flatten
+    input logic        [        1:0]              table_write,
+    input logic        [        1:0][LABEL_W-1:0] table_waddr,
+    input logic        [        1:0][LABEL_W-1:0] table_wparent,
+    input logic        [        1:0][ RANK_W-1:0] table_wrank,
     input logic        [        1:0]              release_valid,
     input logic        [        1:0][LABEL_W-1:0] release_label,
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
     input logic                                   featop_take,
-    // Labels, ranks, areas and lane valids of the operations are watched
-    /* verilator lint_off UNUSEDSIGNAL */
     input usk_featop_t                            featop_data
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
 
-  // ===========================================================================
-  // Labels as the table sees them
-  // ===========================================================================
-  // live: allocated and not yet freed. merged: linked into another root.
-  // closed: its component was closed towards the feature store.
-  logic [LABELS-1:0]             live;
-  logic [LABELS-1:0]             merged;
-  logic [LABELS-1:0]             closed;
-  logic [LABELS-1:0][RANK_W-1:0] rank;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live   <= '0;
-      merged <= '0;
-      closed <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (merge_valid[lane]) merged[merge_source[lane]] <= 1'b1;
-      end
-      if (featop_take) begin
-        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-          if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
-        end
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (release_valid[lane]) live[release_label[lane]] <= 1'b0;
-      end
-      if (free_valid) live[free_label] <= 1'b0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_take[lane]) begin
-          live[alloc_label[lane]]   <= 1'b1;
-          merged[alloc_label[lane]] <= 1'b0;
-          closed[alloc_label[lane]] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (alloc_take[lane]) rank[alloc_label[lane]] <= alloc_rank[lane];
-    end
-  end
+  logic [        LABELS-1:0]              live;
+  logic [        LABELS-1:0]              merged;
+  logic [        LABELS-1:0]              closed;
+  logic [        LABELS-1:0][ RANK_W-1:0] rank;
+  logic [        LABELS-1:0][LABEL_W-1:0] snap_root;
+  logic [        LABELS-1:0][LABEL_W-1:0] root_of;
+  logic [        LABELS-1:0]              root_ok;
+  logic [        LABELS-1:0]              link_ok;
+  logic [               1:0]              root_asked;
+  logic [               1:0][LABEL_W-1:0] root_asked_label;
+  logic [               1:0][LABEL_W-1:0] root_asked_root;
+  logic [               1:0]              link_asked;
+  logic [               1:0][LABEL_W-1:0] link_asked_label;
+  logic [        LABELS-1:0]              open;
+  logic [        LABELS-1:0]              open_added;
+  logic [FEAT_MERGE_LANES:0][ LABELS-1:0] open_merged;
+  logic [        LABELS-1:0]              open_here;
+  logic [         SLOTS-1:0][  SUM_W-1:0] pixels;
+  logic [         SLOTS-1:0][  SUM_W-1:0] areas_next;
+  logic [        SLOT_W-1:0]              end_slot;
 
   // ===========================================================================
-  // Labels as the feature stream sees them
+  // Reference labels, open components and areas
   // ===========================================================================
-  // The stream runs behind the table, so a label is open from its fresh add
-  // until the stream merges it away or closes it. Inside one transfer adds
-  // come first, then merges in lane order, then closes, then the frame end.
-  logic [LABELS-1:0]             open;
-  logic [LABELS-1:0][SLOT_W-1:0] frame;
-  logic [LABELS-1:0]             open_added;
-  logic [LABELS-1:0]             open_merged [FEAT_MERGE_LANES+1];
-  logic [LABELS-1:0]             open_closed;
-
-  always_comb begin
-    open_added = open;
-    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-      if (featop_data.add_valid[i] && featop_data.add[i].fresh) begin
-        open_added[featop_data.add[i].label] = 1'b1;
-      end
-    end
-    open_merged[0] = open_added;
-    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
-      open_merged[i+1] = open_merged[i];
-      if (featop_data.merge_valid[i]) open_merged[i+1][featop_data.merge[i].loser] = 1'b0;
-    end
-    open_closed = open_merged[FEAT_MERGE_LANES];
-    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-      if (featop_data.close_valid[i]) open_closed[featop_data.close[i].label] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open <= '0;
-    end else if (featop_take) begin
-      open <= open_closed;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (featop_take) begin
-      for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-        if (featop_data.add_valid[i] && featop_data.add[i].fresh) begin
-          frame[featop_data.add[i].label] <= featop_data.add[i].slot;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Foreground pixels and run areas per frame
-  // ===========================================================================
-  logic [ SLOTS-1:0][SUM_W-1:0] pixels;
-  logic [ SLOTS-1:0][SUM_W-1:0] areas;
-  logic [ SUM_W-1:0]            beat_pixels;
-  logic [ SLOTS-1:0][SUM_W-1:0] areas_next;
-  logic [SLOT_W-1:0]            end_slot;
-
-  always_comb begin
-    beat_pixels = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      beat_pixels = beat_pixels + SUM_W'(beat_data.fg[lane] && beat_data.in_frame[lane]);
-    end
-    if (beat_data.flush) beat_pixels = '0;
-  end
-
-  // One transfer can carry runs of two frames, so every lane counts for
-  // its own slot
-  assign end_slot = featop_data.frame_end.slot;
-
-  always_comb begin
-    areas_next = areas;
-    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-      if (featop_data.add_valid[i]) begin
-        areas_next[featop_data.add[i].slot] = areas_next[featop_data.add[i].slot] +
-            SUM_W'(featop_data.add[i].area);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pixels <= '0;
-      areas  <= '0;
-    end else begin
-      if (beat_take) begin
-        if (beat_data.first_row && beat_data.first_beat) begin
-          pixels[beat_data.slot] <= beat_pixels;
-        end else begin
-          pixels[beat_data.slot] <= pixels[beat_data.slot] + beat_pixels;
-        end
-      end
-      if (featop_take) begin
-        areas <= areas_next;
-        if (featop_data.frame_end_valid) areas[end_slot] <= '0;
-      end
-    end
-  end
-
-  logic [LABELS-1:0] open_here;
-
-  always_comb begin
-    for (int l = 0; l < LABELS; l++) begin
-      open_here[l] = open_closed[l] && frame[l] == end_slot;
-    end
-  end
+  usk_label_track #(
+      .SUM_W(SUM_W)
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_take       (beat_take),
+      .beat_data       (beat_data),
+      .alloc_take      (alloc_take),
+      .alloc_label     (alloc_label),
+      .alloc_rank      (alloc_rank),
+      .merge_valid     (merge_valid),
+      .merge_source    (merge_source),
+      .merge_target    (merge_target),
+      .merge_stored    (merge_stored),
+      .swap            (swap),
+      .row_done        (row_done),
+      .root_req        (root_req),
+      .root_label      (root_label),
+      .link_req        (link_req),
+      .link_label      (link_label),
+      .release_valid   (release_valid),
+      .release_label   (release_label),
+      .free_valid      (free_valid),
+      .free_label      (free_label),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .live            (live),
+      .merged          (merged),
+      .closed          (closed),
+      .rank            (rank),
+      .snap_root       (snap_root),
+      .root_of         (root_of),
+      .root_ok         (root_ok),
+      .link_ok         (link_ok),
+      .root_asked      (root_asked),
+      .root_asked_label(root_asked_label),
+      .root_asked_root (root_asked_root),
+      .link_asked      (link_asked),
+      .link_asked_label(link_asked_label),
+      .open            (open),
+      .open_added      (open_added),
+      .open_merged     (open_merged),
+      .open_here       (open_here),
+      .pixels          (pixels),
+      .areas_next      (areas_next),
+      .end_slot        (end_slot)
+  );
 
   // ===========================================================================
   // Properties
@@ -189,6 +133,79 @@ module usk_label_formal_chk
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Table contents
+  // ===========================================================================
+  // Lookups name labels that the row before stored. Lookups and table
+  // entries point to lower-ranked labels. After the flatten a lookup or a
+  // root array entry gives the root as of the swap, in one step. A label
+  // leaves the table only when no lookup can name it.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_table
+    logic root_answer;
+    logic link_answer;
+    logic flat_take;
+
+    assign root_answer = root_asked[lane] && !root_wait[lane] && !root_poison[lane];
+    assign link_answer = link_asked[lane] && link_merged[lane] && !link_poison[lane];
+    assign flat_take   = flat_valid[lane] && flat_ready && !flat_poison[lane];
+
+    p_root_ok :
+    assert property (root_req[lane] |-> root_ok[root_label[lane]])
+    else $error("usk_label: root lookup of a label the row before did not store");
+
+    p_link_ok :
+    assert property (link_req[lane] |-> link_ok[link_label[lane]])
+    else $error("usk_label: link lookup of a label that is not a stored root");
+
+    p_root_step :
+    assert property (root_answer && root_merged[lane] |-> root_parent[lane] == root_asked_root[lane])
+    else $error("usk_label: root lookup answer is not the root at the flatten");
+
+    p_root_unmerged :
+    assert property (root_answer && !root_merged[lane] |->
+                     root_asked_root[lane] == root_asked_label[lane])
+    else $error("usk_label: root lookup missed a merge of the previous row");
+
+    p_root_rank :
+    assert property (root_answer && root_merged[lane] |->
+                     root_rank[lane] == rank[root_parent[lane]] &&
+                     rank[root_parent[lane]] < rank[root_asked_label[lane]])
+    else $error("usk_label: root lookup answer ranks above its label");
+
+    p_link_rank :
+    assert property (link_answer |-> link_rank[lane] == rank[link_parent[lane]] &&
+                     rank[link_parent[lane]] < rank[link_asked_label[lane]])
+    else $error("usk_label: link lookup answer ranks above its label");
+
+    p_flat_rank :
+    assert property (flat_take |-> live[flat_winner[lane]] && live[flat_loser[lane]] &&
+                     rank[flat_winner[lane]] < rank[flat_loser[lane]])
+    else $error("usk_label: flattened merge keeps the higher-ranked label");
+
+    p_table_step :
+    assert property (table_write[lane] |->
+                     table_wparent[lane] == snap_root[table_waddr[lane]] &&
+                     table_wrank[lane] == rank[table_wparent[lane]] &&
+                     rank[table_wparent[lane]] < rank[table_waddr[lane]])
+    else $error("usk_label: flatten wrote an entry that is not the label's root");
+
+    p_release_unused :
+    assert property (release_valid[lane] |->
+                     live[release_label[lane]] &&
+                     root_of[release_label[lane]] != release_label[lane] &&
+                     !root_ok[release_label[lane]] && !link_ok[release_label[lane]])
+    else $error("usk_label: label released while a lookup can still name it");
+  end
+
+  p_release_pair :
+  assert property (release_valid == 2'b11 |-> release_label[0] != release_label[1])
+  else $error("usk_label: one label released twice in a cycle");
+
+  p_alloc_pair :
+  assert property (alloc_take == 2'b11 |-> alloc_label[0] != alloc_label[1])
+  else $error("usk_label: one label allocated twice in a cycle");
+
 
   // Allocation and release: a label is handed out only while free and freed
   // once. A root is freed only after its close.

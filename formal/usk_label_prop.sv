@@ -8,10 +8,7 @@ module usk_label_prop
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   beat_take,
-    // Only the foreground and frame flags of a beat are watched
-    /* verilator lint_off UNUSEDSIGNAL */
     input usk_beat_t                              beat_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Two allocations, merges and releases per clock
     input logic        [        1:0]              alloc_take,
     input logic        [        1:0][LABEL_W-1:0] alloc_label,
@@ -20,172 +17,174 @@ module usk_label_prop
     input logic        [        1:0][LABEL_W-1:0] merge_source,
     input logic        [        1:0][LABEL_W-1:0] merge_target,
     input logic        [        1:0][ RANK_W-1:0] merge_rank,
+    input logic        [        1:0]              merge_stored,
+    input logic                                   swap,
+    input logic                                   row_done,
+    // Lookups and their answers
+    input logic        [        1:0]              root_req,
+    input logic        [        1:0][LABEL_W-1:0] root_label,
+    input logic        [        1:0]              root_merged,
+    input logic        [        1:0][LABEL_W-1:0] root_parent,
+    input logic        [        1:0][ RANK_W-1:0] root_rank,
+    input logic        [        1:0]              root_poison,
+    input logic        [        1:0]              root_wait,
+    input logic        [        1:0]              link_req,
+    input logic        [        1:0][LABEL_W-1:0] link_label,
+    input logic        [        1:0]              link_merged,
+    input logic        [        1:0][LABEL_W-1:0] link_parent,
+    input logic        [        1:0][ RANK_W-1:0] link_rank,
+    input logic        [        1:0]              link_poison,
+    // Flattened merges towards the feature store
+    input logic        [        1:0]              flat_valid,
+    input logic                                   flat_ready,
+    input logic        [        1:0][LABEL_W-1:0] flat_winner,
+    input logic        [        1:0][LABEL_W-1:0] flat_loser,
+    input logic        [        1:0]              flat_poison,
+    // Root array writes of the flatten
+    input logic        [        1:0]              table_write,
+    input logic        [        1:0][LABEL_W-1:0] table_waddr,
+    input logic        [        1:0][LABEL_W-1:0] table_wparent,
+    input logic        [        1:0][ RANK_W-1:0] table_wrank,
     input logic        [        1:0]              release_valid,
     input logic        [        1:0][LABEL_W-1:0] release_label,
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
     input logic                                   featop_take,
-    // Labels, ranks, areas and lane valids of the operations are watched
-    /* verilator lint_off UNUSEDSIGNAL */
     input usk_featop_t                            featop_data
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
 
-  // ===========================================================================
-  // Labels as the table sees them
-  // ===========================================================================
-  // live: allocated and not yet freed. merged: linked into another root.
-  // closed: its component was closed towards the feature store.
-  logic [LABELS-1:0]             live;
-  logic [LABELS-1:0]             merged;
-  logic [LABELS-1:0]             closed;
-  logic [LABELS-1:0][RANK_W-1:0] rank;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live   <= '0;
-      merged <= '0;
-      closed <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (merge_valid[lane]) merged[merge_source[lane]] <= 1'b1;
-      end
-      if (featop_take) begin
-        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-          if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
-        end
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (release_valid[lane]) live[release_label[lane]] <= 1'b0;
-      end
-      if (free_valid) live[free_label] <= 1'b0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_take[lane]) begin
-          live[alloc_label[lane]]   <= 1'b1;
-          merged[alloc_label[lane]] <= 1'b0;
-          closed[alloc_label[lane]] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (alloc_take[lane]) rank[alloc_label[lane]] <= alloc_rank[lane];
-    end
-  end
+  logic [        LABELS-1:0]              live;
+  logic [        LABELS-1:0]              merged;
+  logic [        LABELS-1:0]              closed;
+  logic [        LABELS-1:0][ RANK_W-1:0] rank;
+  logic [        LABELS-1:0][LABEL_W-1:0] snap_root;
+  logic [        LABELS-1:0][LABEL_W-1:0] root_of;
+  logic [        LABELS-1:0]              root_ok;
+  logic [        LABELS-1:0]              link_ok;
+  logic [               1:0]              root_asked;
+  logic [               1:0][LABEL_W-1:0] root_asked_label;
+  logic [               1:0][LABEL_W-1:0] root_asked_root;
+  logic [               1:0]              link_asked;
+  logic [               1:0][LABEL_W-1:0] link_asked_label;
+  logic [        LABELS-1:0]              open;
+  logic [        LABELS-1:0]              open_added;
+  logic [FEAT_MERGE_LANES:0][ LABELS-1:0] open_merged;
+  logic [        LABELS-1:0]              open_here;
+  logic [         SLOTS-1:0][  SUM_W-1:0] pixels;
+  logic [         SLOTS-1:0][  SUM_W-1:0] areas_next;
+  logic [        SLOT_W-1:0]              end_slot;
 
   // ===========================================================================
-  // Labels as the feature stream sees them
+  // Reference labels, open components and areas
   // ===========================================================================
-  // The stream runs behind the table, so a label is open from its fresh add
-  // until the stream merges it away or closes it. Inside one transfer adds
-  // come first, then merges in lane order, then closes, then the frame end.
-  logic [LABELS-1:0]             open;
-  logic [LABELS-1:0][SLOT_W-1:0] frame;
-  logic [LABELS-1:0]             open_added;
-  logic [LABELS-1:0]             open_merged [FEAT_MERGE_LANES+1];
-  logic [LABELS-1:0]             open_closed;
-
-  always_comb begin
-    open_added = open;
-    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-      if (featop_data.add_valid[i] && featop_data.add[i].fresh) begin
-        open_added[featop_data.add[i].label] = 1'b1;
-      end
-    end
-    open_merged[0] = open_added;
-    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
-      open_merged[i+1] = open_merged[i];
-      if (featop_data.merge_valid[i]) open_merged[i+1][featop_data.merge[i].loser] = 1'b0;
-    end
-    open_closed = open_merged[FEAT_MERGE_LANES];
-    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-      if (featop_data.close_valid[i]) open_closed[featop_data.close[i].label] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open <= '0;
-    end else if (featop_take) begin
-      open <= open_closed;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (featop_take) begin
-      for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-        if (featop_data.add_valid[i] && featop_data.add[i].fresh) begin
-          frame[featop_data.add[i].label] <= featop_data.add[i].slot;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Foreground pixels and run areas per frame
-  // ===========================================================================
-  logic [ SLOTS-1:0][SUM_W-1:0] pixels;
-  logic [ SLOTS-1:0][SUM_W-1:0] areas;
-  logic [ SUM_W-1:0]            beat_pixels;
-  logic [ SLOTS-1:0][SUM_W-1:0] areas_next;
-  logic [SLOT_W-1:0]            end_slot;
-
-  always_comb begin
-    beat_pixels = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      beat_pixels = beat_pixels + SUM_W'(beat_data.fg[lane] && beat_data.in_frame[lane]);
-    end
-    if (beat_data.flush) beat_pixels = '0;
-  end
-
-  // One transfer can carry runs of two frames, so every lane counts for
-  // its own slot
-  assign end_slot = featop_data.frame_end.slot;
-
-  always_comb begin
-    areas_next = areas;
-    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-      if (featop_data.add_valid[i]) begin
-        areas_next[featop_data.add[i].slot] = areas_next[featop_data.add[i].slot] +
-            SUM_W'(featop_data.add[i].area);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pixels <= '0;
-      areas  <= '0;
-    end else begin
-      if (beat_take) begin
-        if (beat_data.first_row && beat_data.first_beat) begin
-          pixels[beat_data.slot] <= beat_pixels;
-        end else begin
-          pixels[beat_data.slot] <= pixels[beat_data.slot] + beat_pixels;
-        end
-      end
-      if (featop_take) begin
-        areas <= areas_next;
-        if (featop_data.frame_end_valid) areas[end_slot] <= '0;
-      end
-    end
-  end
-
-  logic [LABELS-1:0] open_here;
-
-  always_comb begin
-    for (int l = 0; l < LABELS; l++) begin
-      open_here[l] = open_closed[l] && frame[l] == end_slot;
-    end
-  end
+  usk_label_track #(
+      .SUM_W(SUM_W)
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_take       (beat_take),
+      .beat_data       (beat_data),
+      .alloc_take      (alloc_take),
+      .alloc_label     (alloc_label),
+      .alloc_rank      (alloc_rank),
+      .merge_valid     (merge_valid),
+      .merge_source    (merge_source),
+      .merge_target    (merge_target),
+      .merge_stored    (merge_stored),
+      .swap            (swap),
+      .row_done        (row_done),
+      .root_req        (root_req),
+      .root_label      (root_label),
+      .link_req        (link_req),
+      .link_label      (link_label),
+      .release_valid   (release_valid),
+      .release_label   (release_label),
+      .free_valid      (free_valid),
+      .free_label      (free_label),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .live            (live),
+      .merged          (merged),
+      .closed          (closed),
+      .rank            (rank),
+      .snap_root       (snap_root),
+      .root_of         (root_of),
+      .root_ok         (root_ok),
+      .link_ok         (link_ok),
+      .root_asked      (root_asked),
+      .root_asked_label(root_asked_label),
+      .root_asked_root (root_asked_root),
+      .link_asked      (link_asked),
+      .link_asked_label(link_asked_label),
+      .open            (open),
+      .open_added      (open_added),
+      .open_merged     (open_merged),
+      .open_here       (open_here),
+      .pixels          (pixels),
+      .areas_next      (areas_next),
+      .end_slot        (end_slot)
+  );
 
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // ===========================================================================
+  // Table contents
+  // ===========================================================================
+  usk_eqt_prop u_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .root_req        (root_req),
+      .root_label      (root_label),
+      .root_merged     (root_merged),
+      .root_parent     (root_parent),
+      .root_rank       (root_rank),
+      .root_poison     (root_poison),
+      .root_wait       (root_wait),
+      .link_req        (link_req),
+      .link_label      (link_label),
+      .link_merged     (link_merged),
+      .link_parent     (link_parent),
+      .link_rank       (link_rank),
+      .link_poison     (link_poison),
+      .flat_valid      (flat_valid),
+      .flat_ready      (flat_ready),
+      .flat_winner     (flat_winner),
+      .flat_loser      (flat_loser),
+      .flat_poison     (flat_poison),
+      .table_write     (table_write),
+      .table_waddr     (table_waddr),
+      .table_wparent   (table_wparent),
+      .table_wrank     (table_wrank),
+      .release_valid   (release_valid),
+      .release_label   (release_label),
+      .alloc_take      (alloc_take),
+      .alloc_label     (alloc_label),
+      .live            (live),
+      .rank            (rank),
+      .snap_root       (snap_root),
+      .root_of         (root_of),
+      .root_ok         (root_ok),
+      .link_ok         (link_ok),
+      .root_asked      (root_asked),
+      .root_asked_label(root_asked_label),
+      .root_asked_root (root_asked_root),
+      .link_asked      (link_asked),
+      .link_asked_label(link_asked_label)
+  );
+
+  // Lookups name labels that the row before stored
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
+    always_comb begin
+      if (rst_n) begin
+        p_root_ok : assert (!root_req[lane] || root_ok[root_label[lane]]);
+        p_link_ok : assert (!link_req[lane] || link_ok[link_label[lane]]);
+      end
+    end
+  end
+
   // Allocation and release: a label is handed out only while free and freed
   // once. A root is freed only after its close.
   always_comb begin
@@ -274,9 +273,15 @@ module usk_label_prop
   always_comb begin
     if (rst_n) begin
       c_merge : cover (merge_valid != '0);
+      c_swap : cover (swap);
+      c_flatten : cover (flat_valid != '0 && flat_ready);
+      c_table_write : cover (table_write != '0);
+      c_root_merged : cover (root_asked != '0 && (root_merged & ~root_wait) != '0);
       c_release : cover (release_valid != '0);
       c_close : cover (featop_take && featop_data.close_valid != '0);
       c_frame_end : cover (featop_take && featop_data.frame_end_valid && pixels[end_slot] != '0);
+      c_frame_end_second :
+      cover (featop_take && featop_data.frame_end_valid && end_slot == SLOT_W'(1));
       c_free : cover (free_valid);
     end
   end

@@ -1,0 +1,167 @@
+// =============================================================================
+// usk_feat_track.sv : reference closes, records and areas per frame
+// =============================================================================
+
+module usk_feat_track
+  import usk_pkg::*;
+#(
+    parameter int unsigned SUM_W   = F_AREA_W,
+    parameter int unsigned TOTAL_W = LABEL_W + 8
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      featop_take,
+    // Labels, areas, slots and lane valids of the operations are watched
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  usk_featop_t                               featop_data,
+    input  logic                                      done_take,
+    input  usk_done_t                                 done_data,
+    input  logic                                      rec_take,
+    input  usk_rec_entry_t                            rec_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      free_take,
+    input  logic           [LABEL_W-1:0]              free_label,
+    output logic           [ LABELS-1:0]              owed,
+    output logic           [ LABELS-1:0]              owed_here,
+    output logic           [ LABELS-1:0]              recorded,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] expect_area,
+    output logic           [  SLOTS-1:0][TOTAL_W-1:0] expect_count,
+    output logic           [  SLOTS-1:0][ AREA_W-1:0] expect_unlabeled,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] done_area,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] queue_area,
+    output logic           [  SLOTS-1:0][TOTAL_W-1:0] queue_count,
+    output logic                                      rec_component,
+    output logic                                      rec_end,
+    output logic           [       26:0]              rec_filtered
+);
+
+  // ===========================================================================
+  // Operations per frame
+  // ===========================================================================
+  // Run areas and closes are summed per slot until the frame end, which
+  // latches them as the frame's expected totals. One transfer can carry runs
+  // of two frames, so every lane counts for its own slot.
+  logic [ SLOTS-1:0][  SUM_W-1:0] run_area;
+  logic [ SLOTS-1:0][TOTAL_W-1:0] closes;
+  logic [ SLOTS-1:0][  SUM_W-1:0] run_area_next;
+  logic [ SLOTS-1:0][TOTAL_W-1:0] closes_next;
+  logic [SLOT_W-1:0]              end_slot;
+
+  assign end_slot = featop_data.frame_end.slot;
+
+  always_comb begin
+    run_area_next = run_area;
+    closes_next   = closes;
+    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+      if (featop_data.add_valid[i]) begin
+        run_area_next[featop_data.add[i].slot] = run_area_next[featop_data.add[i].slot] +
+            SUM_W'(featop_data.add[i].area);
+      end
+    end
+    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+      if (featop_data.close_valid[i]) begin
+        closes_next[featop_data.close[i].slot] = closes_next[featop_data.close[i].slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_area <= '0;
+      closes   <= '0;
+    end else if (featop_take) begin
+      run_area <= run_area_next;
+      closes   <= closes_next;
+      if (featop_data.frame_end_valid) begin
+        run_area[end_slot] <= '0;
+        closes[end_slot]   <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (featop_take && featop_data.frame_end_valid) begin
+      expect_area[end_slot]      <= run_area_next[end_slot];
+      expect_count[end_slot]     <= closes_next[end_slot];
+      expect_unlabeled[end_slot] <= featop_data.frame_end.unlabeled;
+    end
+  end
+
+  // ===========================================================================
+  // Labels
+  // ===========================================================================
+  // owed: closed and waiting for its record. recorded: record out, waiting to
+  // be freed.
+  logic [LABELS-1:0][SLOT_W-1:0] owed_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed     <= '0;
+      recorded <= '0;
+    end else begin
+      if (featop_take) begin
+        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+          if (featop_data.close_valid[i]) owed[featop_data.close[i].label] <= 1'b1;
+        end
+      end
+      if (done_take && !done_data.frame_end) begin
+        owed[done_data.label]     <= 1'b0;
+        recorded[done_data.label] <= 1'b1;
+      end
+      if (free_take) recorded[free_label] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (featop_take) begin
+      for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+        if (featop_data.close_valid[i])
+          owed_slot[featop_data.close[i].label] <= featop_data.close[i].slot;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LABELS; l++) owed_here[l] = owed[l] && owed_slot[l] == done_data.slot;
+  end
+
+  // ===========================================================================
+  // Records out of the store and out of the queue
+  // ===========================================================================
+  logic          [SUM_W-1:0] rec_area;
+
+  // Only the area and the filtered count are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_comp_rec_t             rec_component_fields;
+  usk_end_rec_t              rec_end_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Records dropped by the filter are counted in the frame-end record
+  assign rec_component_fields = usk_comp_rec_t'(rec_data.data);
+  assign rec_end_fields       = usk_end_rec_t'(rec_data.data);
+  assign rec_area             = SUM_W'(rec_component_fields.area);
+  assign rec_filtered         = rec_end_fields.filtered;
+  assign rec_component        = rec_take && rec_data.kind == ENTRY_COMPONENT;
+  assign rec_end              = rec_take && rec_data.kind == ENTRY_FRAME_END;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_area   <= '0;
+      queue_area  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (done_take) begin
+        if (done_data.frame_end) done_area[done_data.slot] <= '0;
+        else done_area[done_data.slot] <= done_area[done_data.slot] + done_data.feat.area;
+      end
+      if (rec_end) begin
+        queue_area[rec_data.slot]  <= '0;
+        queue_count[rec_data.slot] <= '0;
+      end else if (rec_component) begin
+        queue_area[rec_data.slot]  <= queue_area[rec_data.slot] + rec_area;
+        queue_count[rec_data.slot] <= queue_count[rec_data.slot] + 1'b1;
+      end
+    end
+  end
+
+endmodule
