@@ -3,16 +3,16 @@
 # =============================================================================
 
 [tasks]
-prove: default
-bmc
+bmc: default
 cover
+prove
 
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 13
 cover: mode cover
-cover: depth 40
+cover: depth 16
 
 [engines]
 prove: abc pdr

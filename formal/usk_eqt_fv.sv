@@ -245,7 +245,7 @@ module usk_eqt_fv
   end
 
   // The completion frees a root once no lookup can name it and no merged
-  // label points to it, never while the flatten runs
+  // label points to it
   logic free_unused;
 
   always_comb begin
@@ -254,7 +254,7 @@ module usk_eqt_fv
       if (live[l] && LABEL_W'(l) != free_label && root_of[l] == free_label) free_unused = 1'b0;
     end
     if (free_valid) begin
-      assume (!eqt.flat_active && free_label != NO_LABEL && live[free_label]);
+      assume (free_label != NO_LABEL && live[free_label]);
       assume (root_of[free_label] == free_label && free_unused);
       assume (!root_ok[free_label] && !link_ok[free_label]);
     end

@@ -20,6 +20,7 @@ module usk_label_formal_chk
     input logic        [        1:0]              merge_stored,
     input logic                                   swap,
     input logic                                   row_done,
+    input logic                                   merge_hold,
     // Lookups and their answers
     input logic        [        1:0]              root_req,
     input logic        [        1:0][LABEL_W-1:0] root_label,
@@ -197,6 +198,21 @@ module usk_label_formal_chk
                      !root_ok[release_label[lane]] && !link_ok[release_label[lane]])
     else $error("usk_label: label released while a lookup can still name it");
   end
+
+  // Merges stop in the third cycle of merge_hold, and the row ends only
+  // after its last merge has reached the log
+  p_merge_hold :
+  assert property (merge_hold && $past(merge_hold) && $past(merge_hold, 2) |-> merge_valid == '0)
+  else $error("usk_label: merge presented in the third cycle of merge_hold");
+
+  p_merge_pair :
+  assert property (merge_valid == 2'b11 |->
+                   merge_source[1] != merge_source[0] && merge_target[1] != merge_source[0])
+  else $error("usk_label: second merge of a cycle names the first one's source");
+
+  p_row_quiet :
+  assert property (row_done |-> merge_valid == '0 && $past(merge_valid) == '0)
+  else $error("usk_label: row ended with a merge still on its way to the log");
 
   p_release_pair :
   assert property (release_valid == 2'b11 |-> release_label[0] != release_label[1])

@@ -230,6 +230,7 @@ module usk_label_fv
       .merge_stored (eqt.merge_stored),
       .swap         (u_table.swap),
       .row_done     (eqt.row_done),
+      .merge_hold   (eqt.merge_hold),
       .root_req     (eqt.root_req),
       .root_label   (eqt.root_label),
       .root_merged  (eqt.root_merged),

@@ -20,6 +20,7 @@ module usk_label_prop
     input logic        [        1:0]              merge_stored,
     input logic                                   swap,
     input logic                                   row_done,
+    input logic                                   merge_hold,
     // Lookups and their answers
     input logic        [        1:0]              root_req,
     input logic        [        1:0][LABEL_W-1:0] root_label,
@@ -174,6 +175,31 @@ module usk_label_prop
       .link_asked      (link_asked),
       .link_asked_label(link_asked_label)
   );
+
+  // Merges stop in the third cycle of merge_hold, and the row ends only
+  // after its last merge has reached the log
+  logic [1:0] merge_q;
+  logic [1:0] hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_q <= '0;
+      hold_q  <= '0;
+    end else begin
+      merge_q <= merge_valid;
+      hold_q  <= {hold_q[0], merge_hold};
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_merge_hold : assert (merge_valid == '0 || !(merge_hold && hold_q == 2'b11));
+      p_row_quiet : assert (!row_done || (merge_valid == '0 && merge_q == '0));
+      p_merge_pair :
+      assert (merge_valid != 2'b11 ||
+              (merge_source[1] != merge_source[0] && merge_target[1] != merge_source[0]));
+    end
+  end
 
   // Lookups name labels that the row before stored
   for (genvar lane = 0; lane < 2; lane++) begin : g_lookup

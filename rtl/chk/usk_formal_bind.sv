@@ -77,6 +77,7 @@ bind usk_top usk_label_formal_chk u_label_formal_chk (
     .merge_stored (eqt.merge_stored),
     .swap         (u_equiv_table.swap),
     .row_done     (eqt.row_done),
+    .merge_hold   (eqt.merge_hold),
     .root_req     (eqt.root_req),
     .root_label   (eqt.root_label),
     .root_merged  (eqt.root_merged),
