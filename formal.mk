@@ -3,8 +3,8 @@
 # =============================================================================
 
 FORMAL_DIR    ?= $(BUILD_DIR)/formal
-FORMAL_PROOFS := fifo_d4 fifo_d5 error_log_d4 context record_dma eqt feat label
-FORMAL_COVERS := record_dma eqt feat label
+FORMAL_PROOFS := fifo_d4 fifo_d5 error_log_d4 context record_dma eqt eqt_narrow feat label
+FORMAL_COVERS := record_dma eqt eqt_narrow feat label
 
 .PHONY: formal formal-cover
 .PHONY: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))

@@ -4,7 +4,9 @@
 
 module usk_eqt_fv
   import usk_pkg::*;
-(
+#(
+    parameter bit NARROW = 1'b0
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            row_go,
@@ -242,6 +244,15 @@ module usk_eqt_fv
       assume (merge_source[1] != merge_source[0] && merge_target[1] != merge_source[0]);
     end
     if (row_end) assume (merge_q == '0);
+  end
+
+  // The narrow sequences use one lane of each kind and no completions, so
+  // that the bound reaches the flatten's writes and the releases
+  if (NARROW) begin : g_narrow
+    always_comb begin
+      assume (!merge_valid[1] && !root_req[1] && !link_req[1] && !free_valid);
+      assume (take_count <= 2'd1);
+    end
   end
 
   // The completion frees a root once no lookup can name it and no merged
