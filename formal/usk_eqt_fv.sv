@@ -338,7 +338,7 @@ module usk_eqt_fv
       c_table_write : cover (u_table.root_write != '0);
       c_root_merged : cover (root_asked != '0 && (eqt.root_merged & ~eqt.root_wait) != '0);
       c_release : cover (u_table.u_free.merged_valid != '0);
-      c_free : cover (free_valid && free.ready);
+      if (!NARROW) c_free : cover (free_valid && free.ready);
     end
   end
 
