@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 cover: mode cover
 cover: depth 24
 
