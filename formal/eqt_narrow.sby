@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 21
+bmc: depth 18
 cover: mode cover
 cover: depth 24
 
