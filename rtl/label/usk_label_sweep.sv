@@ -265,14 +265,16 @@ module usk_label_sweep
   end
 
   // The stored bits are picked a cycle after the merges they belong to,
-  // which keeps the bitmap reads off the decision
+  // which keeps the bitmap reads off the decision. The table samples a
+  // merge's stored bit one cycle after merge_q, so the pick is registered
+  // once more to line it up.
   always_ff @(posedge clk) begin
     stored_cand_q <= stored_cand;
   end
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      merge_stored[lane] = |(source_pick_q[lane] & stored_cand_q);
+      merge_stored[lane] <= |(source_pick_q[lane] & stored_cand_q);
     end
   end
 
