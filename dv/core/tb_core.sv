@@ -227,6 +227,50 @@ module tb_core;
   end
 
   // ===========================================================================
+  // Stored flags of logged merges
+  // ===========================================================================
+  // The table frees a merged label after the flatten unless the merge was
+  // logged as stored, so a label that a run of the same row stored must be
+  // logged as stored, or the next row looks up a free label.
+  bit     row_named         [int];
+  int     logged_source     [$];
+  bit     logged_stored     [$];
+  longint stored_merges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_named.delete();
+      logged_source.delete();
+      logged_stored.delete();
+    end else begin
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (u_table.u_flatten.append_valid[lane]) begin
+          logged_source.push_back(int'(u_table.u_flatten.append_source[lane]));
+          logged_stored.push_back(u_table.u_flatten.append_stored[lane]);
+        end
+      end
+
+      if (u_labeler.u_sweep.row_begin) begin
+        foreach (logged_source[index]) begin
+          if (logged_stored[index]) stored_merges++;
+          if (row_named.exists(logged_source[index]) && !logged_stored[index])
+            fail($sformatf(
+                 "merge of label %0d logged unstored, but its row stored it", logged_source[index]
+                 ));
+        end
+        row_named.delete();
+        logged_source.delete();
+        logged_stored.delete();
+      end
+
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (u_labeler.u_sweep.run_we[lane])
+          row_named[int'(u_labeler.u_sweep.run_entry[lane].label)] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Run stream driver
   // ===========================================================================
   typedef struct {
@@ -1234,6 +1278,29 @@ module tb_core;
     return f;
   endfunction
 
+  // A run stores a root that a later run of its row merges into an older
+  // root, and the row below looks that root up. Dust after each group hands
+  // out labels that the table frees early.
+  function automatic core_frame stored_source_frame(string name, int w, int pitch);
+    core_frame f = new(name, w, 24);
+    for (int band = 0; band < 3; band++) begin
+      int top = band * 8;
+      for (int b = 0; b + pitch <= w; b += pitch) begin
+        int shift = (b / pitch + band) % 3;
+        f.rect(b + 22, top, b + 23, top + 3);
+        f.rect(b + 1, top + 1, b + 20 - shift, top + 2);
+        f.rect(b + 1, top + 3, b + 3, top + 5);
+        f.rect(b + 8 + shift, top + 3, b + 23, top + 3);
+        f.put(b + 28, top + 4);
+        f.put(b + 30, top + 4);
+        f.put(b + 28, top + 6);
+        f.put(b + 30, top + 6);
+        f.rect(b + 1, top + 6, b + 26, top + 6);
+      end
+    end
+    return f;
+  endfunction
+
   task automatic build_v_pairs(ref core_frame list[$]);
     list.push_back(v_frame("v_pairs_64", 64, 8));
     list.push_back(v_frame("v_pairs_512", 512, 9));
@@ -1441,6 +1508,8 @@ module tb_core;
         test_name, same_root_pairs, shared_uppers, piece_pairs, lane_forwards);
     $display("STATS %s: longest flatten %0d cycles for %0d merges", test_name, flatten_longest,
              flatten_longest_entries);
+    $display("STATS %s: %0d merges logged as stored", test_name, stored_merges);
+    if (test_name == "stored_source" && stored_merges == 0) fail("no merge was logged as stored");
     begin
       longint total_allocs = 0;
       longint busiest = 0;
@@ -1480,6 +1549,10 @@ module tb_core;
       "square_empty": build_square_empty(list);
       "recycled":     build_recycled(list);
       "v_pairs":      build_v_pairs(list);
+      "stored_source": begin
+        list.push_back(stored_source_frame("stored_source_narrow", 40, 40));
+        list.push_back(stored_source_frame("stored_source_wide", 512, 32));
+      end
       "s3":           build_s3(list);
       "f3":           build_f3(list);
       "random": begin
