@@ -270,6 +270,28 @@ module tb_core;
     end
   end
 
+  // Merged labels that the table has released and not yet handed out again
+  bit released[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released.delete();
+    end else begin
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (eqt.root_req[lane] && released.exists(int'(eqt.root_label[lane])))
+          fail($sformatf(
+               "root lookup of label %0d, which the table has released", eqt.root_label[lane]));
+      end
+
+      if (u_labeler.u_sweep.got0) released.delete(int'(u_labeler.u_sweep.fresh_label[0]));
+      if (u_labeler.u_sweep.got1) released.delete(int'(u_labeler.u_sweep.fresh_label[1]));
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (u_table.u_free.merged_valid[lane])
+          released[int'(u_table.u_free.merged_label[lane])] = 1'b1;
+      end
+    end
+  end
+
   // ===========================================================================
   // Run stream driver
   // ===========================================================================
@@ -1550,6 +1572,7 @@ module tb_core;
       "recycled":     build_recycled(list);
       "v_pairs":      build_v_pairs(list);
       "stored_source": begin
+        rate_mode = 1'b1;
         list.push_back(stored_source_frame("stored_source_narrow", 40, 40));
         list.push_back(stored_source_frame("stored_source_wide", 512, 32));
       end
