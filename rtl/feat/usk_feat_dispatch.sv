@@ -53,46 +53,94 @@ module usk_feat_dispatch
   logic         [ OP_SLOTS-1:0] second_onehot;
   logic         [ OP_SLOTS-1:0] taken;
   logic                         head_done;
+  usk_fop_t     [LANES_UPD-1:0] head_op;
+  logic         [LANES_UPD-1:0] head_present;
   usk_fop_t     [LANES_UPD-1:0] op;
   logic         [LANES_UPD-1:0] present;
+  logic         [ OP_SLOTS-1:0] list_onehot;
+  logic         [ OP_SLOTS-1:0] list_rest;
+  logic         [ OP_SLOTS-1:0] list_second;
+  logic                         list_room;
+  logic                         list_direct;
+  logic                         list_offer;
+  logic         [ OP_SLOTS-1:0] list_take;
 
   assign first_onehot  = head_pending & (~head_pending + OP_SLOTS'(1));
   assign rest          = head_pending & ~first_onehot;
   assign second_onehot = rest & (~rest + OP_SLOTS'(1));
+  assign list_onehot   = list_mask & (~list_mask + OP_SLOTS'(1));
+  assign list_rest     = list_mask & ~list_onehot;
+  assign list_second   = list_rest & (~list_rest + OP_SLOTS'(1));
+
+  // The next transfer feeds both lanes when the head is empty, and lane 1
+  // when the head holds only one operation, so that odd transfers leave no
+  // lane idle. It enters the head in that cycle, as it would without these
+  // takes, with what was dispatched cleared.
+  assign list_room     = rob_free >= (ROB_W + 1)'(list_rob.count);
+  assign list_direct   = !head_valid && list_valid && list_room;
+  assign list_offer    = head_valid && !(|rest) && list_valid && (|list_mask) && list_room;
+
+  function automatic usk_fop_t pick_list(input logic [OP_SLOTS-1:0] onehot);
+    usk_fop_t picked;
+    picked = '0;
+    for (int i = 0; i < OP_SLOTS; i++) begin
+      if (onehot[i]) picked = list_ops[i];
+    end
+    picked.ctl.rob = picked.ctl.rob + rob_tail;
+    return picked;
+  endfunction
 
   always_comb begin
-    op = '0;
+    head_op = '0;
     for (int i = 0; i < OP_SLOTS; i++) begin
-      if (first_onehot[i]) op[0] = head_ops[i];
-      if (second_onehot[i]) op[1] = head_ops[i];
+      if (first_onehot[i]) head_op[0] = head_ops[i];
+      if (second_onehot[i]) head_op[1] = head_ops[i];
     end
-    present = {|rest, |head_pending} & {LANES_UPD{head_valid}};
+    head_present = {|rest, |head_pending} & {LANES_UPD{head_valid}};
+  end
+
+  always_comb begin
+    op      = head_op;
+    present = head_present;
+    if (list_direct) begin
+      op[0]   = pick_list(list_onehot);
+      op[1]   = pick_list(list_second);
+      present = {|list_rest, |list_mask};
+    end else if (list_offer) begin
+      op[1]      = pick_list(list_onehot);
+      present[1] = 1'b1;
+    end
   end
 
   // ===========================================================================
   // Resources each operation needs
   // ===========================================================================
-  logic [LANES_UPD-1:0]             is_end;
-  logic [LANES_UPD-1:0]             is_close;
-  logic [LANES_UPD-1:0]             needs_value;
-  logic [LANES_UPD-1:0]             needs_link;
-  logic [LANES_UPD-1:0][BANK_W-1:0] bank;
-  logic [   DONE_W-1:0]             done_used;
-  logic [   LINK_W-1:0]             link_used;
-  logic [   VALUES-1:0]             value_busy;
-  logic [  VALUE_W-1:0]             value_next;
-  logic [  VALUE_W-1:0]             value_last;
-  logic [  VALUE_W-1:0]             value_second;
-  logic [   DONE_W-1:0]             done_room;
-  logic [   LINK_W-1:0]             link_room;
+  logic [LANES_UPD-1:0] is_end;
+  logic [LANES_UPD-1:0] is_close;
+  logic [LANES_UPD-1:0] needs_value;
+  logic [LANES_UPD-1:0] needs_link;
+  logic [   DONE_W-1:0] done_used;
+  logic [   LINK_W-1:0] link_used;
+  logic [   VALUES-1:0] value_busy;
+  logic [  VALUE_W-1:0] value_next;
+  logic [  VALUE_W-1:0] value_last;
+  logic [  VALUE_W-1:0] value_second;
+  logic [   DONE_W-1:0] done_room;
+  logic [   LINK_W-1:0] link_room;
+
+  // Only the control word matters
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_needs_value(input usk_fop_ctl_t ctl);
+    return ctl.kind == OP_LOSER || ctl.flush;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int l = 0; l < LANES_UPD; l++) begin
       is_end[l]      = op[l].ctl.kind == OP_END;
       is_close[l]    = op[l].ctl.kind == OP_CLOSE;
-      needs_value[l] = op[l].ctl.kind == OP_LOSER || op[l].ctl.flush;
+      needs_value[l] = op_needs_value(op[l].ctl);
       needs_link[l]  = LABEL_IMAGE && op_links(op[l].ctl);
-      bank[l]        = op[l].ctl.label[BANK_W-1:0];
     end
   end
 
@@ -105,34 +153,90 @@ module usk_feat_dispatch
   // ===========================================================================
   // A frame end waits until every earlier operation has left the lanes, so
   // its done follows every close of the frame and its image end every run.
+  // The head's own pair is checked apart from the pair that takes operations
+  // of the next transfer, which keeps that transfer's operations off the
+  // path to its own ready.
+  logic [LANES_UPD-1:0] head_fits;
+  logic [LANES_UPD-1:0] head_go;
   logic [LANES_UPD-1:0] fits;
   logic [LANES_UPD-1:0] go;
 
-  always_comb begin
-    if (is_end[0]) begin
-      fits[0] = idle && done_room != '0;
+  // Room for a pair in lane order
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LANES_UPD-1:0] pair_fits(
+      input usk_fop_ctl_t first, input usk_fop_ctl_t second,
+      input logic [BANKS-1:0][QUEUE_COUNT_W-1:0] counts, input logic lanes_idle,
+      input logic [DONE_W-1:0] done_free, input logic [LINK_W-1:0] link_free,
+      input logic [VALUES-1:0] busy, input logic [VALUE_W-1:0] next_value);
+    logic [LANES_UPD-1:0] result;
+    logic [   BANK_W-1:0] bank0;
+    logic [   BANK_W-1:0] bank1;
+    logic                 end0;
+    logic                 end1;
+    logic                 close0;
+    logic                 close1;
+    logic                 value0;
+    logic                 value1;
+    logic                 link0;
+    logic                 link1;
+    bank0  = first.label[BANK_W-1:0];
+    bank1  = second.label[BANK_W-1:0];
+    end0   = first.kind == OP_END;
+    end1   = second.kind == OP_END;
+    close0 = first.kind == OP_CLOSE;
+    close1 = second.kind == OP_CLOSE;
+    value0 = op_needs_value(first);
+    value1 = op_needs_value(second);
+    link0  = LABEL_IMAGE && op_links(first);
+    link1  = LABEL_IMAGE && op_links(second);
+    if (end0) begin
+      result[0] = lanes_idle && done_free != '0;
     end else begin
-      fits[0] = queue_count[bank[0]] < QUEUE_COUNT_W'(QUEUE_DEPTH) &&
-          (!is_close[0] || done_room != '0) && (!needs_value[0] || !value_busy[value_next]) &&
-          (!needs_link[0] || link_room != '0);
+      result[0] = counts[bank0] < QUEUE_COUNT_W'(QUEUE_DEPTH) &&
+          (!close0 || done_free != '0) && (!value0 || !busy[next_value]) &&
+          (!link0 || link_free != '0);
     end
+    result[1] = !end0 && !end1 &&
+        (bank1 == bank0 ? counts[bank0] + QUEUE_COUNT_W'(2) <= QUEUE_COUNT_W'(QUEUE_DEPTH) :
+         counts[bank1] < QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
+        (!close1 || done_free > DONE_W'(close0)) &&
+        (!value1 || !busy[value0 ? next_value + VALUE_W'(1) : next_value]) &&
+        (!link1 || link_free > LINK_W'(link0));
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    fits[1] = !is_end[0] && !is_end[1] &&
-        (bank[1] == bank[0] ? queue_count[bank[0]] + QUEUE_COUNT_W'(2) <=
-         QUEUE_COUNT_W'(QUEUE_DEPTH) : queue_count[bank[1]] < QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
-        (!is_close[1] || done_room > DONE_W'(is_close[0])) &&
-        (!needs_value[1] || !value_busy[needs_value[0] ? value_second : value_next]) &&
-        (!needs_link[1] || link_room > LINK_W'(needs_link[0]));
-
+  always_comb begin
+    head_fits = pair_fits(
+      head_op[0].ctl,
+      head_op[1].ctl,
+      queue_count,
+      idle,
+      done_room,
+      link_room,
+      value_busy,
+      value_next
+    );
+    fits = pair_fits(op[0].ctl, op[1].ctl, queue_count, idle, done_room, link_room, value_busy,
+                     value_next);
+    head_go[0] = head_present[0] && head_fits[0];
+    head_go[1] = head_go[0] && head_present[1] && head_fits[1];
     go[0] = present[0] && fits[0];
     go[1] = go[0] && present[1] && fits[1];
   end
 
   // A transfer takes its label image places as it enters, so its runs keep
   // their order whichever operation carries them
-  assign taken      = (go[0] ? first_onehot : '0) | (go[1] ? second_onehot : '0);
+  assign taken = (head_go[0] ? first_onehot : '0) | (head_go[1] ? second_onehot : '0);
+
+  always_comb begin
+    list_take = '0;
+    if (list_direct) list_take = (go[0] ? list_onehot : '0) | (go[1] ? list_second : '0);
+    else if (list_offer && go[1]) list_take = list_onehot;
+  end
+
   assign head_done  = head_valid && (head_pending & ~taken) == '0;
-  assign list_ready = (!head_valid || head_done) && rob_free >= (ROB_W + 1)'(list_rob.count);
+  assign list_ready = (!head_valid || head_done) && list_room;
   assign rob_alloc  = (list_valid && list_ready) ? list_rob.count : '0;
   assign rob_list   = list_rob;
   assign open_load  = list_valid && list_ready && list_open;
@@ -142,8 +246,8 @@ module usk_feat_dispatch
       head_valid   <= 1'b0;
       head_pending <= '0;
     end else if (list_ready) begin
-      head_valid   <= list_valid && |list_mask;
-      head_pending <= list_mask;
+      head_valid   <= list_valid && |(list_mask & ~list_take);
+      head_pending <= list_mask & ~list_take;
     end else begin
       head_pending <= head_pending & ~taken;
     end
@@ -186,7 +290,7 @@ module usk_feat_dispatch
 
   assign push_valid = go & ~is_end;
   assign end_valid  = go[0] && is_end[0];
-  assign end_info   = head_end;
+  assign end_info   = list_direct ? list_end : head_end;
 
   always_comb begin
     value_alloc = '0;
