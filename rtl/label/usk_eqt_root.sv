@@ -121,7 +121,7 @@ module usk_eqt_root
     usk_ram_banked #(
         .WIDTH(WORD_W),
         .DEPTH(LABELS),
-        .BANKS(4),
+        .BANKS(8),
         .READS(1),
         .QUEUE(QUEUE),
         .SLACK(SLACK)
