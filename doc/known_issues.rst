@@ -17,79 +17,100 @@ own.
    * - Item
      - Reason
    * - Flatten rate
-     - The flatten resolves two merge-log entries per clock, not eight
-       (review F5), and its root array is indexed by label rather than by
-       log index. A staircase of 4,095 chained merges takes 2,065 cycles to
-       flatten. Followed by dense rows at width 8,192 it still runs with no
-       input stall, because the lag behind the input peaks at 1,583 cycles
-       inside the elastic buffer (``top_stair_chain`` and
-       ``top_stair_split``).
-   * - Timing of the default build
-     - Synthesized at full size, the minimal build meets 575 MHz by 12.3 ps
-       (``make synth``), but the default build misses it by 6.0 ps
-       (``make synth SYN_BUILD=default``) on the feature store's adder that
-       joins two folded runs. An earlier run of the default build missed by
-       1.1 ps in the labeler's count of unlabeled pixels, which is now
-       registered.
-   * - Injection bit range
-     - An injection whose bit number is at or above the codeword width of
-       the chosen memory, which the specification does not allow, flips
-       nothing and stays armed.
-   * - Error log under repeated errors
-     - Two uncorrectable errors of one memory within a few cycles in the
-       labeling core are logged as one ECC_DOUBLE entry, while ECC_UNCORR
-       counts both.
-   * - Watch list full
-     - A ninth watched root is dropped as the specification states, but no
-       test reaches WATCH_FULL.
-   * - Tallies ahead of the scan column
-     - The labeler relies on the run-stream rule that a tally never goes out
-       ahead of the scan column that passes its upper run. The run encoder
-       keeps it. The labeling-core testbench's ``tally_ahead`` case breaks
-       the rule on purpose, stalls the sweep for good, and is not in the
-       suite.
-   * - Unchecked stream rules
-     - The feature store folds same-label runs of one transfer into one
-       update, which relies on the labeler never sending overlapping runs of
-       one label on one row. The rightmost-run table is read only for roots
-       written in the row before. Neither rule has an assertion.
-   * - Gray features in every build
-     - The gray sum, minimum and maximum are kept in every build, while the
-       plan ties them to GRAY_STATS. A build without GRAY_STATS therefore
-       carries their storage.
+     - The flatten resolves two merge-log entries per clock. A single row of
+       4,095 chained merges flattens in 2,065 cycles and the lag peaks at
+       1,583 cycles, inside the elastic buffer (``top_stair_chain``,
+       ``top_stair_split``). Shorter chains repeated as often as their ranks
+       allow are not kept up with (interface specification, section 12.2).
+       test ``top_rate_chain`` and test ``top_default_rate_chain``, with 64
+       chains of 63 merges every 67 rows, stall the input (11,936 cycles over
+       268 rows in the minimal build, with the lag peaking at 5,661 cycles).
+       The flatten must be widened.
+   * - Sustained rate with the label image on
+     - At width 8,192 a row of 4,096 runs keeps the sweep, the feature store
+       and the label-image path at two runs per clock, so the 32 cycles of
+       blanking must cover every per-row cost. With the label image on, the
+       sweep loses 9 cycles at each row start, 5 in retirement and about 6 in
+       row sequencing, the rightmost-run table's write queues hold it 14
+       more, and the feature store's bank queues 6 to 12 more. The lag grows
+       about 8 cycles a row, and test ``top_default_rate_comb`` stalls the
+       input 2,466 cycles over 512 rows. Deeper queues only move the hold,
+       so the sweep's row-start and retirement cycles must overlap the row
+       before. The minimal build keeps the lag at 12 cycles.
+   * - Two-sided comb with the label image on
+     - The repeated two-sided comb needs more than 65,535 provisional IDs in
+       one frame, logs LIMG_FULL as specified, and stalls the input 59,596
+       cycles (test ``top_default_rate_comb2``). The cause of the stall has
+       not been found. The minimal build runs the same frame with no stall
+       (``top_rate_comb2``).
+   * - Timing of the labeler after its split
+     - Synthesized at full size (``make synth``), the minimal build misses
+       575 MHz by 22.7 ps and the default build by 92.5 ps (``make synth
+       SYN_BUILD=default``), on the path from the sweep's first-row flag
+       through the step plan to the registered compares. The sweep was split
+       into three modules with the same logic, and the labeler alone met the
+       clock by 0.3 ps before the split and misses by 172 ps after it
+       (``make synth-unit UNIT=labeler``). The feature-store dispatch and the
+       eight-bank link copies that followed were not synthesized.
+   * - Uncorrectable error counts within one cycle
+     - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
+       uncorrectable error per cycle from the labeling core and one from the
+       feature store, and the feature store logs at most one ECC_DOUBLE
+       entry per cycle. The labeling core logs every error as its own entry
+       (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - The labeling and area-sum properties are only bounded (depth 21 for
-       the labeler and table, 14 for the feature store and completion), which
-       stops before the first merge and the first frame end, so the
-       16-pixel proof that the specification asks for is not met. The
-       labeling proof runs at width 128 with frames of at most 16 pixels. The
-       feature-store proof was run on the store before its last timing
-       changes (paired adds, split adders, one more pipeline stage).
-   * - Coverage not complete
-     - ``make coverage`` over 114 tests (every test but the top-level tests
-       of the builds ``stages`` and ``stats`` and the formal twins) measured
-       99.8% of lines and 99.2% of branches, with all 51 cover points hit and
-       no stale exclusion, but on the tree before the labeling core moved to
-       banked single-port RAMs and the feature store to merge bursts. The
-       reworked labeler, table and feature store have not been measured, so
-       the target is not shown for this release.
+     - Every proof of the labeling invariants is bounded, and none covers two
+       whole frames. The equivalence table alone, driven by every sequence
+       that the labeler's interface rules allow, is bounded at depth 13,
+       which ends before the flatten's first root array write. With one lane
+       of each kind and no completions the bound is 18, which takes in the
+       first root array write but not the first release. abc pdr gave no
+       result on the table in 25 minutes, and no helper invariants were
+       written. The labeling proof builds 16 pixels wide and is bounded at
+       depth 21, while its covers reach the first flatten at step 16, the
+       first frame end at step 23 and the first merge at step 30. The
+       feature-store proof is bounded at depth 12, before its first record,
+       so one record per component and the area sum are not proved. The
+       FIFO, error log and context proofs are unbounded, and the record DMA
+       proof is bounded at depth 14.
    * - Coverage and formal proofs outside CI
-     - CI runs ``make lint elab mutants test``. ``make coverage`` and
-       ``make formal`` are not in CI, because together they would take CI
-       past half an hour on eight cores (the feature-store proof alone took
-       about an hour of wall time on a loaded machine).
+     - CI runs ``make lint elab mutants test``. ``make coverage`` needs about
+       31 Verilator builds and ``make formal`` took about 45 minutes of wall
+       time on a loaded eight-core machine, so with both, CI was estimated
+       at about 50 minutes on eight cores and 2 hours 50 minutes on two,
+       over the two-hour limit.
+   * - Coverage not complete
+     - ``make coverage`` was not completed on this release. The Verilator
+       builds of the top level and of the labeling core were killed for
+       memory on a loaded machine, and a later run on the tree before the
+       last labeler, error-queue and dispatch changes was stopped after 27
+       of 148 tests. The labeler, feature-store and banked-RAM unit tests
+       reach 99.1% of lines and 97.6% of branches in ``rtl/label``, and
+       99.7% and 98.9% in ``rtl/feat``. The other units and the cover points
+       were not measured, so the 90% target is not shown.
    * - Place and route
-     - ``make pnr`` lays out the 2,048-pixel minimal build unit by unit,
-       because the whole top is about 372,000 cells. Record DMA, registers,
-       error log, context and run encoder route clean and meet setup and
-       hold at both corners, and so does the classifier. The labeler, the
-       equivalence table, the feature store, completion and ingress were not
-       laid out again after the labeling core moved to banked single-port
-       RAMs and the feature store to merge bursts. The whole top, the
-       gate-level top test on the routed netlist and the start from X are
-       not run.
-   * - Formal twins repeat their models
-     - The record DMA, feature store and labeling property modules in
-       ``formal/`` and their concurrent twins still carry the same tracking
-       logic in two copies. The FIFO, error log and context proofs share one
-       tracking module with their twins.
+     - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
+       the labeler and the equivalence table as one block (``label_core``).
+       Thirteen of the fourteen blocks route with no DRC violation and no
+       unrouted net, and ten of them meet setup and hold at both corners.
+       The labeling core misses setup at the slow corner by 220 ps, on the
+       error flags that gather every bank's decoder across its die, which
+       need a register per bank before they are combined. Completion misses
+       by 16 ps on its path from the free-list ready input to the done-queue
+       ready output. The label image misses setup by 185 ps and hold by
+       121 ps on its path from the halted-ring flags to the write address
+       valid output and on its write address. The feature store was not laid
+       out with the current constraints. The proof of the RTL against the
+       layout-size netlist gave no answer within 600 s for ingress, gray
+       stage, run encoder and label image, while every routed netlist was
+       proved equal to its layout-size netlist. The layout predates the last
+       changes to the labeler, the error queue and the feature store.
+   * - Four cameras at full height
+     - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
+       5,120-row frames were not simulated, so the figure of 20 frames per
+       second is worked out from the per-line and per-switch figures.
+   * - Simulator slow mode in long tests
+     - On a loaded machine the simulator sometimes restarts a long run in a
+       slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
+       ``top_stair_split`` then reached the 30-minute limit of the test
+       runner. Each passed when run again alone.
