@@ -231,9 +231,12 @@ The table below lists every finding.
      - Open runs go out as pieces and progress markers at least every 16
        beats, and upper runs retire as the scan passes them.
      - Run encoder unit test (two-sided comb stream); ``core_tp_comb2``,
-       ``core_lab_comb2`` and the two-sided comb of ``top_throughput``
-     - Zero sweep stalls with the labeler alone; 44 input stall cycles for
-       the whole block (known issue)
+       ``core_lab_comb2``, the two-sided comb of ``top_throughput``, and the
+       two-sided comb repeated over 384 rows in ``top_rate_comb2`` and
+       ``top_default_rate_comb2``
+     - Zero input stalls on the short frames and on 384 rows in the minimal
+       build. With the label image on, the 384-row frame stalls the input
+       (known issue)
    * - S6
      - Serious
      - Label image on: a comb of scattered IDs joined by one bar needs 4,095
