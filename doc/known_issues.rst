@@ -71,7 +71,8 @@ own.
        depth 21, while its covers reach the first flatten at step 16, the
        first frame end at step 23 and the first merge at step 30. The
        feature-store proof is bounded at depth 12, before its first record,
-       so one record per component and the area sum are not proved. The
+       so one record per component and the area sum are not proved, and it
+       was last run before the feature store's dispatch change. The
        FIFO, error log and context proofs are unbounded, and the record DMA
        proof is bounded at depth 14.
    * - Coverage and formal proofs outside CI
