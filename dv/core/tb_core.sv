@@ -593,23 +593,19 @@ module tb_core;
   int          watch_leaves;
   int          watch_cancels;
 
-  function automatic void poison_component(int slot, int x0, int y0);
+  function automatic int find_component(int slot, int x0, int y0, output longint area);
     core_frame f = slot_frame[slot];
     bit        seen                 [];
     int        todo                 [$ ];
-    longint    area;
     longint    sum_x;
     longint    sum_y;
     int        x_min;
     int        x_max;
     int        y_min;
     int        y_max;
-    if (!f.pixel(x0, y0)) begin
-      fail($sformatf("%s: lost mark on background at %0d,%0d", f.name, x0, y0));
-      return;
-    end
+    area = 0;
+    if (!f.pixel(x0, y0)) return -1;
     seen  = new[f.width * f.height];
-    area  = 0;
     sum_x = 0;
     sum_y = 0;
     x_min = x0;
@@ -641,14 +637,30 @@ module tb_core;
     for (int k = 0; k < expected_recs[slot].size(); k++) begin
       usk_comp_rec_t r = expected_recs[slot][k];
       if (r.area == area && r.x_min == x_min && r.x_max == x_max && r.y_min == y_min &&
-          r.y_max == y_max && r.sum_x == sum_x && r.sum_y == sum_y) begin
-        if (!r.flags.poisoned) mark_poisoned++;
-        r.flags.poisoned       = 1'b1;
-        expected_recs[slot][k] = r;
-        return;
-      end
+          r.y_max == y_max && r.sum_x == sum_x && r.sum_y == sum_y)
+        return k;
     end
-    mark_filtered++;
+    return -1;
+  endfunction
+
+  function automatic void poison_component(int slot, int x0, int y0);
+    core_frame     f = slot_frame[slot];
+    longint        area;
+    int            k;
+    usk_comp_rec_t r;
+    if (!f.pixel(x0, y0)) begin
+      fail($sformatf("%s: lost mark on background at %0d,%0d", f.name, x0, y0));
+      return;
+    end
+    k = find_component(slot, x0, y0, area);
+    if (k < 0) begin
+      mark_filtered++;
+      return;
+    end
+    r = expected_recs[slot][k];
+    if (!r.flags.poisoned) mark_poisoned++;
+    r.flags.poisoned       = 1'b1;
+    expected_recs[slot][k] = r;
   endfunction
 
   always @(posedge clk) begin
@@ -838,56 +850,6 @@ module tb_core;
   int         full_seen;
   int         full_logged;
   int         dropped_labels[$];
-
-  function automatic int find_component(int slot, int x0, int y0, output longint area);
-    core_frame f = slot_frame[slot];
-    bit        seen                 [];
-    int        todo                 [$ ];
-    longint    sum_x;
-    longint    sum_y;
-    int        x_min;
-    int        x_max;
-    int        y_min;
-    int        y_max;
-    area = 0;
-    if (!f.pixel(x0, y0)) return -1;
-    seen  = new[f.width * f.height];
-    sum_x = 0;
-    sum_y = 0;
-    x_min = x0;
-    x_max = x0;
-    y_min = y0;
-    y_max = y0;
-    todo.push_back(y0 * f.width + x0);
-    seen[y0*f.width+x0] = 1'b1;
-    while (todo.size() > 0) begin
-      int i = todo.pop_front();
-      int x = i % f.width;
-      int y = i / f.width;
-      area++;
-      sum_x += x;
-      sum_y += y;
-      if (x < x_min) x_min = x;
-      if (x > x_max) x_max = x;
-      if (y < y_min) y_min = y;
-      if (y > y_max) y_max = y;
-      for (int dy = -1; dy <= 1; dy++) begin
-        for (int dx = -1; dx <= 1; dx++) begin
-          if (f.pixel(x + dx, y + dy) && !seen[(y+dy)*f.width+x+dx]) begin
-            seen[(y+dy)*f.width+x+dx] = 1'b1;
-            todo.push_back((y + dy) * f.width + x + dx);
-          end
-        end
-      end
-    end
-    for (int k = 0; k < expected_recs[slot].size(); k++) begin
-      usk_comp_rec_t r = expected_recs[slot][k];
-      if (r.area == area && r.x_min == x_min && r.x_max == x_max && r.y_min == y_min &&
-          r.y_max == y_max && r.sum_x == sum_x && r.sum_y == sum_y)
-        return k;
-    end
-    return -1;
-  endfunction
 
   // Rightmost-run reads for the bars on row 3 of the first frame
   assign mark_window = watch_full_mode && (u_labeler.up_row == ROW_W'(3)) &&
