@@ -22,10 +22,13 @@ import time
 # The unroll limits let the simulator unroll the SECDED position loops and fold
 # their constant function calls. At the default limits the function runs on
 # every evaluation, and the top-level tests take about thirty times as long.
+# Output groups are turned off because they join the generated files into one
+# unit per compile job, and a single compiler then took over 1 GB and most of
+# the build time on the top level.
 BUILD_OPTIONS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique",
-    "--unroll-count", "512", "--unroll-stmts", "1000000",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+    "--unroll-count", "512", "--unroll-stmts", "1000000", "--output-groups", "0",
 ]
 
 
@@ -38,6 +41,7 @@ class Build:
         self.state = "waiting"
         self.seconds = 0.0
         self.cpu = 0.0
+        self.memory = 0
         self.tests = []
         self.size = source_size(flist)
         self.tries = 0
@@ -149,13 +153,25 @@ def known_failures(path):
 
 
 def build_command(build, out, jobs):
+    """Generate the model, then compile it once the generator has exited.
+
+    The generator holds up to 2 GB until it ends, so the compile runs as a
+    separate step rather than under --build.
+    """
     folder = os.path.join(out, "builds", build.key)
-    return [
-        "verilator", *BUILD_OPTIONS, "-j", str(jobs),
-        "-MAKEFLAGS", "-f " + os.path.abspath("dv/verilator/large_files.mk"),
-        *build.defines, "-f", build.flist, "--top-module", build.top,
-        "-Mdir", os.path.join(folder, "obj"), "-o", "../sim",
+    model = os.path.join(folder, "obj")
+    configs = ["dv/verilator/coverage.vlt"]
+    if not build.flist.startswith("dv/unit/prim/"):
+        configs.append("dv/verilator/coverage_prim.vlt")
+    generate = [
+        "verilator", *BUILD_OPTIONS, *configs, *build.defines, "-f", build.flist,
+        "--top-module", build.top, "-Mdir", model, "-o", "../sim",
     ]
+    compile_model = [
+        "make", "-C", model, "-f", f"V{build.top}.mk",
+        "-f", os.path.abspath("dv/verilator/build.mk"), "-j", str(jobs),
+    ]
+    return ["sh", "-c", f"{shlex.join(generate)} && {shlex.join(compile_model)}"]
 
 
 def test_command(test, out):
@@ -184,7 +200,7 @@ def main():
     parser.add_argument("jobs", type=int, help="processor slots to fill")
     parser.add_argument("lists", nargs="+", help="test lists")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
-    parser.add_argument("--build-memory", type=float, default=8.0,
+    parser.add_argument("--build-memory", type=float, default=2.5,
                         help="free memory in GB that a build of the largest file list needs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
@@ -193,12 +209,28 @@ def main():
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--fold", action="append", default=[],
                         help="FILE_LIST:DEFINES:ARGS, run such tests without DEFINES, with ARGS")
+    parser.add_argument("--shorten", action="append", default=[],
+                        help="REGEX:ARGS, run matching tests with ARGS put first")
     parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
     args = parser.parse_args()
 
     builds = {}
     tests = {}
     read_lists(args.lists, builds, tests, parse_folds(args.fold))
+
+    # A plusarg read with $value$plusargs takes its first match, so arguments
+    # put first override those of the list
+    shortened = []
+    for rule in args.shorten:
+        pattern, _, words = rule.partition(":")
+        matched = [test for name, test in tests.items() if re.search(pattern, name)]
+        if not matched or not words:
+            sys.exit(f"shorten '{rule}': expected REGEX:ARGS matching at least one test")
+        for test in matched:
+            test.plusargs = shlex.split(words) + test.plusargs
+            shortened.append(test.name)
+    if shortened:
+        print(f"shortened: {len(shortened)} tests: {' '.join(sorted(shortened))}", flush=True)
     kept = {name for name in tests if not (args.skip and re.search(args.skip, name))}
     left_out = sorted(set(tests) - kept)
     if left_out:
@@ -343,12 +375,13 @@ def main():
         code = os.waitstatus_to_exitcode(status)
         item.seconds = time.time() - started
         item.cpu = usage.ru_utime + usage.ru_stime
+        item.memory = usage.ru_maxrss * 1024
         if isinstance(item, Build):
             folder = os.path.join(args.out, "builds", item.key)
             if code == 0 and os.access(os.path.join(folder, "sim"), os.X_OK):
                 item.state = "built"
                 print(f"built  {item.key} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu, "
-                      f"{len(item.tests)} tests)", flush=True)
+                      f"{item.memory / (1 << 30):.1f} GB peak, {len(item.tests)} tests)", flush=True)
                 ready_tests.extend(item.tests)
             elif item.tries < 2 and re.search(
                     r"(Killed|Terminated) signal|threw signal",
@@ -414,9 +447,10 @@ def main():
         handle.write("slowest tests (wall, processor):\n")
         for test in sorted(tests.values(), key=lambda t: t.cpu, reverse=True)[:12]:
             handle.write(f"    {test.name:28} {test.seconds:6.0f} s {test.cpu:6.0f} s\n")
-        handle.write("slowest builds (wall, processor):\n")
+        handle.write("slowest builds (wall, processor, peak memory of one process):\n")
         for build in sorted(builds.values(), key=lambda b: b.cpu, reverse=True)[:8]:
-            handle.write(f"    {build.key:28} {build.seconds:6.0f} s {build.cpu:6.0f} s  "
+            handle.write(f"    {build.key:28} {build.seconds:6.0f} s {build.cpu:6.0f} s "
+                         f"{build.memory / (1 << 30):4.1f} GB  "
                          f"{' '.join(build.defines)}\n")
 
     failed = [t for t in tests.values() if t.state != "PASS"]

@@ -1,6 +1,10 @@
 # =============================================================================
-# large_files.mk : compile very large generated files without optimisation
+# build.mk : compiler settings of the coverage builds
 # =============================================================================
+
+# Generated code is compiled at -O1, which took less than half the compile time
+# of the default -Os on a file of the top level.
+OPT_FAST := -O1
 
 # A testbench initial block that calls many timed tasks becomes a single
 # coroutine of over 100,000 lines, and optimising it takes the compiler far
