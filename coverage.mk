@@ -24,11 +24,21 @@ COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
 # which are not RTL. COVERAGE_SKIP= runs them as well.
 COVERAGE_SKIP       ?= ^top_twins_
 
+# Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
+# rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
+# chain 4,096 merges. A frame of 140 rows still holds a whole band of every
+# rate pattern (the nested U shapes need 128 rows and the chains 65), and a
+# staircase of 512 steps keeps its lookup and dense rows. The shorter frames run
+# the same checks, and the full forms still run in make test.
+COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+rate_height=140' \
+                       '^top_stair_:+stair_steps=512'
+
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
 COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
+                       $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 
