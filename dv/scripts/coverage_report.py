@@ -117,17 +117,27 @@ def excluded_by(entries, path, line):
 # =============================================================================
 # Coverage data
 # =============================================================================
+POINT_KINDS = ("line", "branch", "user", "covergroup")
+
+
 def parse_points(path):
-    """Yield (fields, count) for every point of a coverage data file."""
+    """Yield (fields, count) for every point of a coverage data file.
+
+    A line that is neither a comment nor a point of a known kind stops the
+    report, because points it holds would otherwise be lost unseen.
+    """
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#"):
                 continue
             key, _, count = text[3:].rstrip("\n").rpartition("' ")
             fields = {}
             for item in key.split("\x01")[1:]:
                 name, _, value = item.partition("\x02")
                 fields[name] = value
+            if not text.startswith("C '") or not count.isdigit() or "f" not in fields \
+                    or "l" not in fields or fields.get("t") not in POINT_KINDS:
+                sys.exit(f"{path}:{number}: unparsed coverage line: {text[:120]!r}")
             yield fields, int(count)
 
 
