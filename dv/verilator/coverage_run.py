@@ -200,7 +200,7 @@ def main():
     parser.add_argument("jobs", type=int, help="processor slots to fill")
     parser.add_argument("lists", nargs="+", help="test lists")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
-    parser.add_argument("--build-memory", type=float, default=2.5,
+    parser.add_argument("--build-memory", type=float, default=4.5,
                         help="free memory in GB that a build of the largest file list needs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
@@ -366,7 +366,11 @@ def main():
             if pending_builds and not ready_tests:
                 time.sleep(5)
             continue
-        pid, status, usage = os.wait4(-1, 0)
+        # A build held back for memory is tried again every few seconds
+        pid, status, usage = os.wait4(-1, os.WNOHANG if pending_builds else 0)
+        if pid == 0:
+            time.sleep(5)
+            continue
         if pid not in running:
             continue
         process, item, handle, slots, started = running.pop(pid)
