@@ -200,6 +200,7 @@ def main():
     parser.add_argument("jobs", type=int, help="processor slots to fill")
     parser.add_argument("lists", nargs="+", help="test lists")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--builds", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-memory", type=float, default=4.5,
                         help="free memory in GB that a build of the largest file list needs")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
@@ -342,6 +343,9 @@ def main():
             building = sum(slots for _, item, _, slots, _ in running.values()
                            if isinstance(item, Build))
             if build and ready_tests and building >= args.jobs // 2:
+                build = None
+            if build and sum(isinstance(item, Build) for _, item, _, _, _ in running.values()) \
+                    >= args.builds:
                 build = None
             if build and (not ready_tests or build_cost(build) >= test_cost(ready_tests[0])):
                 pending_builds.pop(0)
