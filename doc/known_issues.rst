@@ -76,20 +76,26 @@ own.
        FIFO, error log and context proofs are unbounded, and the record DMA
        proof is bounded at depth 14.
    * - Coverage and formal proofs outside CI
-     - CI runs ``make lint elab mutants test``. ``make coverage`` needs about
-       31 Verilator builds and ``make formal`` took about 45 minutes of wall
-       time on a loaded eight-core machine, so with both, CI was estimated
-       at about 50 minutes on eight cores and 2 hours 50 minutes on two,
-       over the two-hour limit.
+     - CI runs ``make lint elab mutants test``. ``make coverage`` needs 31
+       Verilator builds (29 when the folded stats and stages builds are not
+       counted twice). Measured builds took 177 to 277 s of processor time
+       for the labeler and labeling-core testbenches. A top-level build
+       takes about 220 s to generate, and the compile of its testbench file,
+       one coroutine of 28 MB of C++, took over 6 minutes of processor time
+       and 3.8 GB without finishing, twice per run. The whole run is
+       estimated at well over the 40 to 50 processor-minutes that CI can
+       spare, so it stays outside CI.
    * - Coverage not complete
-     - ``make coverage`` was not completed on this release. The Verilator
-       builds of the top level and of the labeling core were killed for
-       memory on a loaded machine, and a later run on the tree before the
-       last labeler, error-queue and dispatch changes was stopped after 27
-       of 148 tests. The labeler, feature-store and banked-RAM unit tests
-       reach 99.1% of lines and 97.6% of branches in ``rtl/label``, and
-       99.7% and 98.9% in ``rtl/feat``. The other units and the cover points
-       were not measured, so the 90% target is not shown.
+     - ``make coverage`` was not completed on this release. On the shared
+       machine, at a load average of 35 to 60, both top-level builds were
+       stopped unfinished (one compile was first killed for memory), and the
+       run was stopped after 16 of 29 builds and 69 tests. No top-level test
+       and none of the test plan's 45 cover points was measured, and
+       ``rtl/top``, ``rtl/regs``, ``rtl/gray``, ``rtl/morph``, the classifier
+       and the RAM and SECDED primitives have no figure. The tests that ran
+       reach 99.8% of lines and 98.7% of branches in ``rtl/label``, 100.0%
+       and 99.5% in ``rtl/feat``, and 99.7% and 98.6% over the folders they
+       reach, so the 90% target is not shown for the design.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
