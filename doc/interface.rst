@@ -1242,13 +1242,23 @@ measured), well inside the elastic buffer. The dense rows that follow
 recover 32 cycles each, so the lag is gone about 50 rows later, long before
 the 4,096 rows that the next chain of that length needs.
 
+Only a lookup of a label whose target was itself merged later in the row
+waits. Every other merged label takes its target from the table at once, so
+a chain of one or two merges never holds the next row. The flatten replays
+the log newest first, while the next row looks up a chain's labels oldest
+first, from left to right. The first waiting lookup of that row is therefore
+released only near the end of the flatten.
+
 Shorter chains can stand side by side and return sooner. With chains of k
 merges, floor(4,096/(k + 1)) of them fit in one row, and they can return
 every k + 4 rows: k + 1 rows that build them, the chain row and two rows of
 stems that look up the chain, with every row in between as dense as the
-chains allow. The blanking of one period recovers 32 (k + 4) cycles. The
-table below sets this against the flatten time of one chain row, at two
-entries per clock.
+chains allow. Such a row recovers lag only with the part of its blanking
+that the sweep leaves. In test ``top_rate_chain`` (run with ``+rate_trace``),
+whose rows between the chain rows carry about 4,000 one-pixel runs, each of
+them recovered 14 cycles. The table below sets the recovery of one period at
+that rate against the flatten time of one chain row at two entries per
+clock.
 
 .. list-table::
    :header-rows: 1
@@ -1258,70 +1268,92 @@ entries per clock.
      - Merges per chain row
      - Flatten, cycles
      - Period, rows
-     - Blanking per period, cycles
+     - Recovered per period, cycles
      - Lag added per period, cycles
    * - 4,095
      - 1
      - 4,095
      - 2,065
      - 4,099
-     - 131,168
-     - none (recovered)
+     - 57,386
+     - none
    * - 1,023
      - 4
      - 4,092
      - 2,063
      - 1,027
-     - 32,864
-     - none (recovered)
+     - 14,378
+     - none
    * - 255
      - 16
      - 4,080
      - 2,057
      - 259
-     - 8,288
-     - none (recovered)
+     - 3,626
+     - none
+   * - 127
+     - 32
+     - 4,064
+     - 2,049
+     - 131
+     - 1,834
+     - 215
    * - 63
      - 64
      - 4,032
      - 2,033
      - 67
-     - 2,144
-     - none (111 to spare)
+     - 938
+     - 1,095
    * - 31
      - 128
      - 3,968
      - 2,001
      - 35
-     - 1,120
-     - 881
+     - 490
+     - 1,511
    * - 15
      - 256
      - 3,840
      - 1,937
      - 19
-     - 608
-     - 1,329
+     - 266
+     - 1,671
    * - 7
      - 512
      - 3,584
      - 1,809
      - 11
-     - 352
-     - 1,457
-   * - 1
-     - 2,048
-     - 2,048
-     - 1,041
-     - 5
-     - 160
-     - 881
+     - 154
+     - 1,655
+   * - 3
+     - 1,024
+     - 3,072
+     - 1,553
+     - 7
+     - 98
+     - 1,455
 
 A single chain row, even of 4,095 merges, stays inside the run FIFO and the
-elastic buffer, and chains of 63 merges or more are recovered before the
-next one. Chains of 31 merges or fewer, repeated as often as their ranks
-allow, add lag on every period, so at two entries per clock the lag has no
-bound. It fills the run FIFO and the elastic buffer within two or three
-periods, and the input then stalls. Sustained over many rows, the flatten
-has only the blanking, 32 cycles a row, which at two entries per clock is 64
-chained merges a row on average.
+elastic buffer, and chains of 255 merges or more are recovered before the
+next one. Repeated chains of 3 to 127 merges add lag on every period, so at
+two entries per clock the lag has no bound, and the input stalls once the
+run FIFO and the elastic buffer are full.
+
+In ``top_rate_chain`` (64 chains of 63 merges every 67 rows, 268 rows, minimal
+build) the row after each chain row was held 2,710 cycles in the first
+period and 3,235 to 3,290 cycles in the later ones, more than the 2,033
+cycles of the flatten alone. The flatten passes its resolved merges to the
+feature store through a queue of eight pairs, so it runs no faster than the
+feature store takes them. The feature store folds merges into one winner at a
+time, and every change of winner, 64 on each chain row, costs it cycles while
+the sum of the winner before is written back. The input stalled 11,936 cycles
+and the lag peaked at 5,661 cycles. In the default build
+(``top_default_rate_chain``) the input stalled 11,140 cycles and the lag
+peaked at 12,681 cycles, of which about three line times are the 3x3 stages.
+
+A wider flatten alone does not bound the lag. By the same count, and with the
+feature store's wait left out, chains of 63 merges need five entries per
+clock, chains of 31 merges nine, chains of 15 merges sixteen and chains of 3
+merges thirty-eight. The lag of repeated chains is bounded only if the next
+row's lookups stop waiting for the whole flatten.

@@ -17,15 +17,23 @@ own.
    * - Item
      - Reason
    * - Flatten rate
-     - The flatten resolves two merge-log entries per clock. A single row of
-       4,095 chained merges flattens in 2,065 cycles and the lag peaks at
-       1,583 cycles, inside the elastic buffer (``top_stair_chain``,
-       ``top_stair_split``). Shorter chains repeated as often as their ranks
-       allow are not kept up with (interface specification, section 12.2).
-       test ``top_rate_chain`` and test ``top_default_rate_chain``, with 64
-       chains of 63 merges every 67 rows, stall the input (11,936 cycles over
-       268 rows in the minimal build, with the lag peaking at 5,661 cycles).
-       The flatten must be widened.
+     - The flatten resolves two merge-log entries per clock, newest first,
+       and the row after a chain row looks up the chain oldest first, so it
+       waits for nearly the whole flatten. A single row of 4,095 chained
+       merges flattens in 2,065 cycles and the lag peaks at 1,583 cycles,
+       inside the elastic buffer (``top_stair_chain``, ``top_stair_split``).
+       Chains of 3 to 127 merges repeated as often as their ranks allow are
+       not kept up with (interface specification, section 12.2). test
+       ``top_rate_chain`` and test ``top_default_rate_chain``, with 64 chains
+       of 63 merges every 67 rows, stall the input 11,936 cycles over 268
+       rows in the minimal build, with the lag peaking at 5,661 cycles, and
+       11,140 cycles in the default build. The row after each chain row is
+       held 2,710 to 3,290 cycles, because the flatten also waits for the
+       feature store to take its merges, and the rows between recover only
+       14 cycles each. The flatten was not widened. By the count of section
+       12.2, chains of 63 merges would need five entries per clock with the
+       feature store's wait removed, and chains of 31 merges or fewer more
+       than eight.
    * - Sustained rate with the label image on
      - At width 8,192 a row of 4,096 runs keeps the sweep, the feature store
        and the label-image path at two runs per clock, so the 32 cycles of
