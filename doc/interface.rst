@@ -987,21 +987,23 @@ set. The codes are listed below.
 NO_SOF and EXTRA_LINE carry the sequence number of the camera's last
 committed frame, or 0 before the first.
 
-Every uncorrectable error in the labeling core (memories 0, 1, 2, 4 and 5)
-is logged as an entry of its own, also when several come from one memory in
-the same clock cycle. The feature store logs at most one ECC_DOUBLE entry
-per cycle. The labeling core sends its entries to the log at one per cycle.
-Its ECC_DOUBLE and WATCH_FULL entries first wait in a queue that holds the
-errors of four cycles. The errors of one cycle leave in memory order, with
+Every uncorrectable error in the labeling core (memories 0, 1, 2, 4 and 5) is
+logged as an entry of its own, also when several come from one memory in the
+same clock cycle. The feature store logs at most one ECC_DOUBLE entry per
+cycle. The labeling core sends its entries to the log at one per cycle. Its
+ECC_DOUBLE and WATCH_FULL entries first wait in a queue that holds the errors
+of four cycles. The errors of one cycle leave in memory order, with
 WATCH_FULL last, and carry the camera and sequence number of the frame whose
-row the labeler is sweeping when they reach the queue, a cycle after they
-are detected. An EXHAUSTED entry goes ahead of the queue. When the queue
-holds four cycles of errors and none leaves it in a cycle, every error that
-arrives in that cycle is lost. Each one adds 1 to the lost count of
-ERRLOG_COUNT and ERR_IRQ.OVERFLOW is set, as for an entry that finds the log
-full. A cycle can bring up to 30 such errors (8 in each codeword of the
-equivalence table, 8 in the merge log, 2 in the free lists, 2 in the
-rightmost-run table and 2 full watch lists).
+row the labeler is sweeping when they reach the queue. Errors of the
+rightmost-run table reach it a cycle after they are detected, and errors of
+the equivalence table, merge log and free lists two cycles after. An
+EXHAUSTED entry goes ahead of the queue. When the queue holds four cycles of
+errors and none leaves it in a cycle, every error that arrives in that cycle
+is lost. Each one adds 1 to the lost count of ERRLOG_COUNT and
+ERR_IRQ.OVERFLOW is set, as for an entry that finds the log full. A cycle can
+bring up to 30 such errors (8 in each codeword of the equivalence table, 8 in
+the merge log, 2 in the free lists, 2 in the rightmost-run table and 2 full
+watch lists).
 
 ECC_UNCORR and the ecc_uncorrected count of the frame-end record take at
 most one error per cycle from the labeling core and one from the feature

@@ -299,18 +299,51 @@ module usk_equiv_table
   assign read_single = {root_single, link_single};
   assign read_double = {root_double, link_double};
 
+  // Each decoder's flags are registered before they are counted, because
+  // the decoders sit beside their banks all over the block and the sum
+  // gathers them in one place. Errors reach the error queue a cycle later.
+  logic [READS-1:0]                  flag_single;
+  logic [READS-1:0][            1:0] flag_double;
+  logic                              flag_log_corr;
+  logic [ECC_EVENT_W-1:0]            flag_log_uncorr;
+  logic                              flag_list_corr;
+  logic [ECC_EVENT_W-1:0]            flag_list_uncorr;
+  logic                              flag_mark_corr;
+  logic                              flag_mark_uncorr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_single      <= '0;
+      flag_double      <= '0;
+      flag_log_corr    <= 1'b0;
+      flag_log_uncorr  <= '0;
+      flag_list_corr   <= 1'b0;
+      flag_list_uncorr <= '0;
+      flag_mark_corr   <= 1'b0;
+      flag_mark_uncorr <= 1'b0;
+    end else begin
+      for (int read = 0; read < READS; read++) begin
+        flag_single[read] <= read_live[read] && |read_single[read];
+        flag_double[read] <= read_live[read] ? read_double[read] : 2'b00;
+      end
+      flag_log_corr    <= log_corr;
+      flag_log_uncorr  <= log_uncorr;
+      flag_list_corr   <= list_corr;
+      flag_list_uncorr <= list_uncorr;
+      flag_mark_corr   <= eqt.mark_corr;
+      flag_mark_uncorr <= eqt.mark_uncorr;
+    end
+  end
+
   always_comb begin
-    corr_event   = log_corr || list_corr || eqt.mark_corr;
+    corr_event   = flag_log_corr || flag_list_corr || flag_mark_corr || |flag_single;
     double_event = '0;
     for (int read = 0; read < READS; read++) begin
-      if (read_live[read]) begin
-        if (|read_single[read]) corr_event = 1'b1;
-        double_event[MEM_EQUIV]  = double_event[MEM_EQUIV] + ECC_EVENT_W'(read_double[read][0]);
-        double_event[MEM_PARENT] = double_event[MEM_PARENT] + ECC_EVENT_W'(read_double[read][1]);
-      end
+      double_event[MEM_EQUIV]  = double_event[MEM_EQUIV] + ECC_EVENT_W'(flag_double[read][0]);
+      double_event[MEM_PARENT] = double_event[MEM_PARENT] + ECC_EVENT_W'(flag_double[read][1]);
     end
-    double_event[MEM_LOG]  = log_uncorr;
-    double_event[MEM_FREE] = list_uncorr;
+    double_event[MEM_LOG]  = flag_log_uncorr;
+    double_event[MEM_FREE] = flag_list_uncorr;
   end
 
   always_ff @(posedge clk) begin
@@ -320,7 +353,7 @@ module usk_equiv_table
       eqt.ecc_double <= '0;
     end else begin
       ecc_corr       <= corr_event;
-      ecc_uncorr     <= (double_event != '0) || eqt.mark_uncorr;
+      ecc_uncorr     <= (double_event != '0) || flag_mark_uncorr;
       eqt.ecc_double <= double_event;
     end
   end
