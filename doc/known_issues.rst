@@ -17,23 +17,23 @@ own.
    * - Item
      - Reason
    * - Flatten rate
-     - The flatten resolves two merge-log entries per clock, newest first,
-       and the row after a chain row looks up the chain oldest first, so it
-       waits for nearly the whole flatten. A single row of 4,095 chained
-       merges flattens in 2,065 cycles and the lag peaks at 1,583 cycles,
-       inside the elastic buffer (``top_stair_chain``, ``top_stair_split``).
-       Chains of 3 to 127 merges repeated as often as their ranks allow are
-       not kept up with (interface specification, section 12.2). test
-       ``top_rate_chain`` and test ``top_default_rate_chain``, with 64 chains
-       of 63 merges every 67 rows, stall the input 11,936 cycles over 268
-       rows in the minimal build, with the lag peaking at 5,661 cycles, and
-       11,140 cycles in the default build. The row after each chain row is
-       held 2,710 to 3,290 cycles, because the flatten also waits for the
-       feature store to take its merges, and the rows between recover only
-       14 cycles each. The flatten was not widened. By the count of section
-       12.2, chains of 63 merges would need five entries per clock with the
-       feature store's wait removed, and chains of 31 merges or fewer more
-       than eight.
+     - The flatten resolves two merge-log entries per clock, newest first, and
+       the row after a chain row looks up the chain oldest first, so it waits
+       for nearly the whole flatten. A single row of 4,095 chained merges
+       flattens in 2,065 cycles and the lag peaks at 1,583 cycles, inside the
+       elastic buffer (``top_stair_chain``, ``top_stair_split``). Chains of 3
+       to 127 merges repeated as often as their ranks allow are not kept up
+       with (interface specification, section 12.2). test ``top_rate_chain``
+       and test ``top_default_rate_chain``, with 64 chains of 63 merges every
+       67 rows, stall the input 11,936 cycles over 268 rows in the minimal
+       build, with the lag peaking at 5,661 cycles, and 11,140 cycles in the
+       default build. The row after each chain row is held 2,710 to 3,290
+       cycles, more than the 2,033 of the flatten alone, because the flatten
+       also waits for the feature store to take its merges, and the rows
+       between recover only 14 cycles each. The flatten was not widened. By
+       the count of section 12.2, chains of 63 merges would need five entries
+       per clock with the feature store's wait removed, and chains of 31
+       merges or fewer more than eight.
    * - Sustained rate with the label image on
      - At width 8,192 a row of 4,096 runs keeps the sweep, the feature store
        and the label-image path at two runs per clock, so the 32 cycles of
@@ -103,9 +103,10 @@ own.
        the labeler and the equivalence table as one block (``label_core``).
        Thirteen of the fourteen blocks route with no DRC violation and no
        unrouted net, and ten of them meet setup and hold at both corners.
-       The labeling core misses setup at the slow corner by 220 ps, on the
-       error flags that gather every bank's decoder across its die, which
-       need a register per bank before they are combined. Completion misses
+       The labeling core missed setup at the slow corner by 220 ps, on the
+       error flags that gather every bank's decoder across its die. Each
+       decoder's flags now pass a register before they are counted, and the
+       labeling core was not laid out again since. Completion misses
        by 16 ps on its path from the free-list ready input to the done-queue
        ready output. The label image misses setup by 185 ps and hold by
        121 ps on its path from the halted-ring flags to the write address
