@@ -1104,6 +1104,7 @@ module tb_usk;
   `include "usk_tb_tests_cams.svh"
   `include "usk_tb_tests_rate.svh"
   `include "usk_tb_tests_errs.svh"
+  `include "usk_tb_tests_release.svh"
 
   // ===========================================================================
   // Main
@@ -1160,6 +1161,7 @@ module tb_usk;
       default: begin
         bit found;
         test_cover(test_name, found);
+        if (!found) test_release(test_name, found);
         if (!found) test_limg(test_name);
       end
     endcase
