@@ -1083,6 +1083,56 @@ task automatic test_rel_enable();
 endtask
 
 // ===========================================================================
+// Context set kept through reset
+// ===========================================================================
+// A set with every option on is written, the block is reset, and the set is
+// read back and used unchanged by the first frame after the reset. With
+// +rewrite the set is written again after the reset.
+task automatic test_rel_set_reset();
+  usk_ref_ctx        ctx;
+  usk_tb_frame       job;
+  logic       [31:0] data;
+
+  ctx               = make_ctx(64, 12);
+  ctx.label_image   = LIMG_BUILT;
+  ctx.border_remove = 0;
+  ctx.area_min      = 2;
+  program_set(1, 3, ctx);
+  select_set(1, 3);
+  job = new_frame(1, 3);
+  job.fill_blobs(20);
+  job.name = "before reset";
+  send(job);
+  wait_done(50_000, "before reset");
+
+  pause_readers(1);
+  rst_n <= 1'b0;
+  cams_flush();
+  repeat (6) @(posedge clk);
+  clear_state();
+  rst_n <= 1'b1;
+  @(posedge clk);
+  expect_reg(set_reg(1, 3, SET_FRAME_SIZE), '1, {2'b0, 14'(ctx.height), 2'b0, 14'(ctx.width)},
+             "SET_FRAME_SIZE after reset");
+  expect_reg(set_reg(1, 3, SET_AREA_MIN), '1, 32'(ctx.area_min), "SET_AREA_MIN after reset");
+  expect_reg(set_reg(1, 3, SET_OPTIONS), '1, {30'b0, ctx.label_image, ctx.border_remove},
+             "SET_OPTIONS after reset");
+  program_ring(1, {8'h51, 32'h0}, 256);
+  if ($test$plusargs("rewrite")) program_set(1, 3, ctx);
+  apb.wr(cam_reg(1, CAM_SELECT), 3);
+  selected[1] = 3;
+  apb.wr(cam_reg(1, CAM_CTRL), 1);
+  apb.wr(REG_CTRL, 1);
+  pause_readers(0);
+  job = new_frame(1, 3);
+  job.fill_blobs(20);
+  job.name = "after reset";
+  send(job);
+  wait_done(50_000, "after reset");
+  check_error_log("set kept through reset");
+endtask
+
+// ===========================================================================
 // Names
 // ===========================================================================
 task automatic test_release(input string name, output bit found);
@@ -1098,6 +1148,7 @@ task automatic test_release(input string name, output bit found);
     "rel_first_beat": test_rel_first_beat();
     "rel_lone_beat":  test_rel_lone_beat();
     "rel_enable":     test_rel_enable();
+    "rel_set_reset":  test_rel_set_reset();
     default:          found = 1'b0;
   endcase
 endtask
