@@ -9,6 +9,7 @@ bit          rel_stop = 0;
 bit          rel_hold    [CAMERAS];
 bit          rel_busy    [CAMERAS];
 int          rel_active = 0;
+int unsigned rel_stall_cycles = 8000;
 err_entry_t  rel_optional[$];
 int          rel_log_seen[CAMERAS][32];
 
@@ -90,7 +91,9 @@ task automatic rel_job(int c, int s, int unsigned width, int unsigned height,
   );
 endtask
 
-// A random protocol fault that the frame's size allows, FAULT_NONE if none
+// A random protocol fault that the frame's size allows, FAULT_NONE if none.
+// A stall counts toward the timeout only once the frame is granted, so it
+// lasts longer than any other camera's frame can hold the grant.
 function automatic void rel_fault(usk_tb_frame job);
   int bpl;
   int kind;
@@ -119,7 +122,7 @@ function automatic void rel_fault(usk_tb_frame job);
       job.fault        = FAULT_STALL;
       job.fault_row    = $urandom_range(job.height - 1, 0);
       job.fault_beats  = $urandom_range(bpl - 1, job.fault_row == 0 ? 1 : 0);
-      job.fault_cycles = 3000;
+      job.fault_cycles = rel_stall_cycles;
       if (job.fault_row == 0 && bpl < 2) job.fault = FAULT_NONE;
     end
     default: job.fault = FAULT_EXTRA;
@@ -555,7 +558,8 @@ task automatic test_rel_sizes();
   int rounds;
 
   // A row of 4,096 dots at the widest gives 4,096 records
-  rounds = 3;
+  rounds           = 3;
+  rel_stall_cycles = 40000;
   void'($value$plusargs("rounds=%d", rounds));
   for (int c = 0; c < CAMERAS; c++) program_ring(c, {8'(8'h80 + c), 32'h0}, 16384);
   for (int round = 0; round < rounds; round++) begin
@@ -1095,7 +1099,7 @@ task automatic test_rel_set_reset();
 
   ctx               = make_ctx(64, 12);
   ctx.label_image   = LIMG_BUILT;
-  ctx.border_remove = 0;
+  ctx.border_remove = 1;
   ctx.area_min      = 2;
   program_set(1, 3, ctx);
   select_set(1, 3);
@@ -1126,6 +1130,7 @@ task automatic test_rel_set_reset();
   pause_readers(0);
   job = new_frame(1, 3);
   job.fill_blobs(20);
+  for (int x = 0; x < 3; x++) job.put(x, 0, 1);
   job.name = "after reset";
   send(job);
   wait_done(50_000, "after reset");
