@@ -186,8 +186,10 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        beat on a fifth to a third of the cycles, with a timeout in every set
        that the block's own stall must not trip. A frame whose first beat
        also ends its first line, on every camera and behind another camera's
-       frame. CAM_CTRL.ENABLE and CTRL.ENABLE cleared in mid-frame
-     - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_ring_multi``,
+       frame. CAM_CTRL.ENABLE and CTRL.ENABLE cleared in mid-frame. A set
+       with the label image and border removal on, used unchanged by the
+       first frame after a reset
+     - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_*``,
        ``top_stages_rel_faults``
    * - Synthesized netlist
      - One top-level test on the synthesized top, and every control output
