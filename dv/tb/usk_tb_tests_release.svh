@@ -13,6 +13,18 @@ int unsigned rel_stall_cycles = 8000;
 err_entry_t  rel_optional[$];
 int          rel_log_seen[CAMERAS][32];
 
+// Longest run of cycles in which a camera offered a beat and was refused
+longint unsigned rel_stall_run    [CAMERAS];
+longint unsigned rel_stall_longest[CAMERAS];
+always @(posedge clk) begin
+  for (int c = 0; c < CAMERAS; c++) begin
+    if (rst_n && s_axis_tvalid[c] && !s_axis_tready[c]) begin
+      rel_stall_run[c] = rel_stall_run[c] + 1;
+      if (rel_stall_run[c] > rel_stall_longest[c]) rel_stall_longest[c] = rel_stall_run[c];
+    end else rel_stall_run[c] = 0;
+  end
+end
+
 // Accepted beats, for reducing a failure
 bit rel_show_beats = 0;
 initial rel_show_beats = $test$plusargs("rel_beats");
@@ -780,7 +792,8 @@ task automatic test_rel_slow_bus();
     ctx.timeout = timeout;
     program_set(0, 0, ctx);
     select_set(0, 0);
-    stalls = cam_stalls(0);
+    stalls               = cam_stalls(0);
+    rel_stall_longest[0] = 0;
     set_backpressure(15, 15, 30, 10, 100);
     for (int k = 0; k < 2; k++) begin
       job = new_frame(0, 0);
@@ -794,10 +807,11 @@ task automatic test_rel_slow_bus();
     while (!cam_idle(0)) @(posedge clk);
     set_backpressure(100, 100, 100, 2, 12);
     wait_done(400_000, "slow bus dust");
-    $display("[%0d] slow bus: dust stalled the input %0d cycles against a timeout of %0d", cycle,
-             cam_stalls(0) - stalls, timeout);
-    if (cam_stalls(0) - stalls < timeout)
-      fail("slow bus: the dust frames stalled the input less than the timeout, test too weak");
+    $display(
+        "[%0d] slow bus: dust stalled the input %0d cycles, at most %0d in a row, against a timeout of %0d",
+        cycle, cam_stalls(0) - stalls, rel_stall_longest[0], timeout);
+    if (rel_stall_longest[0] <= timeout)
+      fail("slow bus: no stall of the dust frames outlasted the timeout, test too weak");
     check_error_log("slow bus dust");
   end
   for (int c = 0; c < CAMERAS; c++)
@@ -810,6 +824,7 @@ endtask
 // With the reader stopped, a frame that needs exactly RING_SIZE - 1 slots is
 // published and the next one, which finds no free slot, is dropped, with
 // the head at a new place in every trial so the frame wraps past the end.
+// A ring of one slot then drops every frame.
 task automatic test_rel_ring_edge();
   usk_tb_frame        job;
   logic        [31:0] head;
@@ -869,6 +884,30 @@ task automatic test_rel_ring_edge();
     check_error_log(what);
   end
   expect_reg(cam_reg(2, CAM_DROPS), '1, 6, "CAM_DROPS after the ring edge trials");
+
+  // A ring of one slot holds no record, so every frame is dropped
+  program_ring(3, {8'h53, 32'h0}, 1);
+  program_set(3, 1, make_ctx(32, 3));
+  select_set(3, 1);
+  for (int k = 0; k < 3; k++) begin
+    job = new_frame(3, 1);
+    put_dots(job, k);
+    job.may_drop  = 1;
+    job.must_drop = 1;
+    job.name      = "ring of one slot";
+    send(job);
+    expect_error(ERR_RING_FULL, 3, job.seq, 0);
+  end
+  while (!cam_idle(3)) @(posedge clk);
+  poll_reg(cam_reg(3, CAM_DROPS), '1, 3, 50_000, "ring of one slot");
+  expect_reg(cam_reg(3, RING_HEAD), '1, 0, "RING_HEAD of a ring of one slot");
+  program_ring(3, {8'h53, 32'h0}, 64);
+  job = new_frame(3, 1);
+  put_dots(job, 2);
+  job.name = "after the ring of one slot";
+  send(job);
+  wait_done(50_000, "ring of one slot");
+  check_error_log("ring of one slot");
 endtask
 
 // ===========================================================================
