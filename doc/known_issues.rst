@@ -127,6 +127,14 @@ own.
        record has ids 0 and status bit 7 clear (interface specification,
        sections 5.4 and 7.4). The frame passes when the set is written
        again after the reset.
+   * - Checkers after a reset of one cycle
+     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
+       edge at four points of four-camera traffic. The bound checkers of the
+       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
+       histogram and record DMA then report valid or data changed before
+       ready, or a count that does not follow the pushes and pops, at that
+       edge. Every frame after the resets matched the reference model. A
+       reset held for two to six cycles passes (``top_default_rel_reset``).
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and

@@ -670,6 +670,7 @@ task automatic test_rel_reset();
   void'($value$plusargs("rounds=%d", rounds));
   for (int round = 0; round < rounds; round++) begin
     int unsigned delay;
+    int unsigned held;
     rel_random_bus();
     rel_stop   = 0;
     rel_active = CAMERAS;
@@ -694,12 +695,14 @@ task automatic test_rel_reset();
     rel_stop = 1;
     while (rel_active > 0) @(posedge clk);
     repeat ($urandom_range(400, 0)) @(posedge clk);
-    $display("[%0d] reset round %0d after %0d cycles, %0d bursts so far", cycle, round, delay,
-             mem.bursts);
+    held = $urandom_range(6, 1);
+    void'($value$plusargs("reset_cycles=%d", held));
+    $display("[%0d] reset round %0d after %0d cycles, %0d bursts so far, held %0d cycles", cycle,
+             round, delay, mem.bursts, held);
     pause_readers(1);
     rst_n <= 1'b0;
     cams_flush();
-    repeat ($urandom_range(6, 1)) @(posedge clk);
+    repeat (held) @(posedge clk);
     clear_state();
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1061,7 +1064,7 @@ task automatic test_rel_enable();
   end
   for (int round = 0; round <= rounds; round++) begin
     int               h;
-    bit               global;
+    bit               all_cameras;
     logic      [15:0] enable_reg;
     logic      [31:0] seq;
     usk_ref_ctx       ctx;
@@ -1069,9 +1072,9 @@ task automatic test_rel_enable();
     string            what;
 
     h      = round % CAMERAS;
-    global = round == rounds;
-    what   = $sformatf("enable round %0d camera %0d%s", round, h, global ? " global" : "");
-    if (global) begin
+    all_cameras = round == rounds;
+    what   = $sformatf("enable round %0d camera %0d%s", round, h, all_cameras ? " all_cameras" : "");
+    if (all_cameras) begin
       rel_stop = 1;
       for (int c = 0; c < CAMERAS; c++) while (rel_busy[c] || !cam_idle(c)) @(posedge clk);
     end else begin
@@ -1079,7 +1082,7 @@ task automatic test_rel_enable();
       while (rel_busy[h]) @(posedge clk);
     end
     rel_wait_camera(h, 300_000, what);
-    enable_reg = global ? REG_CTRL : cam_reg(h, CAM_CTRL);
+    enable_reg = all_cameras ? REG_CTRL : cam_reg(h, CAM_CTRL);
     ctx = make_ctx($urandom_range(96, 16), 12);
     program_set(h, 0, ctx);
     select_set(h, 0);
