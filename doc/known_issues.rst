@@ -133,8 +133,9 @@ own.
        FIFOs, the skid buffers, ingress, labeler, feature store, completion,
        histogram and record DMA then report valid or data changed before
        ready, or a count that does not follow the pushes and pops, at that
-       edge. Every frame after the resets matched the reference model. A
-       reset held for two to six cycles passes (``top_default_rel_reset``).
+       edge. Every frame after the resets matched the reference model. With
+       seed 2,401 and random reset lengths, the checkers fired at the two
+       resets held for one cycle and not at those held for four and five.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
