@@ -174,21 +174,23 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        of every camera are dropped while the others publish, with the frames
        sent less the frames published equal to the rise of CAM_DROPS and to
        the RING_FULL entries. A frame that needs exactly RING_SIZE - 1 slots
-       is published and the next one dropped, with the head moved each time.
-       SLVERR and DECERR on a record slot or a label-image row of one camera
-       while the others stream, restarted when idle, while a committed frame
-       streams, or by RESTART written every few cycles around the error
-       response, with CAM_DROPS equal to the RESTART_DROP entries. Widths of
-       1 to 13, 2,044, 2,047 and 8,192 pixels with heights of 1 to 3 rows
-       back to back on every camera. Random protocol faults on four cameras
-       at once, with beats without a start of frame after each timeout. Four
-       resets at random points of four-camera traffic. A bus that takes a
-       beat on a fifth to a third of the cycles, with a timeout in every set
-       that the block's own stall must not trip. A frame whose first beat
-       also ends its first line, on every camera and behind another camera's
-       frame. CAM_CTRL.ENABLE and CTRL.ENABLE cleared in mid-frame. A set
-       with the label image and border removal on, used unchanged by the
-       first frame after a reset
+       is published and the next one dropped, with the head moved each time,
+       and a ring of one slot drops every frame. SLVERR and DECERR on a
+       record slot or a label-image row of one camera while the others
+       stream, restarted when idle, while a committed frame streams, or by
+       RESTART written every few cycles around the error response, with
+       CAM_DROPS equal to the RESTART_DROP entries. Widths of 1 to 13, 2,044,
+       2,047 and 8,192 pixels with heights of 1 to 3 rows back to back on
+       every camera. Random protocol faults on four cameras at once, with
+       beats without a start of frame after each timeout. Four resets at
+       random points of four-camera traffic, held for one to six cycles, or
+       for one cycle each. A bus that takes a beat on a fifth to a third of
+       the cycles, with a timeout in every set that the block's own stall
+       must outlast and not trip. A frame whose first beat also ends its
+       first line, on every camera and behind another camera's frame.
+       CAM_CTRL.ENABLE and CTRL.ENABLE cleared in mid-frame. A set with the
+       label image and border removal on, used unchanged by the first frame
+       after a reset
      - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_*``,
        ``top_stages_rel_faults``
    * - Synthesized netlist
