@@ -115,9 +115,10 @@ module usk_tb_camera #(
       // A frame can end on a beat with no blanking after it (a cut line or
       // an extra line), and without a next job that beat would be offered
       // again. A next frame sent at once overrides these in the same step.
-      tvalid      <= 1'b0;
-      tuser       <= 1'b0;
-      tlast       <= 1'b0;
+      tvalid <= 1'b0;
+      tuser  <= 1'b0;
+      tlast  <= 1'b0;
+
       job.sent = 1;
       current  = null;
       blank(job.vblank);
