@@ -1,30 +1,75 @@
 # =============================================================================
 # eqt.sby : equivalence table alone at 16 labels and 16 pixels
 # =============================================================================
+# Reductions, each sound for the properties of its task:
+#  - 16 labels is the smallest count at which the free lists build (two
+#    words in each of eight lists), so the count stays at 16.
+#  - SECDED stand-ins pass data through and report no error, as nothing is
+#    injected. The RAM stand-ins behave as the wrappers' register arrays and
+#    keep their words packed, so that the harness can name them.
+#  - The free and release tasks each take the other side as proved. The
+#    free task cuts the releases, swap, row_ready and merge_hold to free
+#    inputs, assumes that a released label is live and differs from its
+#    pair and from the completed root, and drops the merge, lookup and
+#    completion-root rules, which only narrow its inputs. The release task
+#    cuts the free list's outputs, merge_hold and the flatten pipeline's
+#    room, idle and drop signals, and assumes the allocation properties.
+#    Each side depends on the other only through earlier cycles, so the
+#    pair proves both.
+#  - The induction watches one label, chosen freely and then held, and
+#    proves each property for it, which proves it for every label.
+#  - The table task cuts the free list's outputs as the release task does
+#    and is bounded.
 
 [tasks]
 bmc: default
 cover
-# abc pdr has not closed on the table, which holds 8,318 flops at this size
-prove
+free: default
+release: default
+table: default
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 16
+free: mode prove
+free: depth 3
+release: mode prove
+release: depth 3
+table: mode bmc
+table: depth 20
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
+free: smtbmc bitwuzla
+release: smtbmc yices
+table: abc bmc3
 
 [script]
-# SECDED stand-ins keep the parity trees out of the solver, as nothing is
-# injected. Memories become flops so that unread fields drop out.
-read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
+read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
+
+bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch
+cover: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch
+
+free: cutpoint w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.merge_hold w:u_table.swap w:eqt.row_ready
+free: chformal -assert2assume c:*p_release_live c:*p_release_pair c:p_release_room
+free: chformal -assume -remove c:*a_merge_* c:*a_lookup_* c:*a_free_root c:*a_free_lookup
+free: chformal -assert -remove c:*h_log* c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+free: chformal -cover -remove
+
+release: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
+release: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
+release: chformal -assert -remove c:*h_free* c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+release: chformal -cover -remove
+
+table: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
+table: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
+table: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
+table: chformal -cover -remove
+
 memory_map
 opt -fast
 techmap
@@ -36,10 +81,8 @@ setundef -anyseq
 rtl/pkg/usk_pkg.sv
 rtl/if/usk_eqt_if.sv
 rtl/if/usk_free_if.sv
-rtl/prim/usk_ram_sp_macro.sv
-rtl/prim/usk_ram_sp.sv
-rtl/prim/usk_ram_1r1w_macro.sv
-rtl/prim/usk_ram_1r1w.sv
+formal/abstract/usk_ram_sp.sv
+formal/abstract/usk_ram_1r1w.sv
 rtl/prim/usk_ram_banked.sv
 formal/abstract/usk_secded_enc.sv
 formal/abstract/usk_secded_dec.sv

@@ -18,9 +18,12 @@ cover: smtbmc yices
 
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
-# injected. Memories become flops so that unread fields drop out.
-read_slang --top usk_eqt_fv -G NARROW=1 -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
+# injected. The RAM stand-ins behave as the wrappers' register arrays.
+# Memories become flops so that unread fields drop out. The induction's
+# helper invariants are left to eqt.sby.
+read_slang --top usk_eqt_fv -G NARROW=1 -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
+chformal -assert -remove c:*h_free* c:*h_log* c:*_watch
 memory_map
 opt -fast
 techmap
@@ -32,10 +35,8 @@ setundef -anyseq
 rtl/pkg/usk_pkg.sv
 rtl/if/usk_eqt_if.sv
 rtl/if/usk_free_if.sv
-rtl/prim/usk_ram_sp_macro.sv
-rtl/prim/usk_ram_sp.sv
-rtl/prim/usk_ram_1r1w_macro.sv
-rtl/prim/usk_ram_1r1w.sv
+formal/abstract/usk_ram_sp.sv
+formal/abstract/usk_ram_1r1w.sv
 rtl/prim/usk_ram_banked.sv
 formal/abstract/usk_secded_enc.sv
 formal/abstract/usk_secded_dec.sv

@@ -23,7 +23,8 @@ module usk_eqt_fv
     input logic [        1:0][LABEL_W-1:0] link_label,
     input logic                            flat_ready,
     input logic                            free_valid,
-    input logic [LABEL_W-1:0]              free_label
+    input logic [LABEL_W-1:0]              free_label,
+    input logic [LABEL_W-1:0]              watch
 );
 
   // Reset in the first cycle
@@ -33,6 +34,17 @@ module usk_eqt_fv
 
   always_comb begin
     if (initial_cycle) assume (!rst_n);
+  end
+
+  // One label, chosen freely and then held, is watched by the induction's
+  // helper invariants. Because it can be any label, a property proved for it
+  // holds for every label.
+  logic [LABEL_W-1:0] watch_q;
+
+  always_ff @(posedge clk) watch_q <= watch;
+
+  always_comb begin
+    if (!initial_cycle) assume (watch == watch_q);
   end
 
   // ===========================================================================
@@ -229,14 +241,32 @@ module usk_eqt_fv
     always_comb begin
       if (merge_valid[lane]) begin
         assume (in_row && !row_done && !(eqt.merge_hold && hold_q == 2'b11));
-        assume (live[merge_source[lane]] && live[merge_target[lane]]);
-        assume (root_of[merge_source[lane]] == merge_source[lane]);
-        assume (root_of[merge_target[lane]] == merge_target[lane]);
-        assume (rank[merge_target[lane]] < rank[merge_source[lane]]);
+        a_merge_live : assume (live[merge_source[lane]] && live[merge_target[lane]]);
+        a_merge_source : assume (root_of[merge_source[lane]] == merge_source[lane]);
+        a_merge_target : assume (root_of[merge_target[lane]] == merge_target[lane]);
+        a_merge_rank : assume (rank[merge_target[lane]] < rank[merge_source[lane]]);
       end
-      if (root_req[lane]) assume (in_row && root_ok[root_label[lane]]);
-      if (link_req[lane]) assume (in_row && link_ok[link_label[lane]]);
+      if (root_req[lane]) a_lookup_root : assume (in_row && root_ok[root_label[lane]]);
+      if (link_req[lane]) a_lookup_link : assume (in_row && link_ok[link_label[lane]]);
     end
+  end
+
+  // A row logs one entry per merge, and the log holds MAX_WIDTH entries.
+  // Every merge source of a row is a distinct live label, so at 16 labels
+  // this limit already follows from the rules above. It is stated because
+  // the induction watches one label and cannot count the others.
+  logic [5:0] row_merges;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_table.swap) begin
+      row_merges <= '0;
+    end else begin
+      row_merges <= row_merges + 6'(merge_valid[0]) + 6'(merge_valid[1]);
+    end
+  end
+
+  always_comb begin
+    assume (row_merges + 6'(merge_valid[0]) + 6'(merge_valid[1]) <= 6'(MAX_WIDTH));
   end
 
   always_comb begin
@@ -255,8 +285,8 @@ module usk_eqt_fv
     end
   end
 
-  // The completion frees a root once no lookup can name it and no merged
-  // label points to it
+  // The completion frees a root once no lookup can name it, no merged
+  // label points to it and no merge of the cycle names it
   logic free_unused;
 
   always_comb begin
@@ -264,10 +294,15 @@ module usk_eqt_fv
     for (int l = 0; l < LABELS; l++) begin
       if (live[l] && LABEL_W'(l) != free_label && root_of[l] == free_label) free_unused = 1'b0;
     end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (merge_valid[lane] && (merge_source[lane] == free_label || merge_target[lane] == free_label)) begin
+        free_unused = 1'b0;
+      end
+    end
     if (free_valid) begin
       assume (free_label != NO_LABEL && live[free_label]);
-      assume (root_of[free_label] == free_label && free_unused);
-      assume (!root_ok[free_label] && !link_ok[free_label]);
+      a_free_root : assume (root_of[free_label] == free_label && free_unused);
+      a_free_lookup : assume (!root_ok[free_label] && !link_ok[free_label]);
     end
   end
 
@@ -280,6 +315,398 @@ module usk_eqt_fv
 
   always_comb begin
     if (rst_n && free_held) assume (free_valid);
+  end
+
+  // Releases follow a cycle in which the release queue had room
+  logic release_room_q;
+
+  always_ff @(posedge clk) release_room_q <= u_table.u_free.merged_room;
+
+  always_comb begin
+    if (rst_n) begin
+      p_release_room : assert (u_table.u_free.merged_valid == '0 || release_room_q);
+    end
+  end
+
+  // A released label is live and is not the completed root of the cycle
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_live
+    always_comb begin
+      if (rst_n && u_table.u_free.merged_valid[lane]) begin
+        p_release_live :
+        assert (live[u_table.u_free.merged_label[lane]] &&
+                !(free_valid && u_table.u_free.merged_label[lane] == free_label));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Free list contents
+  // ===========================================================================
+  // Every label the free lists hold, wherever it waits: never handed out
+  // since reset, in a list, in a fetch or check lane, in the allocation
+  // buffer past the labels being taken, in the release queue or in the
+  // returned queue. The induction needs these held labels to be free and
+  // each held once.
+  localparam int unsigned LISTS = 8;
+  localparam int unsigned LIST_DEPTH = LABELS / LISTS;
+  localparam int unsigned ENTRY_W = LABEL_W - 3;
+  localparam int unsigned PTR_W = $clog2(LIST_DEPTH);
+
+  logic [LISTS-1:0][LIST_DEPTH-1:0][ENTRY_W-1:0] list_entry;
+
+  for (genvar list = 0; list < LISTS; list++) begin : g_list_view
+    for (genvar slot = 0; slot < LIST_DEPTH; slot++) begin : g_slot
+      assign list_entry[list][slot] = u_table.u_free.g_mem[list].u_list.mem[slot][ENTRY_W-1:0];
+    end
+  end
+
+  // Spots in order: list words, fetch and check lanes, buffer, release
+  // queue, returned queue
+  localparam int unsigned SPOT_FETCH = LABELS;
+  localparam int unsigned SPOT_BUFFER = SPOT_FETCH + 4;
+  localparam int unsigned SPOT_RELEASE = SPOT_BUFFER + 16;
+  localparam int unsigned SPOT_RETURNED = SPOT_RELEASE + 8;
+  localparam int unsigned SPOTS = SPOT_RETURNED + 2;
+
+  logic [SPOTS-1:0]              spot_valid;
+  logic [SPOTS-1:0][LABEL_W-1:0] spot_label;
+  logic [LABELS-1:0]             virgin;
+
+  for (genvar l = 0; l < LABELS; l++) begin : g_virgin
+    assign virgin[l] = (l / LISTS) >= u_table.u_free.virgin_next[l%LISTS];
+  end
+
+  for (genvar list = 0; list < LISTS; list++) begin : g_list_spot
+    for (genvar index = 0; index < LIST_DEPTH; index++) begin : g_index
+      assign spot_valid[list*LIST_DEPTH+index] = index < u_table.u_free.stored[list];
+      assign spot_label[list*LIST_DEPTH+index] = {
+        list_entry[list][PTR_W'(u_table.u_free.head[list]+PTR_W'(index))], 3'(list)
+      };
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane_spot
+    assign spot_valid[SPOT_FETCH+2*lane]   = u_table.u_free.fetch_valid[lane];
+    assign spot_label[SPOT_FETCH+2*lane]   = u_table.u_free.fetched[lane];
+    assign spot_valid[SPOT_FETCH+2*lane+1] = u_table.u_free.check_valid[lane];
+    assign spot_label[SPOT_FETCH+2*lane+1] = u_table.u_free.check_label[lane];
+  end
+
+  for (genvar index = 0; index < 16; index++) begin : g_buffer_spot
+    assign spot_valid[SPOT_BUFFER+index] = index >= take_q && index < u_table.u_free.buf_count;
+    assign spot_label[SPOT_BUFFER+index] =
+        u_table.u_free.buf_label[4'(u_table.u_free.buf_head+4'(index))];
+  end
+
+  for (genvar index = 0; index < 8; index++) begin : g_release_spot
+    assign spot_valid[SPOT_RELEASE+index] = index < u_table.u_free.rel_count;
+    assign spot_label[SPOT_RELEASE+index] =
+        u_table.u_free.rel_mem[3'(u_table.u_free.rel_head+3'(index))];
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_returned_spot
+    assign spot_valid[SPOT_RETURNED+index] = index < u_table.u_free.returned_count;
+    assign spot_label[SPOT_RETURNED+index] = u_table.u_free.returned_label[index];
+  end
+
+  // The labels of the watched label's list are each held at one spot at
+  // most, unissued counting as a spot, and only while free. Watching the
+  // whole list bounds its fill.
+  logic [LIST_DEPTH-1:0][LABEL_W-1:0] kin;
+  logic [LIST_DEPTH-1:0]              kin_held;
+  logic [LIST_DEPTH-1:0]              kin_twice;
+
+  always_comb begin
+    for (int index = 0; index < LIST_DEPTH; index++) begin
+      kin[index]       = {ENTRY_W'(index), watch[2:0]};
+      kin_held[index]  = virgin[kin[index]];
+      kin_twice[index] = 1'b0;
+      for (int spot = 0; spot < SPOTS; spot++) begin
+        if (spot_valid[spot] && spot_label[spot] == kin[index]) begin
+          kin_twice[index] = kin_twice[index] || kin_held[index];
+          kin_held[index]  = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < LIST_DEPTH; index++) begin : g_kin
+    always_comb begin
+      if (rst_n) begin
+        h_free_watch :
+        assert (!kin_twice[index] &&
+                (!kin_held[index] || (!live[kin[index]] && kin[index] != NO_LABEL)));
+      end
+    end
+  end
+
+  // Allocation as the properties state it, for the watched label
+  for (genvar lane = 0; lane < 2; lane++) begin : g_alloc_watch
+    always_comb begin
+      if (rst_n && got[lane] && fresh[lane] == watch) begin
+        p_alloc_free_watch : assert (watch != NO_LABEL && !live[watch]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && got == 2'b11 && fresh[0] == watch) begin
+      p_alloc_pair_watch : assert (fresh[1] != watch);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_free_virgin : assert (!virgin[NO_LABEL]);
+      h_free_zero : assert (watch[2:0] != 3'd0 || !live[NO_LABEL]);
+      h_free_take : assert (take_q <= 2'd2 && 5'(take_q) <= u_table.u_free.buf_count);
+      h_free_buffer :
+      assert (u_table.u_free.buf_count <= 5'd16 && u_table.u_free.in_flight <= 6'd16 &&
+              u_table.u_free.buf_tail == 4'(u_table.u_free.buf_head + u_table.u_free.buf_count));
+      h_free_release :
+      assert (u_table.u_free.rel_count <= (release_room_q ? 4'd5 : 4'd6) &&
+              u_table.u_free.rel_tail == 3'(u_table.u_free.rel_head + u_table.u_free.rel_count));
+      h_free_returned : assert (u_table.u_free.returned_count <= 2'd2);
+      h_free_check : assert (!u_table.u_free.check_valid[1] || u_table.u_free.check_valid[0]);
+      h_free_virgin_zero : assert (u_table.u_free.virgin_next[0] != '0);
+    end
+  end
+
+  for (genvar list = 0; list < LISTS; list++) begin : g_list_check
+    always_comb begin
+      if (rst_n && watch[2:0] == 3'(list)) begin
+        h_free_list :
+        assert (u_table.u_free.stored[list] <= LIST_DEPTH &&
+                u_table.u_free.virgin_next[list] <= LIST_DEPTH &&
+                u_table.u_free.tail[list] ==
+                    PTR_W'(u_table.u_free.head[list] + u_table.u_free.stored[list]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Merge logs
+  // ===========================================================================
+  // Every logged merge whose source the release has not yet reached names a
+  // live, merged label. Logs rotate through three roles: the current row,
+  // the row before (flattened, or waiting for its early release) and the
+  // row two back (waiting for its late release). Once a row is two back its
+  // sources can no longer be looked up.
+  localparam int unsigned LOGS = 3;
+  localparam int unsigned LOG_DEPTH = MAX_WIDTH;
+  localparam int unsigned LOG_W = $bits(usk_label_pkg::usk_eqt_log_t);
+  localparam int unsigned LOG_CODE_W = secded_code_w(LOG_W);
+  localparam int unsigned LOG_CNT_W = $clog2(LOG_DEPTH) + 1;
+  localparam int unsigned WORD_ADDR_W = $clog2(LOG_DEPTH / 2);
+
+  usk_label_pkg::usk_eqt_log_t [LOGS-1:0][LOG_DEPTH-1:0] log_entry;
+  logic                        [     1:0]                 bank_cur;
+  logic                        [     1:0]                 bank_prev;
+  logic                        [     1:0]                 bank_old;
+
+  for (genvar bank = 0; bank < LOGS; bank++) begin : g_log_view
+    for (genvar index = 0; index < LOG_DEPTH; index++) begin : g_entry
+      assign log_entry[bank][index] =
+          u_table.u_flatten.g_log[bank].u_log.mem[index/2][(index%2)*2*LOG_CODE_W+:LOG_W];
+    end
+  end
+
+  assign bank_cur  = u_table.u_flatten.bank_cur;
+  assign bank_prev = (bank_cur == 2'd0) ? 2'd2 : bank_cur - 2'd1;
+  assign bank_old  = (bank_cur == 2'd2) ? 2'd0 : bank_cur + 2'd1;
+
+  // Labels as a pending source must find them
+  logic [LABELS-1:0] fact_cur;
+  logic [LABELS-1:0] fact_prev;
+  logic [LABELS-1:0] fact_old;
+
+  always_comb begin
+    for (int l = 0; l < LABELS; l++) begin
+      fact_cur[l]  = live[l] && merged[l] && root_of[l] != LABEL_W'(l);
+      fact_prev[l] = fact_cur[l] && snap_root[l] != LABEL_W'(l) && !u_track.born_cur[l] &&
+          !u_track.root_at_start[l];
+      fact_old[l] = fact_prev[l] && !u_track.stored_prev[l];
+    end
+  end
+
+  // Pending sources: appends, the held entry, the current log, the log
+  // before, the active release and the two release jobs
+  localparam int unsigned PEND_HOLD = 2;
+  localparam int unsigned PEND_CUR = 3;
+  localparam int unsigned PEND_PREV = PEND_CUR + LOG_DEPTH;
+  localparam int unsigned PEND_PASS = PEND_PREV + LOG_DEPTH;
+  localparam int unsigned PEND_LATE = PEND_PASS + LOG_DEPTH;
+  localparam int unsigned PEND_EARLY = PEND_LATE + LOG_DEPTH;
+  localparam int unsigned PENDS = PEND_EARLY + LOG_DEPTH;
+
+  logic [PENDS-1:0]              pend_valid;
+  logic [PENDS-1:0][LABEL_W-1:0] pend_label;
+  logic [PENDS-1:0]              pend_ok;
+
+  logic                 release_active;
+  logic [          1:0] bank_rel;
+  logic [LOG_CNT_W-1:0] pass_from;
+
+  assign release_active = u_table.u_flatten.release_active;
+  assign bank_rel       = u_table.u_flatten.bank_rel;
+  logic [LOG_CNT_W-1:0] pass_words;
+
+  // Words of the pass already issued, less the one being released now
+  assign pass_words = (LOG_CNT_W'(u_table.u_flatten.rel_count) + 1'b1) >> 1;
+  assign pass_from = (pass_words - LOG_CNT_W'(u_table.u_flatten.free_left) -
+                      LOG_CNT_W'(u_table.u_flatten.release_stage)) << 1;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_pend_append
+    assign pend_valid[lane] = u_table.append_valid[lane];
+    assign pend_label[lane] = u_table.append_source[lane];
+    assign pend_ok[lane]    = fact_cur[u_table.append_source[lane]];
+  end
+
+  assign pend_valid[PEND_HOLD] = u_table.u_flatten.hold_valid;
+  assign pend_label[PEND_HOLD] = u_table.u_flatten.hold_entry.source;
+  assign pend_ok[PEND_HOLD] = fact_cur[u_table.u_flatten.hold_entry.source] &&
+      (u_table.u_flatten.hold_entry.stored || u_track.unstored_cur[u_table.u_flatten.hold_entry.source]);
+
+  for (genvar index = 0; index < LOG_DEPTH; index++) begin : g_pend_log
+    usk_label_pkg::usk_eqt_log_t cur_entry;
+    usk_label_pkg::usk_eqt_log_t prev_entry;
+    usk_label_pkg::usk_eqt_log_t pass_entry;
+    usk_label_pkg::usk_eqt_log_t late_entry;
+    usk_label_pkg::usk_eqt_log_t early_entry;
+
+    assign cur_entry   = log_entry[bank_cur][index];
+    assign prev_entry  = log_entry[bank_prev][index];
+    assign pass_entry  = log_entry[bank_rel][index];
+    assign late_entry  = log_entry[u_table.u_flatten.late_job.bank][index];
+    assign early_entry = log_entry[u_table.u_flatten.early_job.bank][index];
+
+    assign pend_valid[PEND_CUR+index] = index + int'(u_table.u_flatten.hold_valid) <
+        int'(u_table.u_flatten.count_cur);
+    assign pend_label[PEND_CUR+index] = cur_entry.source;
+    assign pend_ok[PEND_CUR+index] = fact_cur[cur_entry.source] &&
+        (cur_entry.stored || u_track.unstored_cur[cur_entry.source]);
+
+    assign pend_valid[PEND_PREV+index] = index < int'(u_table.u_flatten.count_prev) &&
+        (prev_entry.stored || u_table.u_flatten.busy);
+    assign pend_label[PEND_PREV+index] = prev_entry.source;
+    assign pend_ok[PEND_PREV+index] = prev_entry.stored ? fact_prev[prev_entry.source] :
+        fact_old[prev_entry.source];
+
+    assign pend_valid[PEND_PASS+index] = release_active && index < int'(u_table.u_flatten.rel_count) &&
+        index >= int'(pass_from) && pass_entry.stored == u_table.u_flatten.release_stored;
+    assign pend_label[PEND_PASS+index] = pass_entry.source;
+    assign pend_ok[PEND_PASS+index] = fact_old[pass_entry.source];
+
+    assign pend_valid[PEND_LATE+index] = u_table.u_flatten.late_job.valid &&
+        index < int'(u_table.u_flatten.late_job.count) && late_entry.stored;
+    assign pend_label[PEND_LATE+index] = late_entry.source;
+    assign pend_ok[PEND_LATE+index] = fact_old[late_entry.source];
+
+    assign pend_valid[PEND_EARLY+index] = u_table.u_flatten.early_job.valid &&
+        index < int'(u_table.u_flatten.early_job.count) && !early_entry.stored;
+    assign pend_label[PEND_EARLY+index] = early_entry.source;
+    assign pend_ok[PEND_EARLY+index] = fact_old[early_entry.source];
+  end
+
+  // The watched label is a pending source at one place at most, and there
+  // it has the facts of its row
+  logic watch_pending;
+  logic watch_twice;
+  logic watch_ok;
+
+  always_comb begin
+    watch_pending = 1'b0;
+    watch_twice   = 1'b0;
+    watch_ok      = 1'b1;
+    for (int pend = 0; pend < PENDS; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch) begin
+        watch_twice   = watch_twice || watch_pending;
+        watch_pending = 1'b1;
+        if (!pend_ok[pend]) watch_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_log_watch : assert (!watch_twice && watch_ok);
+    end
+  end
+
+  // Releases as the properties state them, for the watched label
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_watch
+    always_comb begin
+      if (rst_n && u_table.u_free.merged_valid[lane] && u_table.u_free.merged_label[lane] == watch) begin
+        p_release_unused_watch :
+        assert (live[watch] && root_of[watch] != watch && !root_ok[watch] && !link_ok[watch] &&
+                !(free_valid && free_label == watch));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && u_table.u_free.merged_valid == 2'b11 && u_table.u_free.merged_label[0] == watch) begin
+      p_release_pair_watch : assert (u_table.u_free.merged_label[1] != watch);
+    end
+  end
+
+  // Sequencer roles and counts
+  always_comb begin
+    if (rst_n) begin
+      h_log_banks :
+      assert (bank_cur <= 2'd2 && u_table.u_flatten.flat_bank <= 2'd2 &&
+              u_table.u_flatten.early_job.bank <= 2'd2 && u_table.u_flatten.late_job.bank <= 2'd2 &&
+              bank_rel <= 2'd2);
+      h_log_counts :
+      assert (u_table.u_flatten.count_cur <= LOG_DEPTH && u_table.u_flatten.count_prev <= LOG_DEPTH &&
+              u_table.u_flatten.flat_count <= LOG_DEPTH &&
+              u_table.u_flatten.early_job.count <= LOG_DEPTH &&
+              u_table.u_flatten.late_job.count <= LOG_DEPTH &&
+              u_table.u_flatten.rel_count <= LOG_DEPTH);
+      h_log_flat :
+      assert (!u_table.u_flatten.busy || (u_table.u_flatten.flat_bank == bank_prev &&
+                                          u_table.u_flatten.flat_count == u_table.u_flatten.count_prev));
+      h_log_early :
+      assert (!u_table.u_flatten.early_job.valid ||
+              (u_table.u_flatten.early_job.bank == bank_prev && !u_table.u_flatten.busy) ||
+              (u_table.u_flatten.early_job.bank == bank_old && u_table.u_flatten.busy));
+      h_log_late : assert (!u_table.u_flatten.late_job.valid || u_table.u_flatten.late_job.bank == bank_old);
+      h_log_pass :
+      assert (!release_active ||
+              ((bank_rel == bank_prev && !u_table.u_flatten.busy && !u_table.u_flatten.release_stored) ||
+               bank_rel == bank_old || bank_rel == bank_cur) &&
+              LOG_CNT_W'(u_table.u_flatten.free_left) <= pass_words &&
+              u_table.u_flatten.free_index ==
+                  WORD_ADDR_W'(pass_words - LOG_CNT_W'(u_table.u_flatten.free_left)));
+      h_log_pass_idle :
+      assert (!release_active || bank_rel != bank_cur ||
+              (u_table.u_flatten.count_cur == '0 && !u_table.u_flatten.hold_valid &&
+               u_table.append_valid == '0 && !in_row && !u_table.u_flatten.start_pending));
+      h_log_stage :
+      assert (!u_table.u_flatten.release_stage ||
+              (release_active && LOG_CNT_W'(u_table.u_flatten.free_left) < pass_words &&
+               u_table.u_flatten.release_word == u_table.u_flatten.free_index - 1'b1));
+      h_log_row :
+      assert (6'(u_table.u_flatten.count_cur) + 6'(u_table.append_valid[0]) +
+              6'(u_table.append_valid[1]) == row_merges &&
+              u_table.append_valid == merge_q && (merge_q == '0 || in_row) &&
+              (!in_row || !u_table.u_flatten.start_pending) &&
+              u_table.u_flatten.hold_valid == (in_row && u_table.u_flatten.count_cur[0]) &&
+              (in_row || u_table.u_flatten.start_pending || u_table.u_flatten.count_cur == '0) &&
+              u_track.stored_due == u_table.append_valid &&
+              (u_table.append_valid == '0 || u_track.stored_source == u_table.append_source));
+    end
+  end
+
+  // A release reads the word that the log holds
+  for (genvar bank = 0; bank < LOGS; bank++) begin : g_log_read
+    always_comb begin
+      if (rst_n && u_table.u_flatten.release_stage && bank_rel == 2'(bank)) begin
+        h_log_read :
+        assert (u_table.u_flatten.g_log[bank].u_log.rdata ==
+                u_table.u_flatten.g_log[bank].u_log.mem[u_table.u_flatten.release_word]);
+      end
+    end
   end
 
   // ===========================================================================
