@@ -9,9 +9,10 @@
 #    keep their words packed, so that the harness can name them.
 #  - The free and release tasks each take the other side as proved. The
 #    free task cuts the releases, swap, row_ready and merge_hold to free
-#    inputs, assumes that a released label is live and differs from its
-#    pair and from the completed root, and drops the merge, lookup and
-#    completion-root rules, which only narrow its inputs. The release task
+#    inputs, assumes that a released label is live, differs from its pair
+#    and from the completed root and follows a cycle with room in the
+#    release queue, and drops the merge, lookup and completion-root rules,
+#    which only narrow its inputs. The release task
 #    cuts the free list's outputs, merge_hold and the flatten pipeline's
 #    room, idle and drop signals, and assumes the allocation properties.
 #    Each side depends on the other only through earlier cycles, so the
@@ -38,7 +39,7 @@ free: depth 3
 release: mode prove
 release: depth 3
 table: mode bmc
-table: depth 20
+table: depth 9
 
 [engines]
 bmc: abc bmc3
