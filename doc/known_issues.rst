@@ -60,14 +60,27 @@ own.
        entry per cycle. The labeling core logs every error as its own entry
        (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - Every proof of the labeling invariants is bounded, and none covers two
-       whole frames. The equivalence table alone, driven by every sequence
-       that the labeler's interface rules allow, is bounded at depth 13,
-       which ends before the flatten's first root array write. With one lane
-       of each kind and no completions the bound is 18, which takes in the
-       first root array write but not the first release. abc pdr gave no
-       result on the table in 25 minutes, and no helper invariants were
-       written. The labeling proof builds 16 pixels wide and is bounded at
+     - Apart from the table's label recycling, every proof of the labeling
+       invariants is bounded, and none covers two whole frames. The
+       equivalence table alone, driven by every sequence that the labeler's
+       interface rules allow, is proved unbounded only for recycling: a label
+       is handed out only while free, and a merged label is released only
+       while live and out of reach of every lookup (``make formal-eqt``,
+       tasks ``free`` and ``release``). The rank and one-step root
+       properties of its entries, lookups and flatten output have no helper
+       invariants for the link and root copies' write queues or the flatten
+       pipeline, so they are bounded: at depth 13 on the whole table, which
+       ends before the flatten's first root array write, at depth 9 with
+       the free lists cut away so that labels come back in any order (task
+       ``table``), and at depth 18 with one lane of each kind and no
+       completions (``make formal-eqt_narrow``), which takes in the first
+       root array write but not the first release. The table proofs take
+       two interface rules as given: a completion never frees a label that
+       a merge of the same cycle names, and a row logs at most MAX_WIDTH
+       merges. The ``top_twins_*`` tests check both rules and the table's
+       helper invariants in simulation, except the merge-log pending-source
+       and log-read invariants, because a full-size log holds 8,192 entries.
+       The labeling proof builds 16 pixels wide and is bounded at
        depth 21, while its covers reach the first flatten at step 16, the
        first frame end at step 23 and the first merge at step 30. The
        feature-store proof is bounded at depth 12, before its first record,
