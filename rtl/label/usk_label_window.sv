@@ -108,13 +108,52 @@ module usk_label_window
     answer_miss_c <= decision;
   end
 
+  // The three replays are composed from registers before the answer comes,
+  // so the table's answer meets one rank of compares and not three in a row.
+  // A later set only sees the target of an earlier one.
+  usk_lab_star_t [LAB_LANES-1:0] via_a;
+  usk_lab_star_t [LAB_LANES-1:0] via_b;
+
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      usk_lab_star_t base;
-      base = answer_base[lane];
-      if (answer_asked[lane] && link_merged[lane]) base = '{link_parent[lane], link_rank[lane]};
-      answer_now[lane] =
-          lab_follow(lab_follow(lab_follow(base, answer_miss_a), answer_miss_b), answer_miss_c);
+      via_a[lane] = lab_follow(lab_follow('{answer_miss_a[lane].target, answer_miss_a[lane].rank},
+                                          answer_miss_b), answer_miss_c);
+      via_b[lane] = lab_follow('{answer_miss_b[lane].target, answer_miss_b[lane].rank},
+                               answer_miss_c);
+    end
+  end
+
+  function automatic usk_lab_star_t replay(input usk_lab_star_t current,
+                                           input usk_lab_merges_t miss_a,
+                                           input usk_lab_merges_t miss_b,
+                                           input usk_lab_merges_t miss_c,
+                                           input usk_lab_star_t [LAB_LANES-1:0] through_a,
+                                           input usk_lab_star_t [LAB_LANES-1:0] through_b);
+    usk_lab_star_t result;
+    result = current;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_c[lane].valid && (miss_c[lane].source == current.label)) begin
+        result = '{miss_c[lane].target, miss_c[lane].rank};
+      end
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_b[lane].valid && (miss_b[lane].source == current.label)) result = through_b[lane];
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_a[lane].valid && (miss_a[lane].source == current.label)) result = through_a[lane];
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      usk_lab_star_t from_base;
+      usk_lab_star_t from_link;
+      from_base = replay(answer_base[lane], answer_miss_a, answer_miss_b, answer_miss_c, via_a,
+                         via_b);
+      from_link = replay('{link_parent[lane], link_rank[lane]}, answer_miss_a, answer_miss_b,
+                         answer_miss_c, via_a, via_b);
+      answer_now[lane] = (answer_asked[lane] && link_merged[lane]) ? from_link : from_base;
       answer_poison[lane] = answer_asked[lane] && link_poison[lane];
     end
   end  // ===========================================================================
