@@ -438,9 +438,31 @@ module usk_label_upper
     if (stage_valid[5][1]) out_mem[out_tail+OUT_PTR_W'(1)] <= push_data[1];
   end
 
+  // The roots of the two head entries are also kept in registers, because
+  // the link lookups send them straight out to the table. Each copy takes
+  // the entry that the head will point at, with this cycle's pushes.
+  logic [LAB_LANES-1:0][LABEL_W-1:0] head_root;
+
+  always_ff @(posedge clk) begin
+    logic [OUT_PTR_W-1:0] head_next;
+    head_next = rst_n ? out_head + OUT_PTR_W'(upper_take) : '0;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      logic [OUT_PTR_W-1:0] index;
+      index = head_next + OUT_PTR_W'(lane);
+      head_root[lane] <= out_mem[index].root;
+      if (stage_valid[5][0] && (index == out_tail)) head_root[lane] <= push_data[0].root;
+      if (stage_valid[5][1] && (index == out_tail + OUT_PTR_W'(1))) begin
+        head_root[lane] <= push_data[1].root;
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_out
     assign upper_valid[lane] = out_count > OUT_CNT_W'(lane);
-    assign upper_data[lane]  = out_mem[out_head+OUT_PTR_W'(lane)];
+    always_comb begin
+      upper_data[lane]      = out_mem[out_head+OUT_PTR_W'(lane)];
+      upper_data[lane].root = head_root[lane];
+    end
   end
 
 endmodule
