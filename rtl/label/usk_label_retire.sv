@@ -215,16 +215,54 @@ module usk_label_retire
     end
   end
 
+  usk_lab_retire_t [1:0] head_read;
+
+  assign head_read[0] = usk_lab_retire_t'(queue_rdata[read_bank_q]);
+  assign head_read[1] = usk_lab_retire_t'(queue_rdata[!read_bank_q]);
+
   always_ff @(posedge clk) begin
-    if (read_count_q != 2'd0) head_mem[head_wr] <= usk_lab_retire_t'(queue_rdata[read_bank_q]);
-    if (read_count_q == 2'd2) begin
-      head_mem[head_wr+HEAD_PTR_W'(1)] <= usk_lab_retire_t'(queue_rdata[!read_bank_q]);
+    if (read_count_q != 2'd0) head_mem[head_wr] <= head_read[0];
+    if (read_count_q == 2'd2) head_mem[head_wr+HEAD_PTR_W'(1)] <= head_read[1];
+  end
+
+  // Each head entry carries the continued bit of its root, looked up as the
+  // entry is written and set by later touches. This keeps the bitmap read
+  // off the retirement decision.
+  logic [HEAD_DEPTH-1:0] head_cont;
+  logic [LAB_LANES-1:0]  head_cont_now;
+
+  function automatic logic touched(input logic [LABEL_W-1:0] root, input logic [2:0] valid,
+                                   input logic [2:0][LABEL_W-1:0] roots);
+    logic hit;
+    hit = 1'b0;
+    for (int slot = 0; slot < 3; slot++) begin
+      if (valid[slot] && (roots[slot] == root)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || row_begin) begin
+      head_cont <= '0;
+    end else begin
+      for (int index = 0; index < HEAD_DEPTH; index++) begin
+        if (touched(head_mem[index].root, touch_q, touch_root)) head_cont[index] <= 1'b1;
+      end
+      if (read_count_q != 2'd0) begin
+        head_cont[head_wr] <= continued[head_read[0].root] ||
+            touched(head_read[0].root, touch_q, touch_root);
+      end
+      if (read_count_q == 2'd2) begin
+        head_cont[head_wr+HEAD_PTR_W'(1)] <= continued[head_read[1].root] ||
+            touched(head_read[1].root, touch_q, touch_root);
+      end
     end
   end
 
   for (genvar lane = 0; lane < LAB_LANES; lane++) begin : g_head
-    assign head_valid[lane] = head_count > HEAD_CNT_W'(lane);
-    assign head[lane]       = head_mem[head_rd+HEAD_PTR_W'(lane)];
+    assign head_valid[lane]    = head_count > HEAD_CNT_W'(lane);
+    assign head[lane]          = head_mem[head_rd+HEAD_PTR_W'(lane)];
+    assign head_cont_now[lane] = head_cont[head_rd+HEAD_PTR_W'(lane)];
   end
 
   // ===========================================================================
@@ -253,7 +291,7 @@ module usk_label_retire
     ok         = go;
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       logic shut;
-      shut = head[lane].marked && (head[lane].root != NO_LABEL) && !continued[head[lane].root];
+      shut = head[lane].marked && (head[lane].root != NO_LABEL) && !head_cont_now[lane];
       ok = ok && head_valid[lane] && (tally_valid[lane] || untallied) &&
           (!shut || ((CLOSE_CNT_W + 1)'(close_push) < room));
       if (ok) begin
@@ -298,7 +336,7 @@ module usk_label_retire
 
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      head_continued[lane] = continued[head[lane].root];
+      head_continued[lane] = head_cont_now[lane];
     end
   end
 
