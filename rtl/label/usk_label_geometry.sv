@@ -12,7 +12,7 @@ module usk_label_geometry
     input  usk_lab_event_t [ LAB_LANES-1:0]                 event_data,
     input  logic           [           5:0][     COL_W-1:0] event_ahead_start,
     input  logic           [           5:0][     COL_W-1:0] event_ahead_end,
-    input  logic           [ LAB_LANES-1:0][           5:0] event_ahead_pick,
+    input  logic           [           3:0][ LAB_LANES-1:0][5:0] event_ahead_pick,
     // Window entries that can reach a slot next cycle
     input  logic           [           4:0][     COL_W-1:0] slot_ahead_start,
     input  logic           [           4:0][     COL_W-1:0] slot_ahead_end,
@@ -58,28 +58,33 @@ module usk_label_geometry
   logic [  LEFT_FLAGS-1:0]                  base_equal;
   logic [     RUN_IDX_W:0]                  left_base;
 
-  // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1
+  // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1. The ones are
+  // added on the window's side, whose entries come from registers, because
+  // the pieces pushed this cycle come straight from the input.
+  logic [AHEAD_SLOTS-1:0][COL_W:0]   slot_end_p1;
+  logic [AHEAD_SLOTS-1:0][COL_W-1:0] slot_start_m1;
+
   always_comb begin
     scan_cand[0] = scan_seen;
     scan_cand[1] = event_data[0].scan_col;
     scan_cand[2] = event_data[1].scan_col;
+    for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
+      slot_end_p1[entry]   = {1'b0, slot_ahead_end[entry]} + (COL_W + 1)'(1);
+      slot_start_m1[entry] = slot_ahead_start[entry] - COL_W'(1);
+    end
     for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
-      logic [COL_W:0] start_m1;
-      logic [COL_W:0] end_p1;
-      start_m1 = {1'b0, event_ahead_start[event_index]} - (COL_W + 1)'(1);
-      end_p1   = {1'b0, event_ahead_end[event_index]} + (COL_W + 1)'(1);
       for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
-        pair_left[event_index][entry] = (event_ahead_start[event_index] != '0) &&
-            ({1'b0, slot_ahead_end[entry]} < start_m1);
-        pair_right[event_index][entry] = {1'b0, slot_ahead_start[entry]} > end_p1;
+        pair_left[event_index][entry] =
+            slot_end_p1[entry] < {1'b0, event_ahead_start[event_index]};
+        pair_right[event_index][entry] = (slot_ahead_start[entry] != '0) &&
+            (slot_start_m1[entry] > event_ahead_end[event_index]);
         pair_covers[event_index][entry] = slot_ahead_end[entry] <= event_ahead_end[event_index];
         pair_beyond[event_index][entry] = slot_ahead_end[entry] >= event_ahead_end[event_index];
       end
     end
     for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
       for (int cand = 0; cand < SCAN_CANDS; cand++) begin
-        pair_scan[entry][cand] =
-            ({1'b0, slot_ahead_end[entry]} + (COL_W + 1)'(1)) <= {1'b0, scan_cand[cand]};
+        pair_scan[entry][cand] = slot_end_p1[entry] <= {1'b0, scan_cand[cand]};
       end
     end
   end
@@ -98,71 +103,69 @@ module usk_label_geometry
   // ===========================================================================
   // Compare results for the next cycle
   // ===========================================================================
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LAB_LANES; lane++) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        logic [AHEAD_SLOTS-1:0] pick_left;
-        logic [AHEAD_SLOTS-1:0] pick_right;
-        logic [AHEAD_SLOTS-1:0] pick_covers;
-        logic [AHEAD_SLOTS-1:0] pick_beyond;
-        pick_left   = '0;
-        pick_right  = '0;
-        pick_covers = '0;
-        pick_beyond = '0;
-        for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
-          if (event_ahead_pick[lane][event_index]) begin
-            pick_left   = pick_left | pair_left[event_index];
-            pick_right  = pick_right | pair_right[event_index];
-            pick_covers = pick_covers | pair_covers[event_index];
-            pick_beyond = pick_beyond | pair_beyond[event_index];
+  // Results are formed for every count of takes and passes, so the step plan
+  // of this cycle only selects one set
+  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_left;
+  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_right;
+  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_covers;
+  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_beyond;
+  logic [3:0][2:0][WINDOW-1:0]                cand_scan;
+
+  always_comb begin
+    for (int take = 0; take < 4; take++) begin
+      logic [1:0] scan_pick;
+      scan_pick = 2'd0;
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if ((take > lane) && event_data[lane].has_marker &&
+            (event_data[lane].scan_col > scan_seen)) begin
+          scan_pick = 2'(lane + 1);
+        end
+      end
+      for (int pass = 0; pass < 3; pass++) begin
+        for (int slot = 0; slot < WINDOW; slot++) begin
+          cand_scan[take][pass][slot] = !row_begin && pair_scan[slot+pass][scan_pick];
+        end
+        for (int lane = 0; lane < LAB_LANES; lane++) begin
+          for (int slot = 0; slot < WINDOW; slot++) begin
+            cand_left[take][pass][lane][slot]   = 1'b0;
+            cand_right[take][pass][lane][slot]  = 1'b0;
+            cand_covers[take][pass][lane][slot] = 1'b0;
+            cand_beyond[take][pass][lane][slot] = 1'b0;
+            for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
+              if (event_ahead_pick[take][lane][event_index]) begin
+                cand_left[take][pass][lane][slot] |= pair_left[event_index][slot+pass];
+                cand_right[take][pass][lane][slot] |= pair_right[event_index][slot+pass];
+                cand_covers[take][pass][lane][slot] |= pair_covers[event_index][slot+pass];
+                cand_beyond[take][pass][lane][slot] |= pair_beyond[event_index][slot+pass];
+              end
+            end
           end
         end
-        case (passes_total)
-          2'd1: begin
-            left[lane][slot]   <= pick_left[slot+1];
-            right[lane][slot]  <= pick_right[slot+1];
-            covers[lane][slot] <= pick_covers[slot+1];
-            beyond[lane][slot] <= pick_beyond[slot+1];
-          end
-          2'd2: begin
-            left[lane][slot]   <= pick_left[slot+2];
-            right[lane][slot]  <= pick_right[slot+2];
-            covers[lane][slot] <= pick_covers[slot+2];
-            beyond[lane][slot] <= pick_beyond[slot+2];
-          end
-          default: begin
-            left[lane][slot]   <= pick_left[slot];
-            right[lane][slot]  <= pick_right[slot];
-            covers[lane][slot] <= pick_covers[slot];
-            beyond[lane][slot] <= pick_beyond[slot];
-          end
-        endcase
       end
     end
   end
 
-  // The scan column that a taken marker brings in is picked as it is stored
+  // Three passes select the same set as none, as the shift does
+  logic [1:0] pass_pick;
+
+  assign pass_pick = (passes_total == 2'd3) ? 2'd0 : passes_total;
+
+  always_ff @(posedge clk) begin
+    left   <= cand_left[takes][pass_pick];
+    right  <= cand_right[takes][pass_pick];
+    covers <= cand_covers[takes][pass_pick];
+    beyond <= cand_beyond[takes][pass_pick];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       exists     <= '0;
       left_equal <= 4'b0001;
       scan_ok    <= '0;
     end else begin
-      logic [1:0] scan_pick;
-      scan_pick = 2'd0;
-      for (int lane = 0; lane < LAB_LANES; lane++) begin
-        if ((takes > 2'(lane)) && event_data[lane].has_marker &&
-            (event_data[lane].scan_col > scan_seen)) begin
-          scan_pick = 2'(lane + 1);
-        end
-      end
+      scan_ok <= cand_scan[takes][pass_pick];
       for (int slot = 0; slot < WINDOW; slot++) begin
         exists[slot] <= base_above[slot+int'(passes_total)];
-        case (passes_total)
-          2'd1:    scan_ok[slot] <= !row_begin && pair_scan[slot+1][scan_pick];
-          2'd2:    scan_ok[slot] <= !row_begin && pair_scan[slot+2][scan_pick];
-          default: scan_ok[slot] <= !row_begin && pair_scan[slot][scan_pick];
-        endcase
       end
       for (int flag = 0; flag < 4; flag++) begin
         left_equal[flag] <= base_equal[flag+int'(passes_total)];

@@ -16,7 +16,7 @@ module usk_label_input
     // Pieces that can reach the two head lanes next cycle, and which do
     output logic           [          5:0][COL_W-1:0] ahead_start,
     output logic           [          5:0][COL_W-1:0] ahead_end,
-    output logic           [LAB_LANES-1:0][      5:0] ahead_pick,
+    output logic           [          3:0][LAB_LANES-1:0][5:0] ahead_pick,
     // Tallies in upper-run order, oldest in lane 0
     output logic           [LAB_LANES-1:0]            tally_valid,
     input  logic           [          1:0]            tally_take,
@@ -115,17 +115,27 @@ module usk_label_input
     end
   end
 
+  // The queue is shifted for every count the sweep can take, and its
+  // decision only selects the result
+  usk_lab_event_t [3:0][EVENT_DEPTH-1:0] shifted;
+
   always_comb begin
-    for (int index = 0; index < EVENT_DEPTH; index++) begin
-      event_next[index] = event_mem[index];
-      if (event_take == 2'd1) event_next[index] = event_mem[(index+1)%EVENT_DEPTH];
-      if (event_take == 2'd2) event_next[index] = event_mem[(index+2)%EVENT_DEPTH];
-      if (accept && (EVENT_CNT_W'(index) == event_kept)) event_next[index] = push_event[0];
-      if (accept && (push_count == 2'd2) && (EVENT_CNT_W'(index) == event_kept + EVENT_CNT_W'(1))) begin
-        event_next[index] = push_event[1];
+    for (int take = 0; take < 4; take++) begin
+      logic [EVENT_CNT_W-1:0] kept;
+      kept = event_count - EVENT_CNT_W'(take);
+      for (int index = 0; index < EVENT_DEPTH; index++) begin
+        shifted[take][index] = event_mem[index];
+        if (take == 1) shifted[take][index] = event_mem[(index+1)%EVENT_DEPTH];
+        if (take == 2) shifted[take][index] = event_mem[(index+2)%EVENT_DEPTH];
+        if (accept && (EVENT_CNT_W'(index) == kept)) shifted[take][index] = push_event[0];
+        if (accept && (push_count == 2'd2) && (EVENT_CNT_W'(index) == kept + EVENT_CNT_W'(1))) begin
+          shifted[take][index] = push_event[1];
+        end
       end
     end
   end
+
+  assign event_next = shifted[event_take];
 
   always_ff @(posedge clk) begin
     event_mem <= event_next;
@@ -140,7 +150,8 @@ module usk_label_input
   // Head lanes of the next cycle
   // ===========================================================================
   // The sweep compares the next head pieces with its window a cycle ahead.
-  // The picks repeat the shift above for the two head entries.
+  // The picks repeat the shift above for the two head entries, once for
+  // each count the sweep can take, so its decision only selects a set.
   always_comb begin
     for (int index = 0; index < 4; index++) begin
       ahead_start[index] = event_mem[index].piece.x_start;
@@ -150,19 +161,23 @@ module usk_label_input
       ahead_start[4+lane] = push_event[lane].piece.x_start;
       ahead_end[4+lane]   = push_event[lane].piece.x_end;
     end
-    for (int lane = 0; lane < LAB_LANES; lane++) begin
-      ahead_pick[lane] = '0;
-      if (accept && (EVENT_CNT_W'(lane) == event_kept)) begin
-        ahead_pick[lane][4] = 1'b1;
-      end else if (accept && (push_count == 2'd2) &&
-                   (EVENT_CNT_W'(lane) == event_kept + EVENT_CNT_W'(1))) begin
-        ahead_pick[lane][5] = 1'b1;
-      end else if (event_take == 2'd1) begin
-        ahead_pick[lane][lane+1] = 1'b1;
-      end else if (event_take == 2'd2) begin
-        ahead_pick[lane][lane+2] = 1'b1;
-      end else begin
-        ahead_pick[lane][lane] = 1'b1;
+    for (int take = 0; take < 4; take++) begin
+      logic [EVENT_CNT_W-1:0] kept;
+      kept = event_count - EVENT_CNT_W'(take);
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        ahead_pick[take][lane] = '0;
+        if (accept && (EVENT_CNT_W'(lane) == kept)) begin
+          ahead_pick[take][lane][4] = 1'b1;
+        end else if (accept && (push_count == 2'd2) &&
+                     (EVENT_CNT_W'(lane) == kept + EVENT_CNT_W'(1))) begin
+          ahead_pick[take][lane][5] = 1'b1;
+        end else if (take == 1) begin
+          ahead_pick[take][lane][lane+1] = 1'b1;
+        end else if (take == 2) begin
+          ahead_pick[take][lane][lane+2] = 1'b1;
+        end else begin
+          ahead_pick[take][lane][lane] = 1'b1;
+        end
       end
     end
   end

@@ -14,7 +14,7 @@ module usk_label_sweep
     input  usk_lab_event_t  [LAB_LANES-1:0]                event_data,
     input  logic            [          5:0][    COL_W-1:0] event_ahead_start,
     input  logic            [          5:0][    COL_W-1:0] event_ahead_end,
-    input  logic            [LAB_LANES-1:0][          5:0] event_ahead_pick,
+    input  logic            [          3:0][LAB_LANES-1:0][5:0] event_ahead_pick,
     output logic                                           row_release,
     // Upper-run window
     input  logic            [          2:0]                slot_valid,

@@ -173,38 +173,47 @@ module usk_label_window
   // Each clock the entries move down by the passed count, and an entry two
   // cycles after its request takes its answer. An uncorrectable link drops
   // the upper run from the sweep.
-  entry_t [DEPTH-1:0] entry_next;
-  logic   [CNT_W-1:0] count_next;
-  logic   [CNT_W-1:0] kept;
+  // The entries are moved for every count the sweep can pass, and its
+  // decision only selects the result
+  entry_t [      3:0][DEPTH-1:0] shifted;
+  entry_t [DEPTH-1:0]            entry_next;
+  logic   [CNT_W-1:0]            count_next;
+  logic   [CNT_W-1:0]            kept;
 
   assign kept       = count - CNT_W'(pass_count);
   assign count_next = kept + CNT_W'(load_count);
 
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      entry_t moved;
-      moved = current[index];
-      if (pass_count == 2'd1) moved = current[(index+1)%DEPTH];
-      if (pass_count == 2'd2) moved = current[(index+2)%DEPTH];
-      entry_next[index] = moved;
-      if (moved.age == 2'd2) begin
-        entry_next[index].star = answer_now[moved.lane];
-        entry_next[index].age  = 2'd3;
-        if (answer_poison[moved.lane]) begin
-          entry_next[index].info.root   = NO_LABEL;
-          entry_next[index].info.poison = 1'b1;
-          entry_next[index].star        = '0;
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [CNT_W-1:0] pass_kept;
+      pass_kept = count - CNT_W'(pass);
+      for (int index = 0; index < DEPTH; index++) begin
+        entry_t moved;
+        moved = current[index];
+        if (pass == 1) moved = current[(index+1)%DEPTH];
+        if (pass == 2) moved = current[(index+2)%DEPTH];
+        shifted[pass][index] = moved;
+        if (moved.age == 2'd2) begin
+          shifted[pass][index].star = answer_now[moved.lane];
+          shifted[pass][index].age  = 2'd3;
+          if (answer_poison[moved.lane]) begin
+            shifted[pass][index].info.root   = NO_LABEL;
+            shifted[pass][index].info.poison = 1'b1;
+            shifted[pass][index].star        = '0;
+          end
+        end else begin
+          if (moved.age != 2'd3) shifted[pass][index].age = moved.age + 2'd1;
         end
-      end else begin
-        if (moved.age != 2'd3) entry_next[index].age = moved.age + 2'd1;
-      end
-      for (int lane = 0; lane < LAB_LANES; lane++) begin
-        if ((load_count > 2'(lane)) && (CNT_W'(index) == kept + CNT_W'(lane))) begin
-          entry_next[index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+        for (int lane = 0; lane < LAB_LANES; lane++) begin
+          if ((load_count > 2'(lane)) && (CNT_W'(index) == pass_kept + CNT_W'(lane))) begin
+            shifted[pass][index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+          end
         end
       end
     end
   end
+
+  assign entry_next = shifted[pass_count];
 
   logic [DEPTH-1:0][1:0] age;
 
