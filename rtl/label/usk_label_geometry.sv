@@ -60,9 +60,31 @@ module usk_label_geometry
 
   // Touch test for 8-connectivity: c <= b + 1 and d >= a - 1. The ones are
   // added on the window's side, whose entries come from registers, because
-  // the pieces pushed this cycle come straight from the input.
-  logic [AHEAD_SLOTS-1:0][COL_W:0]   slot_end_p1;
-  logic [AHEAD_SLOTS-1:0][COL_W-1:0] slot_start_m1;
+  // the pieces pushed this cycle come straight from the input. The compares
+  // are written as a tree of bit groups, which synthesis otherwise builds as
+  // a ripple chain on the path from the input.
+  localparam int unsigned CMP_W = 2 ** $clog2(COL_W + 1);
+
+  function automatic logic below(input logic [COL_W:0] a, input logic [COL_W:0] b);
+    logic [CMP_W-1:0] wide_a;
+    logic [CMP_W-1:0] wide_b;
+    logic [CMP_W-1:0] less;
+    logic [CMP_W-1:0] same;
+    wide_a = CMP_W'(a);
+    wide_b = CMP_W'(b);
+    less   = ~wide_a & wide_b;
+    same   = ~(wide_a ^ wide_b);
+    for (int span = 1; span < CMP_W; span = span * 2) begin
+      for (int group = 0; group < CMP_W; group = group + 2 * span) begin
+        less[group] = less[group+span] || (same[group+span] && less[group]);
+        same[group] = same[group+span] && same[group];
+      end
+    end
+    return less[0];
+  endfunction
+
+  logic [AHEAD_SLOTS-1:0][COL_W:0] slot_end_p1;
+  logic [AHEAD_SLOTS-1:0][COL_W:0] slot_start_m1;
 
   always_comb begin
     scan_cand[0] = scan_seen;
@@ -70,21 +92,24 @@ module usk_label_geometry
     scan_cand[2] = event_data[1].scan_col;
     for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
       slot_end_p1[entry]   = {1'b0, slot_ahead_end[entry]} + (COL_W + 1)'(1);
-      slot_start_m1[entry] = slot_ahead_start[entry] - COL_W'(1);
+      slot_start_m1[entry] = {1'b0, slot_ahead_start[entry] - COL_W'(1)};
     end
     for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
+      logic [COL_W:0] event_start;
+      logic [COL_W:0] event_end;
+      event_start = {1'b0, event_ahead_start[event_index]};
+      event_end   = {1'b0, event_ahead_end[event_index]};
       for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
-        pair_left[event_index][entry] =
-            slot_end_p1[entry] < {1'b0, event_ahead_start[event_index]};
+        pair_left[event_index][entry] = below(slot_end_p1[entry], event_start);
         pair_right[event_index][entry] = (slot_ahead_start[entry] != '0) &&
-            (slot_start_m1[entry] > event_ahead_end[event_index]);
-        pair_covers[event_index][entry] = slot_ahead_end[entry] <= event_ahead_end[event_index];
-        pair_beyond[event_index][entry] = slot_ahead_end[entry] >= event_ahead_end[event_index];
+            below(event_end, slot_start_m1[entry]);
+        pair_covers[event_index][entry] = !below(event_end, {1'b0, slot_ahead_end[entry]});
+        pair_beyond[event_index][entry] = !below({1'b0, slot_ahead_end[entry]}, event_end);
       end
     end
     for (int entry = 0; entry < AHEAD_SLOTS; entry++) begin
       for (int cand = 0; cand < SCAN_CANDS; cand++) begin
-        pair_scan[entry][cand] = slot_end_p1[entry] <= {1'b0, scan_cand[cand]};
+        pair_scan[entry][cand] = !below({1'b0, scan_cand[cand]}, slot_end_p1[entry]);
       end
     end
   end
