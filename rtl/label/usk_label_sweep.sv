@@ -20,6 +20,7 @@ module usk_label_sweep
     input  logic            [          2:0]                slot_valid,
     input  usk_lab_upper_t  [          2:0]                slot_info,
     input  usk_lab_star_t   [          2:0]                slot_star,
+    input  logic            [          2:0][  LABEL_W-1:0] slot_held,
     input  logic            [          4:0][    COL_W-1:0] slot_ahead_start,
     input  logic            [          4:0][    COL_W-1:0] slot_ahead_end,
     output logic            [          1:0]                pass_count,
@@ -226,10 +227,25 @@ module usk_label_sweep
     return hit;
   endfunction
 
+  // A window root is read before this cycle's merges move it, and the bits
+  // of both merge targets are read beside it, which keeps the merge compare
+  // off the bitmap read
+  logic [WINDOW-1:0]    held_bit;
+  logic [LAB_LANES-1:0] target_bit;
+
   always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      target_bit[lane] = stored_bit(merge_q[lane].target, stored, stored_we, stored_label);
+    end
     stored_cand[0] = stored_bit(v.label, stored, stored_we, stored_label);
     for (int slot = 0; slot < WINDOW; slot++) begin
-      stored_cand[slot+1] = stored_bit(slot_star[slot].label, stored, stored_we, stored_label);
+      held_bit[slot]      = stored_bit(slot_held[slot], stored, stored_we, stored_label);
+      stored_cand[slot+1] = held_bit[slot];
+      for (int lane = 0; lane < LAB_LANES; lane++) begin
+        if (merge_q[lane].valid && (merge_q[lane].source == slot_held[slot])) begin
+          stored_cand[slot+1] = target_bit[lane];
+        end
+      end
     end
   end
 

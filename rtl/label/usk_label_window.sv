@@ -29,6 +29,8 @@ module usk_label_window
     output logic            [          2:0]              slot_valid,
     output usk_lab_upper_t  [          2:0]              slot_info,
     output usk_lab_star_t   [          2:0]              slot_star,
+    // Their roots before the merges of merge_q
+    output logic            [          2:0][LABEL_W-1:0] slot_held,
     // Entries that can reach the three slots next cycle
     output logic            [          4:0][  COL_W-1:0] ahead_start,
     output logic            [          4:0][  COL_W-1:0] ahead_end
@@ -246,6 +248,7 @@ module usk_label_window
     assign slot_valid[slot] = (count > CNT_W'(slot)) && (entry[slot].age == 2'd3);
     assign slot_info[slot]  = entry[slot].info;
     assign slot_star[slot]  = current[slot].star;
+    assign slot_held[slot]  = held[slot].star.label;
   end
 
   for (genvar index = 0; index < 5; index++) begin : g_ahead

@@ -96,15 +96,16 @@ module usk_labeler
   // ===========================================================================
   // Upper-run window
   // ===========================================================================
-  logic            [2:0]            slot_valid;
-  usk_lab_upper_t  [2:0]            slot_info;
-  usk_lab_star_t   [2:0]            slot_star;
-  logic            [4:0][COL_W-1:0] slot_ahead_start;
-  logic            [4:0][COL_W-1:0] slot_ahead_end;
-  logic            [1:0]            pass_count;
-  usk_lab_merges_t                  decision;
-  usk_lab_merges_t                  merge_q;
-  logic                             sweeping;
+  logic            [2:0]              slot_valid;
+  usk_lab_upper_t  [2:0]              slot_info;
+  usk_lab_star_t   [2:0]              slot_star;
+  logic            [2:0][LABEL_W-1:0] slot_held;
+  logic            [4:0][  COL_W-1:0] slot_ahead_start;
+  logic            [4:0][  COL_W-1:0] slot_ahead_end;
+  logic            [1:0]              pass_count;
+  usk_lab_merges_t                    decision;
+  usk_lab_merges_t                    merge_q;
+  logic                               sweeping;
 
   usk_label_window u_window (
       .clk        (clk),
@@ -125,6 +126,7 @@ module usk_labeler
       .slot_valid (slot_valid),
       .slot_info  (slot_info),
       .slot_star  (slot_star),
+      .slot_held  (slot_held),
       .ahead_start(slot_ahead_start),
       .ahead_end  (slot_ahead_end)
   );
@@ -181,6 +183,7 @@ module usk_labeler
       .slot_valid       (slot_valid),
       .slot_info        (slot_info),
       .slot_star        (slot_star),
+      .slot_held        (slot_held),
       .slot_ahead_start (slot_ahead_start),
       .slot_ahead_end   (slot_ahead_end),
       .pass_count       (pass_count),
