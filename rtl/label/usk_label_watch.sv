@@ -106,25 +106,46 @@ module usk_label_watch
   logic [ENTRIES-1:0] completes;
   logic [ENTRIES-1:0] leaves;
 
+  // Each remaining entry is ranked by the entries before it, so the lanes
+  // are picked by prefix counts and not by a count carried along the list
+  logic [ENTRIES-1:0] remains;
+  logic [ENTRIES-1:0] rank_first;
+  logic [ENTRIES-1:0] rank_second;
+  logic [ENTRIES-1:0] rank_third;
+
   always_comb begin
-    int taken;
-    taken       = 0;
-    completes   = '0;
-    leaves      = '0;
-    close_valid = '0;
-    close_root  = '0;
-    if (row_swept) begin
-      for (int index = 0; index < ENTRIES; index++) begin
-        if (entry[index].valid && (entry[index].continued || touched[index])) begin
-          leaves[index] = 1'b1;
-        end else if (entry[index].valid && taken < int'(close_room)) begin
-          completes[index]   = 1'b1;
-          close_valid[taken] = 1'b1;
-          close_root[taken]  = entry[index].root;
-          taken              = taken + 1;
-        end
-      end
+    for (int index = 0; index < ENTRIES; index++) begin
+      leaves[index]  = row_swept && entry[index].valid &&
+          (entry[index].continued || touched[index]);
+      remains[index] = row_swept && entry[index].valid &&
+          !(entry[index].continued || touched[index]);
     end
+    for (int index = 0; index < ENTRIES; index++) begin
+      logic one_earlier;
+      logic two_earlier;
+      logic three_earlier;
+      one_earlier   = 1'b0;
+      two_earlier   = 1'b0;
+      three_earlier = 1'b0;
+      for (int other = 0; other < index; other++) begin
+        three_earlier = three_earlier || (two_earlier && remains[other]);
+        two_earlier   = two_earlier || (one_earlier && remains[other]);
+        one_earlier   = one_earlier || remains[other];
+      end
+      rank_first[index]  = remains[index] && !one_earlier;
+      rank_second[index] = remains[index] && one_earlier && !two_earlier;
+      rank_third[index]  = remains[index] && two_earlier && !three_earlier;
+    end
+
+    close_valid[0] = (rank_first != '0) && (close_room != 2'd0);
+    close_valid[1] = (rank_second != '0) && (close_room > 2'd1);
+    close_root     = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (close_valid[0] && rank_first[index]) close_root[0] = entry[index].root;
+      if (close_valid[1] && rank_second[index]) close_root[1] = entry[index].root;
+    end
+    completes = (close_valid[0] ? rank_first : '0) | (close_valid[1] ? rank_second : '0) |
+        ((close_room == 2'd3) ? rank_third : '0);
   end
 
   // ===========================================================================
