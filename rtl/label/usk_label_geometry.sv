@@ -130,11 +130,11 @@ module usk_label_geometry
   // ===========================================================================
   // Results are formed for every count of takes and passes, so the step plan
   // of this cycle only selects one set
-  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_left;
-  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_right;
-  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_covers;
-  logic [3:0][2:0][LAB_LANES-1:0][WINDOW-1:0] cand_beyond;
-  logic [3:0][2:0][WINDOW-1:0]                cand_scan;
+  logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_left;
+  logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_right;
+  logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_covers;
+  logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_beyond;
+  logic [3:0][3:0][WINDOW-1:0]                cand_scan;
 
   always_comb begin
     for (int take = 0; take < 4; take++) begin
@@ -146,9 +146,12 @@ module usk_label_geometry
           scan_pick = 2'(lane + 1);
         end
       end
-      for (int pass = 0; pass < 3; pass++) begin
+      // Three passes select the same entries as none, as the case did
+      for (int pass = 0; pass < 4; pass++) begin
+        int unsigned shift;
+        shift = (pass == 3) ? 0 : pass;
         for (int slot = 0; slot < WINDOW; slot++) begin
-          cand_scan[take][pass][slot] = !row_begin && pair_scan[slot+pass][scan_pick];
+          cand_scan[take][pass][slot] = !row_begin && pair_scan[slot+shift][scan_pick];
         end
         for (int lane = 0; lane < LAB_LANES; lane++) begin
           for (int slot = 0; slot < WINDOW; slot++) begin
@@ -158,10 +161,10 @@ module usk_label_geometry
             cand_beyond[take][pass][lane][slot] = 1'b0;
             for (int event_index = 0; event_index < AHEAD_EVENTS; event_index++) begin
               if (event_ahead_pick[take][lane][event_index]) begin
-                cand_left[take][pass][lane][slot] |= pair_left[event_index][slot+pass];
-                cand_right[take][pass][lane][slot] |= pair_right[event_index][slot+pass];
-                cand_covers[take][pass][lane][slot] |= pair_covers[event_index][slot+pass];
-                cand_beyond[take][pass][lane][slot] |= pair_beyond[event_index][slot+pass];
+                cand_left[take][pass][lane][slot] |= pair_left[event_index][slot+shift];
+                cand_right[take][pass][lane][slot] |= pair_right[event_index][slot+shift];
+                cand_covers[take][pass][lane][slot] |= pair_covers[event_index][slot+shift];
+                cand_beyond[take][pass][lane][slot] |= pair_beyond[event_index][slot+shift];
               end
             end
           end
@@ -170,16 +173,11 @@ module usk_label_geometry
     end
   end
 
-  // Three passes select the same set as none, as the shift does
-  logic [1:0] pass_pick;
-
-  assign pass_pick = (passes_total == 2'd3) ? 2'd0 : passes_total;
-
   always_ff @(posedge clk) begin
-    left   <= cand_left[takes][pass_pick];
-    right  <= cand_right[takes][pass_pick];
-    covers <= cand_covers[takes][pass_pick];
-    beyond <= cand_beyond[takes][pass_pick];
+    left   <= cand_left[takes][passes_total];
+    right  <= cand_right[takes][passes_total];
+    covers <= cand_covers[takes][passes_total];
+    beyond <= cand_beyond[takes][passes_total];
   end
 
   always_ff @(posedge clk) begin
@@ -188,7 +186,7 @@ module usk_label_geometry
       left_equal <= 4'b0001;
       scan_ok    <= '0;
     end else begin
-      scan_ok <= cand_scan[takes][pass_pick];
+      scan_ok <= cand_scan[takes][passes_total];
       for (int slot = 0; slot < WINDOW; slot++) begin
         exists[slot] <= base_above[slot+int'(passes_total)];
       end
