@@ -43,16 +43,6 @@ own.
        cycles (test ``top_default_rate_comb2``). The cause of the stall has
        not been found. The minimal build runs the same frame with no stall
        (``top_rate_comb2``).
-   * - Timing of the default build
-     - Synthesized at full size, the minimal build meets 575 MHz by 12.5 ps
-       (``make synth``), but the default build misses it by 107.1 ps
-       (``make synth SYN_BUILD=default``) on the path from the sweep's
-       first-row flag through the step plan to the registered compares. The
-       sweep was split into three modules with the same logic, and the
-       labeler alone met the clock by 0.3 ps before the split and missed by
-       172 ps after it (``make synth-unit UNIT=labeler``). Before the split
-       and the later dispatch and link-bank changes, the default build met
-       the clock by 8.2 ps.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
