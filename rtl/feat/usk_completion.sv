@@ -87,19 +87,48 @@ module usk_completion
   logic          [ECC_TALLY_W-1:0] c1_corr;
   logic          [ECC_TALLY_W-1:0] c1_uncorr;
 
+  // The first stage has a skid entry, so done.ready comes from a register.
+  // Taken from the move below, it timed free.ready and limg.done_ready
+  // through to the port. The ECC counts of a frame end are held with it.
+  logic                            take;
+  logic                            c1_load;
+  logic                            skid_valid;
+  usk_done_t                       skid_done;
+  logic          [ECC_TALLY_W-1:0] skid_corr;
+  logic          [ECC_TALLY_W-1:0] skid_uncorr;
+
+  assign take    = done.valid && done.ready;
+  assign c1_load = !c1_valid || c1_move;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c1_valid <= 1'b0;
-    end else if (done.ready) begin
-      c1_valid <= done.valid;
+      c1_valid   <= 1'b0;
+      skid_valid <= 1'b0;
+      done.ready <= 1'b0;
+    end else if (c1_load) begin
+      c1_valid   <= skid_valid || take;
+      skid_valid <= 1'b0;
+      done.ready <= 1'b1;
+    end else begin
+      skid_valid <= skid_valid || take;
+      done.ready <= !(skid_valid || take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (done.valid && done.ready) begin
+    if (c1_load && skid_valid) begin
+      c1_done   <= skid_done;
+      c1_corr   <= skid_corr;
+      c1_uncorr <= skid_uncorr;
+    end else if (c1_load && take) begin
       c1_done   <= done.data;
       c1_corr   <= corr_count;
       c1_uncorr <= uncorr_count;
+    end
+    if (take && !c1_load) begin
+      skid_done   <= done.data;
+      skid_corr   <= corr_count;
+      skid_uncorr <= uncorr_count;
     end
   end
 
@@ -141,19 +170,7 @@ module usk_completion
   logic                               push_done;
   logic                               free_done;
 
-  // Nothing is taken while in reset
-  logic                               accepting;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accepting <= 1'b0;
-    end else begin
-      accepting <= 1'b1;
-    end
-  end
-
-  assign done.ready = accepting && (!c1_valid || c1_move);
-  assign c1_move    = c1_valid && (!c2_valid || c2_complete);
+  assign c1_move = c1_valid && (!c2_valid || c2_complete);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
