@@ -267,8 +267,20 @@ module usk_label_image
   // ===========================================================================
   // Bus ports
   // ===========================================================================
+  // The halt flags are registered, because from the record DMA straight to
+  // aw_valid they missed the clock. A burst can then still start in the cycle
+  // after a halt, like a burst queued at the bus interface before it.
+  logic [CAMERAS-1:0]           halted;
   logic [PORTS-1:0]             port_done;
   logic [PORTS-1:0][SLOT_W-1:0] port_done_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halted <= '0;
+    end else begin
+      halted <= cam_halted;
+    end
+  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     usk_limg_port u_port (
@@ -279,7 +291,7 @@ module usk_label_image
         .desc_valid(desc_valid[p]),
         .desc      (desc[p]),
         .space     (space[p]),
-        .cam_halted(cam_halted),
+        .cam_halted(halted),
         .aw_valid  (aw_valid[p]),
         .aw_ready  (aw_ready[p]),
         .aw_id     (aw_id[p]),
