@@ -19,7 +19,7 @@ CHECKS = ("setup", "hold")
 EQUIVALENCE = {0: "equal", 1: "differ", 2: "no answer"}
 
 SIGNOFF_KEYS = (
-    ["design", "cells", "macros", "area_um2", "unrouted_nets", "route_drc"]
+    ["design", "cells", "macros", "area_um2", "die_um2", "unrouted_nets", "route_drc"]
     + [f"{check}_{kind}_{corner}" for corner in CORNERS for check in CHECKS
        for kind in ("ws", "tns")]
 )
@@ -73,8 +73,10 @@ def block_row(folder, design, check_equivalence, errors):
     reports = folder / design / "reports" / "asap7" / design / "base"
     row = {key: "-" for key in SIGNOFF_KEYS}
     row["design"] = design
+    row["utilization"] = "-"
     try:
         row.update(read_signoff(reports / "signoff.txt"))
+        row["utilization"] = f"{100.0 * float(row['area_um2']) / float(row['die_um2']):.0f}%"
     except MissingReport as error:
         errors.append(f"{design}: {error}")
     try:
@@ -123,7 +125,7 @@ def main():
 
     # Columns
     columns = [("block", "design"), ("cells", "cells"), ("macros", "macros"),
-               ("area_um2", "area_um2")]
+               ("area_um2", "area_um2"), ("util", "utilization")]
     for corner in CORNERS:
         for check in CHECKS:
             columns.append((f"{check}_{corner}", f"{check}_ws_{corner}"))
@@ -146,9 +148,15 @@ def main():
 
     # Output
     if args.rst:
+        fields = [("Block", "design"), ("Cells", "cells"), ("Macros", "macros"),
+                  ("Area (um2)", "area_um2"), ("Utilization", "utilization"),
+                  ("Setup WC", "setup_ws_WC"), ("Hold WC", "hold_ws_WC"),
+                  ("Setup BC", "setup_ws_BC"), ("Hold BC", "hold_ws_BC"),
+                  ("DRC", "route_drc"), ("Unrouted", "unrouted_nets"),
+                  ("Equivalence", "equivalence")]
         print(".. list-table::\n   :header-rows: 1\n")
-        for cells in [[title for title, _ in columns]] + \
-                [[row[key] for _, key in columns] for row in rows]:
+        for cells in [[title for title, _ in fields]] + \
+                [[row[key] for _, key in fields] for row in rows]:
             print("   * - " + "\n     - ".join(cells))
     else:
         widths = [max(len(title), *(len(row[key]) for row in rows))
