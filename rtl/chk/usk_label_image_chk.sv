@@ -51,8 +51,9 @@ module usk_label_image_chk
   // ===========================================================================
   // Reset
   // ===========================================================================
+  // Held low from the first edge that samples reset low, by a register
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n |=>
       !run_ready && !link_ready && !done_ready && aw_valid == '0);
 
   // ===========================================================================

@@ -131,10 +131,21 @@ module usk_label_image
     assign write[k].entry.value = lane[k].value;
   end
 
-  // Nothing is taken while rst_n is low
-  assign limg.link_ready = banks_ready && rst_n;
+  // Nothing is taken while reset is sampled low. A register stands in for
+  // rst_n, so that rst_n has no path through to the ready outputs.
+  logic live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  assign limg.link_ready = banks_ready && live;
   assign pass_room       = pass_count < PASS_LEVEL_W'(PASS_QUEUE);
-  assign limg.done_ready = banks_ready && rst_n && pass_room;
+  assign limg.done_ready = banks_ready && live && pass_room;
   assign pass_push       = limg.done_valid && limg.done_ready && limg.done.frame_end;
 
   always_comb begin
@@ -230,7 +241,7 @@ module usk_label_image
   logic [$clog2(BUFFERS+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign limg.run_ready = run_ready && rst_n;
+  assign limg.run_ready = run_ready && live;
 
   usk_fifo_flop #(
       .WIDTH(SLOT_W),

@@ -51,7 +51,7 @@ module usk_limg_port
   logic                              beat_pop;
   usk_limg_beat_t                    beat_out;
   logic                              desc_out_valid;
-  logic                              desc_pop;
+  logic                              desc_out_ready;
   usk_limg_desc_t                    desc_out;
   logic           [BEAT_LEVEL_W-1:0] beat_count;
   logic           [DESC_LEVEL_W-1:0] desc_count;
@@ -62,7 +62,19 @@ module usk_limg_port
   logic                              order_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign space = rst_n && beat_count < BEAT_LEVEL_W'(BEAT_DEPTH) &&
+  // Outputs are held low by a register while reset is sampled low, so that
+  // rst_n has no path through to them.
+  logic live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  assign space = live && beat_count < BEAT_LEVEL_W'(BEAT_DEPTH) &&
       desc_count < DESC_LEVEL_W'(DESC_DEPTH);
 
   usk_fifo #(
@@ -90,9 +102,29 @@ module usk_limg_port
       .in_ready (desc_in_ready),
       .in_data  (desc),
       .out_valid(desc_out_valid),
-      .out_ready(desc_pop),
+      .out_ready(desc_out_ready),
       .out_data (desc_out),
       .count    (desc_count)
+  );
+
+  // Burst at the head
+  // The head descriptor sits in a register, so the address channel is
+  // driven from flops and not through the queue's read mux.
+  logic           head_valid;
+  logic           head_pop;
+  usk_limg_desc_t head;
+
+  usk_skid #(
+      .WIDTH($bits(usk_limg_desc_t))
+  ) u_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_out_valid),
+      .in_ready (desc_out_ready),
+      .in_data  (desc_out),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head)
   );
 
   // ===========================================================================
@@ -111,21 +143,20 @@ module usk_limg_port
 
   assign order_room = order_count < ORDER_LEVEL_W'(ORDER_DEPTH);
 
-  assign aw_valid   = rst_n && desc_out_valid && !desc_out.empty && !cam_halted[desc_out.cam] &&
-      order_room;
-  assign drop = desc_out_valid && !desc_out.empty && cam_halted[desc_out.cam] && order_room;
-  assign skip = desc_out_valid && desc_out.empty;
-  assign aw_id = AXI_ID_W'(desc_out.cam);
-  assign aw_addr = desc_out.addr;
-  assign aw_len = 8'(desc_out.len);
-  assign aw_slot = desc_out.slot;
+  assign aw_valid   = live && head_valid && !head.empty && !cam_halted[head.cam] && order_room;
+  assign drop       = head_valid && !head.empty && cam_halted[head.cam] && order_room;
+  assign skip       = head_valid && head.empty;
+  assign aw_id      = AXI_ID_W'(head.cam);
+  assign aw_addr    = head.addr;
+  assign aw_len     = 8'(head.len);
+  assign aw_slot    = head.slot;
 
   assign order_push = (aw_valid && aw_ready) || drop;
   assign order_send = !drop;
-  assign desc_pop = order_push || skip;
+  assign head_pop   = order_push || skip;
 
-  assign done_valid = desc_pop && desc_out.frame_last;
-  assign done_slot = desc_out.slot;
+  assign done_valid = head_pop && head.frame_last;
+  assign done_slot  = head.slot;
 
   usk_fifo_flop #(
       .WIDTH(1),
@@ -146,7 +177,7 @@ module usk_limg_port
   // Data beats
   // ===========================================================================
   // Beats of a dropped burst are taken one per cycle and thrown away.
-  assign w_valid   = rst_n && order_valid && order_head_send && beat_out_valid;
+  assign w_valid   = live && order_valid && order_head_send && beat_out_valid;
   assign w_data    = beat_out.data;
   assign w_strb    = beat_out.strb;
   assign w_last    = beat_out.last;
