@@ -157,6 +157,7 @@ module usk_completion
   /* verilator lint_off UNUSEDSIGNAL */
   usk_frame_end_t                     c2_end_info;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               c2_limg;
   logic                               c2_pushed;
   logic                               c2_freed;
   logic                               c2_sent;
@@ -194,6 +195,7 @@ module usk_completion
       c2_pid       <= c1_done.pid;
       c2_poison    <= c1_done.poison;
       c2_pid_count <= c1_done.pid_count;
+      c2_limg      <= LABEL_IMAGE && c1_slot.ctx.label_image;
     end
   end
 
@@ -286,11 +288,9 @@ module usk_completion
   // Label image of the frame
   localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
 
-  logic                   c2_limg;
   logic                   c2_limg_full;
   logic [PID_COUNT_W-1:0] c2_ids;
 
-  assign c2_limg      = LABEL_IMAGE && c2_info.ctx.label_image;
   assign c2_limg_full = c2_pid_count > PID_LIMIT;
   assign c2_ids       = c2_limg_full ? PID_LIMIT : c2_pid_count;
 
@@ -338,10 +338,15 @@ module usk_completion
   // ===========================================================================
   // Record queue
   // ===========================================================================
-  // The DMA side sees valid only, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Room is taken from the registered fill level, so rec.ready has no path
+  // through the queue to free.valid, hist_ready or limg.done_valid.
   logic [QUEUE_COUNT_W-1:0] queue_count;
+  // Always set while the level is below the depth
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_ready = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH);
 
   usk_fifo #(
       .WIDTH($bits(usk_rec_entry_t)),
@@ -349,8 +354,8 @@ module usk_completion
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_valid),
-      .in_ready (push_ready),
+      .in_valid (push_valid && push_ready),
+      .in_ready (queue_in_ready),
       .in_data  (push_entry),
       .out_valid(rec.valid),
       .out_ready(rec.ready),
