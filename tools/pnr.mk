@@ -36,7 +36,9 @@ PNR_HOOK     := $(abspath tools/pnr_hooks.tcl)
 PNR_HOOKS    := POST_FLOORPLAN PRE_GLOBAL_PLACE PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE \
                 PRE_FINAL_REPORT
 
-# A feedthrough ready path of completion misses by a few ps at normal effort.
+# Completion is laid out at high effort. This was set for a ready path from
+# an input to an output that is now cut by a register, and is kept so that
+# the figures of the README are those that this file reproduces.
 PNR_EFFORT_completion := high
 
 pnr_design  = $(if $(filter top,$(1)),usk_top,$(call syn_top,$(1)))
