@@ -93,20 +93,43 @@ own.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Thirteen of the fourteen blocks route with no DRC violation and no
-       unrouted net, and ten of them meet setup and hold at both corners.
-       The labeling core misses setup at the slow corner by 220 ps, on the
-       error flags that gather every bank's decoder across its die, which
-       need a register per bank before they are combined. Completion misses
-       by 16 ps on its path from the free-list ready input to the done-queue
-       ready output. The label image misses setup by 185 ps and hold by
-       121 ps on its path from the halted-ring flags to the write address
-       valid output and on its write address. The feature store was not laid
-       out with the current constraints. The proof of the RTL against the
-       layout-size netlist gave no answer within 600 s for ingress, gray
-       stage, run encoder and label image, while every routed netlist was
-       proved equal to its layout-size netlist. The layout predates the last
-       changes to the labeler, the error queue and the feature store.
+       Twelve of the fourteen blocks were laid out on this release, and each
+       routes with no DRC violation and no unrouted net and meets setup and
+       hold at both corners. Completion and the label image, which missed
+       before, now drive their ready and bus outputs from registers. The
+       labeling core and the feature store were not laid out on this
+       release. Their runs were killed for memory on a loaded machine, the
+       labeling core during clock tree synthesis (6.7 GB) and the feature
+       store during global routing (5.1 GB), and were not run again. The
+       labeling core's last estimate, after the clock tree, was -613 ps at
+       the slow corner on the equivalence table's link copies. On the older
+       tree it missed by 220 ps on the error flags that gather every bank's
+       decoder.
+   * - Port timing in layout
+     - Ports are timed against a virtual clock that the router gives one
+       latency for both corners, taken from the slow corner's tree, with the
+       earliest register as its early value and the latest as its late one.
+       At the fast corner an output then needs about 200 ps more delay than
+       the fast tree asks for, and a path from an input straight to an output
+       loses the spread between the two values (242 ps in the label image)
+       from the 260 ps that the port budgets leave it. The label image's hold
+       misses came from this, not from short paths, so such paths are cut by
+       registers. Latencies for each corner were not set up.
+   * - Equivalence of the routed blocks
+     - The routed netlist of every laid-out block was proved equal to its
+       layout-size netlist. The proof of the RTL against that netlist passed
+       for the error log, registers, context, histogram, classifier, record
+       DMA and morphology, and gave no answer within 900 s for ingress, run
+       encoder, gray stage, label image and completion (``make pnr-eq``).
+       Completion was proved equal on the older tree, before its skid entry
+       was added. On ingress, tried by hand on the same job, a run of
+       1,500 s, registers paired by name, a search of moved registers only,
+       registers without reset started from a value chosen after reset, and a
+       netlist synthesized with no power-up value chosen and no rewrites that
+       are hard to prove each gave no answer. On completion, registers
+       started from a value chosen after reset gave none either. Synthesis
+       leaves 43 fewer register bits in ingress than the RTL has, 14 of them
+       found constant, so the registers cannot be paired one to one.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
