@@ -17,15 +17,23 @@ own.
    * - Item
      - Reason
    * - Flatten rate
-     - The flatten resolves two merge-log entries per clock. A single row of
-       4,095 chained merges flattens in 2,065 cycles and the lag peaks at
-       1,583 cycles, inside the elastic buffer (``top_stair_chain``,
-       ``top_stair_split``). Shorter chains repeated as often as their ranks
-       allow are not kept up with (interface specification, section 12.2).
-       test ``top_rate_chain`` and test ``top_default_rate_chain``, with 64
-       chains of 63 merges every 67 rows, stall the input (11,936 cycles over
-       268 rows in the minimal build, with the lag peaking at 5,661 cycles).
-       The flatten must be widened.
+     - The flatten resolves two merge-log entries per clock, newest first, and
+       the row after a chain row looks up the chain oldest first, so it waits
+       for nearly the whole flatten. A single row of 4,095 chained merges
+       flattens in 2,065 cycles and the lag peaks at 1,583 cycles, inside the
+       elastic buffer (``top_stair_chain``, ``top_stair_split``). Chains of 3
+       to 127 merges repeated as often as their ranks allow are not kept up
+       with (interface specification, section 12.2). test ``top_rate_chain``
+       and test ``top_default_rate_chain``, with 64 chains of 63 merges every
+       67 rows, stall the input 11,936 cycles over 268 rows in the minimal
+       build, with the lag peaking at 5,661 cycles, and 11,140 cycles in the
+       default build. The row after each chain row is held 2,710 to 3,290
+       cycles, more than the 2,033 of the flatten alone, because the flatten
+       also waits for the feature store to take its merges, and the rows
+       between recover only 14 cycles each. The flatten was not widened. By
+       the count of section 12.2, chains of 63 merges would need five entries
+       per clock with the feature store's wait removed, and chains of 31
+       merges or fewer more than eight.
    * - Sustained rate with the label image on
      - At width 8,192 a row of 4,096 runs keeps the sweep, the feature store
        and the label-image path at two runs per clock, so the 32 cycles of
@@ -43,16 +51,6 @@ own.
        cycles (test ``top_default_rate_comb2``). The cause of the stall has
        not been found. The minimal build runs the same frame with no stall
        (``top_rate_comb2``).
-   * - Timing of the default build
-     - Synthesized at full size, the minimal build meets 575 MHz by 12.5 ps
-       (``make synth``), but the default build misses it by 107.1 ps
-       (``make synth SYN_BUILD=default``) on the path from the sweep's
-       first-row flag through the step plan to the registered compares. The
-       sweep was split into three modules with the same logic, and the
-       labeler alone met the clock by 0.3 ps before the split and missed by
-       172 ps after it (``make synth-unit UNIT=labeler``). Before the split
-       and the later dispatch and link-bank changes, the default build met
-       the clock by 8.2 ps.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
@@ -60,14 +58,27 @@ own.
        entry per cycle. The labeling core logs every error as its own entry
        (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - Every proof of the labeling invariants is bounded, and none covers two
-       whole frames. The equivalence table alone, driven by every sequence
-       that the labeler's interface rules allow, is bounded at depth 13,
-       which ends before the flatten's first root array write. With one lane
-       of each kind and no completions the bound is 18, which takes in the
-       first root array write but not the first release. abc pdr gave no
-       result on the table in 25 minutes, and no helper invariants were
-       written. The labeling proof builds 16 pixels wide and is bounded at
+     - Apart from the table's label recycling, every proof of the labeling
+       invariants is bounded, and none covers two whole frames. The
+       equivalence table alone, driven by every sequence that the labeler's
+       interface rules allow, is proved unbounded only for recycling: a label
+       is handed out only while free, and a merged label is released only
+       while live and out of reach of every lookup (``make formal-eqt``,
+       tasks ``free`` and ``release``). The rank and one-step root
+       properties of its entries, lookups and flatten output have no helper
+       invariants for the link and root copies' write queues or the flatten
+       pipeline, so they are bounded: at depth 13 on the whole table, which
+       ends before the flatten's first root array write, at depth 9 with
+       the free lists cut away so that labels come back in any order (task
+       ``table``), and at depth 18 with one lane of each kind and no
+       completions (``make formal-eqt_narrow``), which takes in the first
+       root array write but not the first release. The table proofs take
+       two interface rules as given: a completion never frees a label that
+       a merge of the same cycle names, and a row logs at most MAX_WIDTH
+       merges. The ``top_twins_*`` tests check both rules and the table's
+       helper invariants in simulation, except the merge-log pending-source
+       and log-read invariants, because a full-size log holds 8,192 entries.
+       The labeling proof builds 16 pixels wide and is bounded at
        depth 21, while its covers reach the first flatten at step 16, the
        first frame end at step 23 and the first merge at step 30. The
        feature-store proof is bounded at depth 12, before its first record,
@@ -99,24 +110,73 @@ own.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Thirteen of the fourteen blocks route with no DRC violation and no
-       unrouted net, and ten of them meet setup and hold at both corners.
-       The labeling core misses setup at the slow corner by 220 ps, on the
-       error flags that gather every bank's decoder across its die, which
-       need a register per bank before they are combined. Completion misses
-       by 16 ps on its path from the free-list ready input to the done-queue
-       ready output. The label image misses setup by 185 ps and hold by
-       121 ps on its path from the halted-ring flags to the write address
-       valid output and on its write address. The feature store was not laid
-       out with the current constraints. The proof of the RTL against the
-       layout-size netlist gave no answer within 600 s for ingress, gray
-       stage, run encoder and label image, while every routed netlist was
-       proved equal to its layout-size netlist. The layout predates the last
-       changes to the labeler, the error queue and the feature store.
+       Twelve of the fourteen blocks were laid out on this release, and each
+       routes with no DRC violation and no unrouted net and meets setup and
+       hold at both corners. Completion and the label image, which missed
+       before, now drive their ready and bus outputs from registers. The
+       labeling core and the feature store were not laid out on this
+       release. Their runs were killed for memory on a loaded machine, the
+       labeling core during clock tree synthesis (6.7 GB) and the feature
+       store during global routing (5.1 GB), and were not run again. The
+       labeling core's last estimate, after the clock tree, was -613 ps at
+       the slow corner on the equivalence table's link copies. On the older
+       tree it missed by 220 ps on the error flags that gather every bank's
+       decoder, and each decoder's flags now pass a register before they are
+       counted.
+   * - Port timing in layout
+     - Ports are timed against a virtual clock that the router gives one
+       latency for both corners, taken from the slow corner's tree, with the
+       earliest register as its early value and the latest as its late one.
+       At the fast corner an output then needs about 200 ps more delay than
+       the fast tree asks for, and a path from an input straight to an output
+       loses the spread between the two values (242 ps in the label image)
+       from the 260 ps that the port budgets leave it. The label image's hold
+       misses came from this, not from short paths, so such paths are cut by
+       registers. Latencies for each corner were not set up.
+   * - Equivalence of the routed blocks
+     - The routed netlist of every laid-out block was proved equal to its
+       layout-size netlist. The proof of the RTL against that netlist passed
+       for the error log, registers, context, histogram, classifier, record
+       DMA and morphology, and gave no answer within 900 s for ingress, run
+       encoder, gray stage, label image and completion (``make pnr-eq``).
+       Completion was proved equal on the older tree, before its skid entry
+       was added. On ingress, tried by hand on the same job, a run of
+       1,500 s, registers paired by name, a search of moved registers only,
+       registers without reset started from a value chosen after reset, and a
+       netlist synthesized with no power-up value chosen and no rewrites that
+       are hard to prove each gave no answer. On completion, registers
+       started from a value chosen after reset gave none either. Synthesis
+       leaves 43 fewer register bits in ingress than the RTL has, 14 of them
+       found constant, so the registers cannot be paired one to one.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
+   * - Label-image run check in random four-camera traffic
+     - test ``top_default_random_seed1006`` (the random test of the default
+       build with seed 1,006) fails on the label image checker's assertion
+       ``a_run_frame`` of lane 0 in every cycle from 95,052 to 95,094, while
+       frames with the label image on from cameras 2 and 3 are in flight.
+       Every record, frame-end record, label-image pixel and remap entry of
+       the 64 frames matched the reference model, so no corrupt output was
+       seen. The cause has not been found.
+   * - Label-image option of a set kept through reset
+     - test ``top_default_rel_set_reset`` writes a set with SET_OPTIONS bit 1
+       set, resets the block and sends a frame with that set unchanged.
+       SET_OPTIONS still reads 1 and the set's other fields apply, but the
+       frame writes no label image and no remap table, and its frame-end
+       record has ids 0 and status bit 7 clear (interface specification,
+       sections 5.4 and 7.4). The frame passes when the set is written
+       again after the reset.
+   * - Checkers after a reset of one cycle
+     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
+       edge at four points of four-camera traffic. The bound checkers of the
+       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
+       histogram and record DMA then report valid or data changed before
+       ready, or a count that does not follow the pushes and pops, at that
+       edge. Every frame after the resets matched the reference model. With
+       seed 2,401 and random reset lengths, the checkers fired at the two
+       resets held for one cycle and not at those held for four and five.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
