@@ -101,7 +101,9 @@ own.
        machine, at a load average of 35 to 60, both top-level builds were
        stopped unfinished (one compile was first killed for memory), and the
        run was stopped after 16 of 29 builds and 69 tests. No top-level test
-       and none of the test plan's 45 cover points was measured, and
+       and none of the test plan's 45 cover points was measured, on the
+       tree before the labeler retiming and the registered table error
+       flags, and
        ``rtl/top``, ``rtl/regs``, ``rtl/gray``, ``rtl/morph``, the classifier
        and the RAM and SECDED primitives have no figure. The tests that ran
        reach 99.8% of lines and 98.7% of branches in ``rtl/label``, 100.0%
