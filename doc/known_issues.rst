@@ -120,6 +120,31 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
+   * - Label-image run check in random four-camera traffic
+     - test ``top_default_random_seed1006`` (the random test of the default
+       build with seed 1,006) fails on the label image checker's assertion
+       ``a_run_frame`` of lane 0 in every cycle from 95,052 to 95,094, while
+       frames with the label image on from cameras 2 and 3 are in flight.
+       Every record, frame-end record, label-image pixel and remap entry of
+       the 64 frames matched the reference model, so no corrupt output was
+       seen. The cause has not been found.
+   * - Label-image option of a set kept through reset
+     - test ``top_default_rel_set_reset`` writes a set with SET_OPTIONS bit 1
+       set, resets the block and sends a frame with that set unchanged.
+       SET_OPTIONS still reads 1 and the set's other fields apply, but the
+       frame writes no label image and no remap table, and its frame-end
+       record has ids 0 and status bit 7 clear (interface specification,
+       sections 5.4 and 7.4). The frame passes when the set is written
+       again after the reset.
+   * - Checkers after a reset of one cycle
+     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
+       edge at four points of four-camera traffic. The bound checkers of the
+       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
+       histogram and record DMA then report valid or data changed before
+       ready, or a count that does not follow the pushes and pops, at that
+       edge. Every frame after the resets matched the reference model. With
+       seed 2,401 and random reset lengths, the checkers fired at the two
+       resets held for one cycle and not at those held for four and five.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
