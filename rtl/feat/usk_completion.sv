@@ -87,19 +87,48 @@ module usk_completion
   logic          [ECC_TALLY_W-1:0] c1_corr;
   logic          [ECC_TALLY_W-1:0] c1_uncorr;
 
+  // The first stage has a skid entry, so done.ready comes from a register.
+  // Taken from the move below, it timed free.ready and limg.done_ready
+  // through to the port. The ECC counts of a frame end are held with it.
+  logic                            take;
+  logic                            c1_load;
+  logic                            skid_valid;
+  usk_done_t                       skid_done;
+  logic          [ECC_TALLY_W-1:0] skid_corr;
+  logic          [ECC_TALLY_W-1:0] skid_uncorr;
+
+  assign take    = done.valid && done.ready;
+  assign c1_load = !c1_valid || c1_move;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c1_valid <= 1'b0;
-    end else if (done.ready) begin
-      c1_valid <= done.valid;
+      c1_valid   <= 1'b0;
+      skid_valid <= 1'b0;
+      done.ready <= 1'b0;
+    end else if (c1_load) begin
+      c1_valid   <= skid_valid || take;
+      skid_valid <= 1'b0;
+      done.ready <= 1'b1;
+    end else begin
+      skid_valid <= skid_valid || take;
+      done.ready <= !(skid_valid || take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (done.valid && done.ready) begin
+    if (c1_load && skid_valid) begin
+      c1_done   <= skid_done;
+      c1_corr   <= skid_corr;
+      c1_uncorr <= skid_uncorr;
+    end else if (c1_load && take) begin
       c1_done   <= done.data;
       c1_corr   <= corr_count;
       c1_uncorr <= uncorr_count;
+    end
+    if (take && !c1_load) begin
+      skid_done   <= done.data;
+      skid_corr   <= corr_count;
+      skid_uncorr <= uncorr_count;
     end
   end
 
@@ -128,6 +157,7 @@ module usk_completion
   /* verilator lint_off UNUSEDSIGNAL */
   usk_frame_end_t                     c2_end_info;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               c2_limg;
   logic                               c2_pushed;
   logic                               c2_freed;
   logic                               c2_sent;
@@ -141,19 +171,7 @@ module usk_completion
   logic                               push_done;
   logic                               free_done;
 
-  // Nothing is taken while in reset
-  logic                               accepting;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accepting <= 1'b0;
-    end else begin
-      accepting <= 1'b1;
-    end
-  end
-
-  assign done.ready = accepting && (!c1_valid || c1_move);
-  assign c1_move    = c1_valid && (!c2_valid || c2_complete);
+  assign c1_move = c1_valid && (!c2_valid || c2_complete);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,6 +195,7 @@ module usk_completion
       c2_pid       <= c1_done.pid;
       c2_poison    <= c1_done.poison;
       c2_pid_count <= c1_done.pid_count;
+      c2_limg      <= LABEL_IMAGE && c1_slot.ctx.label_image;
     end
   end
 
@@ -269,11 +288,9 @@ module usk_completion
   // Label image of the frame
   localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
 
-  logic                   c2_limg;
   logic                   c2_limg_full;
   logic [PID_COUNT_W-1:0] c2_ids;
 
-  assign c2_limg      = LABEL_IMAGE && c2_info.ctx.label_image;
   assign c2_limg_full = c2_pid_count > PID_LIMIT;
   assign c2_ids       = c2_limg_full ? PID_LIMIT : c2_pid_count;
 
@@ -321,10 +338,15 @@ module usk_completion
   // ===========================================================================
   // Record queue
   // ===========================================================================
-  // The DMA side sees valid only, so the fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Room is taken from the registered fill level, so rec.ready has no path
+  // through the queue to free.valid, hist_ready or limg.done_valid.
   logic [QUEUE_COUNT_W-1:0] queue_count;
+  // Always set while the level is below the depth
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_ready = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH);
 
   usk_fifo #(
       .WIDTH($bits(usk_rec_entry_t)),
@@ -332,8 +354,8 @@ module usk_completion
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_valid),
-      .in_ready (push_ready),
+      .in_valid (push_valid && push_ready),
+      .in_ready (queue_in_ready),
       .in_data  (push_entry),
       .out_valid(rec.valid),
       .out_ready(rec.ready),

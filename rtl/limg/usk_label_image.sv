@@ -131,10 +131,21 @@ module usk_label_image
     assign write[k].entry.value = lane[k].value;
   end
 
-  // Nothing is taken while rst_n is low
-  assign limg.link_ready = banks_ready && rst_n;
+  // Nothing is taken while reset is sampled low. A register stands in for
+  // rst_n, so that rst_n has no path through to the ready outputs.
+  logic live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= 1'b1;
+    end
+  end
+
+  assign limg.link_ready = banks_ready && live;
   assign pass_room       = pass_count < PASS_LEVEL_W'(PASS_QUEUE);
-  assign limg.done_ready = banks_ready && rst_n && pass_room;
+  assign limg.done_ready = banks_ready && live && pass_room;
   assign pass_push       = limg.done_valid && limg.done_ready && limg.done.frame_end;
 
   always_comb begin
@@ -230,7 +241,7 @@ module usk_label_image
   logic [$clog2(BUFFERS+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign limg.run_ready = run_ready && rst_n;
+  assign limg.run_ready = run_ready && live;
 
   usk_fifo_flop #(
       .WIDTH(SLOT_W),
@@ -267,8 +278,20 @@ module usk_label_image
   // ===========================================================================
   // Bus ports
   // ===========================================================================
+  // The halt flags are registered, because from the record DMA straight to
+  // aw_valid they missed the clock. A burst can then still start in the cycle
+  // after a halt, like a burst queued at the bus interface before it.
+  logic [CAMERAS-1:0]           halted;
   logic [PORTS-1:0]             port_done;
   logic [PORTS-1:0][SLOT_W-1:0] port_done_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halted <= '0;
+    end else begin
+      halted <= cam_halted;
+    end
+  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     usk_limg_port u_port (
@@ -279,7 +302,7 @@ module usk_label_image
         .desc_valid(desc_valid[p]),
         .desc      (desc[p]),
         .space     (space[p]),
-        .cam_halted(cam_halted),
+        .cam_halted(halted),
         .aw_valid  (aw_valid[p]),
         .aw_ready  (aw_ready[p]),
         .aw_id     (aw_id[p]),
