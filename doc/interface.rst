@@ -463,11 +463,14 @@ offset.
 Set ``s`` of camera ``c`` is at ``0x1000 + 0x400*c + 0x80*s`` plus the
 offset in the table below. Every set register can be read back. Reserved
 offsets read as zero and ignore writes. The sets are held in RAM and are not
-reset, so firmware writes every set before it selects it. A width or height
-of 0 is taken as 1, and one above the build's maximum as that maximum. The
-ROI coordinate fields are given for the largest build. A build with a smaller
-MAX_WIDTH or MAX_HEIGHT keeps only log2 of it in bits of each x or y field,
-and the bits above read as zero.
+reset, so firmware writes every set before it selects it. The label image
+option (SET_OPTIONS bit 1) is the exception. It is kept in a register that
+resets to 0, so after a reset it reads 0 and frames of the set have no label
+image until SET_OPTIONS is written again. A width or height of 0 is taken as
+1, and one above the build's maximum as that maximum. The ROI coordinate
+fields are given for the largest build. A build with a smaller MAX_WIDTH or
+MAX_HEIGHT keeps only log2 of it in bits of each x or y field, and the bits
+above read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -505,7 +508,7 @@ and the bits above read as zero.
      - [26:0] largest area kept, 0 for no limit
    * - 0x20
      - SET_OPTIONS
-     - [0] border removal, [1] label image
+     - [0] border removal, [1] label image (reset to 0)
    * - 0x40 + 8r
      - SET_ROI_X(r)
      - [12:0] x0, [28:16] x1 of ROI r
@@ -1097,7 +1100,8 @@ requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
 wvalid, bready and the interrupts are low from the first clock edge at which
 ``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
-register to its reset value. An APB access offered in the first cycle
+register to its reset value. The context sets keep their fields, except the
+label image option (section 5.4). An APB access offered in the first cycle
 after ``rst_n`` rises is served as usual, and a stream beat offered then is
 accepted one cycle later (section 3.1). When GRAY_STATS is built, both
 histogram buffers are empty from the first cycle after reset, so the commit

@@ -84,7 +84,7 @@ module usk_context
       IDX_MORPH: return ones(MORPH_W, 0) | ones(MORPH_W, HI);
       IDX_AREA_MIN: return ones(AREA_W, 0);
       IDX_AREA_MAX: return ones(AREA_W, 0);
-      IDX_OPTIONS: return ones(2, 0);
+      IDX_OPTIONS: return ones(1, 0);
       default: return '0;
     endcase
   endfunction
@@ -135,6 +135,7 @@ module usk_context
   logic [ENTRY_W-1:0] read_entry;
   logic [  REG_W-1:0] read_reg;
   logic               read_hit;
+  logic               read_limg;
 
   localparam logic [CSR_ADDR_W-1:0] WINDOW_END = CSR_ADDR_W'(SET_BASE + CAMERAS * CAM_SPAN);
 
@@ -197,8 +198,9 @@ module usk_context
     end
   end
 
-  // The label image bit of every set is also kept in flops, because the
-  // commit must know it before the set is read. The slot takes it from here.
+  // The label image bit of every set is kept in flops only, because the
+  // commit must know it before the set is read. It resets to 0 and reads
+  // back from here, so firmware sees the option the next frame will use.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limg_on <= '0;
@@ -212,27 +214,35 @@ module usk_context
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      csr_busy <= 1'b0;
-      read_hit <= 1'b0;
-      read_reg <= '0;
-      csr.ack  <= 1'b0;
-      csr.err  <= 1'b0;
+      csr_busy  <= 1'b0;
+      read_hit  <= 1'b0;
+      read_reg  <= '0;
+      read_limg <= 1'b0;
+      csr.ack   <= 1'b0;
+      csr.err   <= 1'b0;
     end else begin
       csr.ack <= 1'b0;
       csr.err <= 1'b0;
       if (csr_busy) begin
         csr_busy <= 1'b0;
       end else if (csr.req && (csr.write || !commit_read || !csr_hit)) begin
-        csr_busy <= 1'b1;
-        csr.ack  <= 1'b1;
-        csr.err  <= !csr_hit;
-        read_hit <= csr_read;
-        read_reg <= csr_reg;
+        csr_busy  <= 1'b1;
+        csr.ack   <= 1'b1;
+        csr.err   <= !csr_hit;
+        read_hit  <= csr_read;
+        read_reg  <= csr_reg;
+        read_limg <= limg_on[{csr_cam, csr_set}];
       end
     end
   end
 
-  assign csr.rdata = read_hit ? stored[read_reg] : '0;
+  always_comb begin
+    csr.rdata = '0;
+    if (read_hit) begin
+      csr.rdata = stored[read_reg];
+      if (read_reg == REG_W'(IDX_OPTIONS)) csr.rdata[1] = read_limg;
+    end
+  end
 
   // ===========================================================================
   // Commit
