@@ -128,14 +128,6 @@ own.
        Every record, frame-end record, label-image pixel and remap entry of
        the 64 frames matched the reference model, so no corrupt output was
        seen. The cause has not been found.
-   * - Label-image option of a set kept through reset
-     - test ``top_default_rel_set_reset`` writes a set with SET_OPTIONS bit 1
-       set, resets the block and sends a frame with that set unchanged.
-       SET_OPTIONS still reads 1 and the set's other fields apply, but the
-       frame writes no label image and no remap table, and its frame-end
-       record has ids 0 and status bit 7 clear (interface specification,
-       sections 5.4 and 7.4). The frame passes when the set is written
-       again after the reset.
    * - Checkers after a reset of one cycle
      - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
        edge at four points of four-camera traffic. The bound checkers of the

@@ -189,8 +189,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        must outlast and not trip. A frame whose first beat also ends its
        first line, on every camera and behind another camera's frame.
        CAM_CTRL.ENABLE and CTRL.ENABLE cleared in mid-frame. A set with the
-       label image and border removal on, used unchanged by the first frame
-       after a reset
+       label image and border removal on, read back and used unchanged by
+       the first frame after a reset, which has no label image, and written
+       again for a second frame, which has it
      - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_*``,
        ``top_stages_rel_faults``
    * - Synthesized netlist

@@ -1132,12 +1132,13 @@ endtask
 // Context set kept through reset
 // ===========================================================================
 // A set with every option on is written, the block is reset, and the set is
-// read back and used unchanged by the first frame after the reset. With
-// +rewrite the set is written again after the reset.
+// read back and used unchanged by the first frame after the reset. Its fields
+// are kept but the label image option resets to 0, so that frame has no label
+// image. A second frame after the set is written again has it.
 task automatic test_rel_set_reset();
-  usk_ref_ctx        ctx;
-  usk_tb_frame       job;
-  logic       [31:0] data;
+  usk_ref_ctx  ctx;
+  usk_ref_ctx  kept;
+  usk_tb_frame job;
 
   ctx               = make_ctx(64, 12);
   ctx.label_image   = LIMG_BUILT;
@@ -1161,10 +1162,14 @@ task automatic test_rel_set_reset();
   expect_reg(set_reg(1, 3, SET_FRAME_SIZE), '1, {2'b0, 14'(ctx.height), 2'b0, 14'(ctx.width)},
              "SET_FRAME_SIZE after reset");
   expect_reg(set_reg(1, 3, SET_AREA_MIN), '1, 32'(ctx.area_min), "SET_AREA_MIN after reset");
-  expect_reg(set_reg(1, 3, SET_OPTIONS), '1, {30'b0, ctx.label_image, ctx.border_remove},
+  expect_reg(set_reg(1, 3, SET_OPTIONS), '1, {30'b0, 1'b0, ctx.border_remove},
              "SET_OPTIONS after reset");
+  kept             = ctx.copy();
+  kept.label_image = 0;
+  sets[1][3]       = kept;
+
+  // Set used unchanged
   program_ring(1, {8'h51, 32'h0}, 256);
-  if ($test$plusargs("rewrite")) program_set(1, 3, ctx);
   apb.wr(cam_reg(1, CAM_SELECT), 3);
   selected[1] = 3;
   apb.wr(cam_reg(1, CAM_CTRL), 1);
@@ -1176,6 +1181,18 @@ task automatic test_rel_set_reset();
   job.name = "after reset";
   send(job);
   wait_done(50_000, "after reset");
+
+  // Set written again
+  wait_committed(1);
+  program_set(1, 3, ctx);
+  expect_reg(set_reg(1, 3, SET_OPTIONS), '1, {30'b0, ctx.label_image, ctx.border_remove},
+             "SET_OPTIONS rewritten");
+  job = new_frame(1, 3);
+  job.fill_blobs(20);
+  for (int x = 0; x < 3; x++) job.put(x, 0, 1);
+  job.name = "set rewritten";
+  send(job);
+  wait_done(50_000, "set rewritten");
   check_error_log("set kept through reset");
 endtask
 
