@@ -128,15 +128,6 @@ own.
        Every record, frame-end record, label-image pixel and remap entry of
        the 64 frames matched the reference model, so no corrupt output was
        seen. The cause has not been found.
-   * - Checkers after a reset of one cycle
-     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
-       edge at four points of four-camera traffic. The bound checkers of the
-       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
-       histogram and record DMA then report valid or data changed before
-       ready, or a count that does not follow the pushes and pops, at that
-       edge. Every frame after the resets matched the reference model. With
-       seed 2,401 and random reset lengths, the checkers fired at the two
-       resets held for one cycle and not at those held for four and five.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and

@@ -17,42 +17,41 @@ module usk_classifier_chk
     input logic           csr_ack
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(
-      in_data
-  ));
+  assert property (@(posedge clk) in_valid && !in_ready |=> in_valid && $stable(in_data));
 
   out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   reset_closed :
-  assert property (@(posedge clk) !rst_n |=> !in_ready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !in_ready);
 
   // ===========================================================================
   // Register access
   // ===========================================================================
   ack_on_request :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |-> csr_req);
+  assert property (@(posedge clk) csr_ack |-> csr_req);
 
   ack_single :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |=> !csr_ack);
+  assert property (@(posedge clk) csr_ack |=> !csr_ack);
 
   // ===========================================================================
   // Foreground
   // ===========================================================================
   fg_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> (out_data.fg & ~out_data.in_frame) == '0);
+  assert property (@(posedge clk) out_valid |-> (out_data.fg & ~out_data.in_frame) == '0);
 
   flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && out_data.flush |-> out_data.fg == '0);
+  assert property (@(posedge clk) out_valid && out_data.flush |-> out_data.fg == '0);
 
 endmodule

@@ -28,6 +28,13 @@ module usk_completion_chk
     input logic                             c2_pushed
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   localparam int unsigned FILL_W = $clog2(QUEUE_DEPTH + 1) + 1;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned FG_W = 27;
@@ -48,31 +55,19 @@ module usk_completion_chk
   // Handshakes
   // ===========================================================================
   a_done_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable(
-      done_data
-  ))
+  assert property (@(posedge clk) done_valid && !done_ready |=> done_valid && $stable(done_data))
   else $error("done changed while held");
 
   a_rec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && !rec_ready |=> rec_valid && $stable(
-      rec_data
-  ))
+  assert property (@(posedge clk) rec_valid && !rec_ready |=> rec_valid && $stable(rec_data))
   else $error("record changed while held");
 
   a_free_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid && !free_ready |=> free_valid && $stable(
-      free_label
-  ))
+  assert property (@(posedge clk) free_valid && !free_ready |=> free_valid && $stable(free_label))
   else $error("free changed while held");
 
   a_push_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && !push_ready |=> push_valid && $stable(
-      push_entry
-  ))
+  assert property (@(posedge clk) push_valid && !push_ready |=> push_valid && $stable(push_entry))
   else $error("queue entry changed while held");
 
   // ===========================================================================
@@ -89,7 +84,7 @@ module usk_completion_chk
   end
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(QUEUE_DEPTH))
+  assert property (@(posedge clk) fill <= FILL_W'(QUEUE_DEPTH))
   else $error("record queue holds %0d entries", fill);
 
   // ===========================================================================
@@ -107,17 +102,17 @@ module usk_completion_chk
   end
 
   a_free_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> owed[free_label])
+  assert property (@(posedge clk) free_take |-> owed[free_label])
   else $error("label %0d freed without a finished record", free_label);
 
   a_done_not_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       done_take && !done_data.frame_end |-> !owed[done_data.label] ||
       (free_take && free_label == done_data.label))
   else $error("label %0d finished twice without a free", done_data.label);
 
   a_free_after_push :
-  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> c2_drop || c2_pushed || push_take)
+  assert property (@(posedge clk) free_take |-> c2_drop || c2_pushed || push_take)
   else $error("label freed before its record entered the queue");
 
   // ===========================================================================
@@ -148,7 +143,7 @@ module usk_completion_chk
   end
 
   a_area_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       push_take && push_entry.kind == ENTRY_FRAME_END |->
       end_rec.fg_pixels == fg_expected[push_entry.slot][FG_W-1:0])
   else
@@ -190,7 +185,7 @@ module usk_completion_chk
   end
 
   a_ecc_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       push_take && push_entry.kind == ENTRY_FRAME_END |->
       end_rec.ecc_corrected == corr_expected[push_entry.slot] &&
       end_rec.ecc_uncorrected == uncorr_expected[push_entry.slot])

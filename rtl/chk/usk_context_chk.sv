@@ -17,33 +17,38 @@ module usk_context_chk
     input logic                   csr_ack
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Slots
   // ===========================================================================
   a_slot_free_at_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |-> !info[commit_slot].busy);
+  assert property (@(posedge clk) commit_ack |-> !info[commit_slot].busy);
 
   a_slot_busy_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |=> info[$past(
-      commit_slot
-  )].busy);
+  assert property (@(posedge clk) commit_ack |=> info[$past(commit_slot)].busy);
 
   a_ack_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |-> commit_req);
+  assert property (@(posedge clk) commit_ack |-> commit_req);
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |=> !commit_ack);
+  assert property (@(posedge clk) commit_ack |=> !commit_ack);
 
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> info[release_slot].busy);
+  assert property (@(posedge clk) release_valid |-> info[release_slot].busy);
 
   // ===========================================================================
   // Register bus
   // ===========================================================================
   a_csr_ack_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |-> csr_req);
+  assert property (@(posedge clk) csr_ack |-> csr_req);
 
   a_csr_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ack |=> !csr_ack);
+  assert property (@(posedge clk) csr_ack |=> !csr_ack);
 
 endmodule

@@ -58,25 +58,28 @@ module usk_feature_store_chk
     input logic                                               acc_busy
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   a_featop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      featop_valid && !featop_ready |=> featop_valid && $stable(
+  assert property (@(posedge clk) featop_valid && !featop_ready |=> featop_valid && $stable(
       featop_data
   ))
   else $error("featop changed while held");
 
   a_done_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable(
-      done_data
-  ))
+  assert property (@(posedge clk) done_valid && !done_ready |=> done_valid && $stable(done_data))
   else $error("done changed while held");
 
   a_run_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) run_valid != '0 && !run_ready |=> $stable(
+  assert property (@(posedge clk) run_valid != '0 && !run_ready |=> $stable(
       run_valid
   ) && $stable(
       run_data[0]
@@ -86,11 +89,11 @@ module usk_feature_store_chk
   else $error("label image runs changed while held");
 
   a_run_order :
-  assert property (@(posedge clk) disable iff (!rst_n) run_valid[1] |-> run_valid[0])
+  assert property (@(posedge clk) run_valid[1] |-> run_valid[0])
   else $error("label image run on lane 1 alone");
 
   a_link_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) link_valid != '0 && !link_ready |=> $stable(
+  assert property (@(posedge clk) link_valid != '0 && !link_ready |=> $stable(
       link_valid
   ) && $stable(
       link_data
@@ -98,22 +101,22 @@ module usk_feature_store_chk
   else $error("links changed while held");
 
   a_done_room :
-  assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready)
+  assert property (@(posedge clk) done_push |-> done_push_ready)
   else $error("done queue overflow");
 
   a_link_room :
-  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_push_ready)
+  assert property (@(posedge clk) link_push |-> link_push_ready)
   else $error("link queue overflow");
 
   a_rob_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_free <= (ROB_W + 1)'(ROB_DEPTH))
+  assert property (@(posedge clk) rob_free <= (ROB_W + 1)'(ROB_DEPTH))
   else $error("run retirement buffer overflow");
 
   // ===========================================================================
   // RAM ports and hazards
   // ===========================================================================
   a_bank_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_rd_en & bank_write) == '0)
+  assert property (@(posedge clk) (bank_rd_en & bank_write) == '0)
   else $error("read and write of one bank in one cycle");
 
   // A label is never read from its bank while a write of it is in flight
@@ -160,7 +163,7 @@ module usk_feature_store_chk
 
   for (genvar r = 0; r < LANES_UPD; r++) begin : g_read
     a_read_after_write :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_read[r] |-> !read_in_flight[r])
+    assert property (@(posedge clk) lane_read[r] |-> !read_in_flight[r])
     else $error("label %0d read with its write in flight", issue_label[r]);
 
     // Every update that needs the old record gets it from exactly one place,
@@ -176,7 +179,7 @@ module usk_feature_store_chk
     end
 
     a_one_source :
-    assert property (@(posedge clk) disable iff (!rst_n) p3_valid[r] |-> $onehot0(
+    assert property (@(posedge clk) p3_valid[r] |-> $onehot0(
         p3_select[r]
     ) && (op_uses_old(
         p3_ctl[r].kind, p3_ctl[r].fresh
@@ -200,12 +203,12 @@ module usk_feature_store_chk
         !(LABEL_IMAGE && head_ctl[b].kind == OP_FOLD && !hot_valid);
 
     a_head_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         queue_count[b] != '0 |-> head_ctl[b] == entries[b][read_ptr[b]].ctl)
     else $error("bank %0d head copy differs from its queue", b);
 
     a_head_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) head_ready[b] == direct_ready)
+    assert property (@(posedge clk) head_ready[b] == direct_ready)
     else $error("bank %0d readiness prepared wrongly", b);
   end
 
@@ -217,8 +220,7 @@ module usk_feature_store_chk
 
   for (genvar l = 0; l < LANES_UPD; l++) begin : g_issued
     a_issued_entry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        p1_valid[l] |-> p1_op[l].ctl.label == issued_label[l])
+    assert property (@(posedge clk) p1_valid[l] |-> p1_op[l].ctl.label == issued_label[l])
     else $error("lane %0d read another entry than it issued", l);
   end
 
@@ -244,7 +246,7 @@ module usk_feature_store_chk
 
   for (genvar l = 0; l < LANES_UPD; l++) begin : g_value
     a_value_filled :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         p3_valid[l] && p3_ctl[l].chain |-> value_full[p3_ctl[l].value_in])
     else $error("chained update of label %0d before its loser", p3_ctl[l].label);
   end
@@ -269,23 +271,22 @@ module usk_feature_store_chk
 
   for (genvar l = 0; l < LANES_UPD; l++) begin : g_fold
     a_fold_no_write :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_en[l] |-> !out_ctl[l].acc)
+    assert property (@(posedge clk) wr_en[l] |-> !out_ctl[l].acc)
     else $error("folded operation of label %0d wrote its bank", out_ctl[l].label);
   end
 
   a_acc_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid != '0 |-> acc_outstanding >= ACC_COUNT_W'($countones(
+  assert property (@(posedge clk) acc_valid != '0 |-> acc_outstanding >= ACC_COUNT_W'($countones(
       acc_valid
   )))
   else $error("accumulator result without a dispatched operation");
 
   a_open_free :
-  assert property (@(posedge clk) disable iff (!rst_n) open_load |-> !acc_busy)
+  assert property (@(posedge clk) open_load |-> !acc_busy)
   else $error("burst opened while the accumulator is busy");
 
   a_link_count :
-  assert property (@(posedge clk) disable iff (!rst_n) links_out <= 3'd2)
+  assert property (@(posedge clk) links_out <= 3'd2)
   else $error("more than two links leave the lanes in one cycle");
 
   // ===========================================================================
@@ -310,7 +311,7 @@ module usk_feature_store_chk
   end
 
   a_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> owed != '0)
+  assert property (@(posedge clk) done_valid |-> owed != '0)
   else $error("done without a close");
 
 endmodule

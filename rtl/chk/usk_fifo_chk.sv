@@ -40,7 +40,12 @@ module usk_fifo_chk #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   // ===========================================================================
   // Handshakes

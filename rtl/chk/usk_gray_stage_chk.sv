@@ -15,26 +15,27 @@ module usk_gray_stage_chk
     input usk_gray_beat_t out_data
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(
-      in_data
-  ));
+  assert property (@(posedge clk) in_valid && !in_ready |=> in_valid && $stable(in_data));
 
   out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   reset_closed :
-  assert property (@(posedge clk) !rst_n |=> !in_ready && !out_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !in_ready && !out_valid);
 
   out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) !$isunknown(out_valid));
 
   // ===========================================================================
   // Output row order
@@ -58,18 +59,17 @@ module usk_gray_stage_chk
   end
 
   first_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
     out_valid |-> out_data.base.first_beat == (out_data.base.beat == '0));
 
   beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
     out_valid && last_seen && !last_end |->
       (out_data.base.beat == last_index + 1'b1) && (out_data.base.row == last_row)
       && (out_data.base.slot == last_slot));
 
   row_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && last_seen && last_end |-> out_data.base.first_beat);
+  assert property (@(posedge clk) out_valid && last_seen && last_end |-> out_data.base.first_beat);
 
   // ===========================================================================
   // Derived sources
@@ -86,9 +86,9 @@ module usk_gray_stage_chk
   endfunction
 
   derived_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> outside_clear(out_data));
+  assert property (@(posedge clk) out_valid |-> outside_clear(out_data));
 
   fg_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data.base.fg == '0);
+  assert property (@(posedge clk) out_valid |-> out_data.base.fg == '0);
 
 endmodule

@@ -35,87 +35,87 @@ module usk_histogram_chk
     input usk_rec_entry_t                           rec_entry
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Buffer ownership
   // ===========================================================================
   commit_has_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !(&held));
+  assert property (@(posedge clk) commit_valid |-> !(&held));
 
   commit_after_reset :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(!rst_n) && commit_valid);
+  cover property (@(posedge clk) $past(!rst_n) && commit_valid);
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
     // A buffer is given back only after its sum and records are done
     release_after_sum :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
       release_valid && held[b] && owner[b] == release_slot |->
         !(summing && sum_buffer == BUF_W'(b)) && !(waiting && waiting_buffer == BUF_W'(b)) &&
         !(rec_valid && rec_entry.slot == release_slot));
 
     frame_end_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      end_seen && end_buffer == BUF_W'(b) |-> held[b]);
+    assert property (@(posedge clk) end_seen && end_buffer == BUF_W'(b) |-> held[b]);
 
     // The count pipeline and the sum never share a buffer
     no_shared_buffer :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sum_read && sum_buffer == BUF_W'(b) |-> !count_access[b]);
+    assert property (@(posedge clk) sum_read && sum_buffer == BUF_W'(b) |-> !count_access[b]);
 
     count_held :
-    assert property (@(posedge clk) disable iff (!rst_n) count_access[b] |-> held[b]);
+    assert property (@(posedge clk) count_access[b] |-> held[b]);
   end
 
   // ===========================================================================
   // Sum order
   // ===========================================================================
   single_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) end_seen |-> !waiting);
+  assert property (@(posedge clk) end_seen |-> !waiting);
 
   waiting_not_summed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    end_seen && summing |-> end_buffer != sum_buffer);
+  assert property (@(posedge clk) end_seen && summing |-> end_buffer != sum_buffer);
 
   // Repeated bins one and two cycles apart
   near_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) |forward_near);
+  cover property (@(posedge clk) |forward_near);
 
   far_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) |(forward_far & ~forward_near));
+  cover property (@(posedge clk) |(forward_far & ~forward_near));
 
   // A sum running while the next frame counts
   sum_beside_count :
-  cover property (@(posedge clk) disable iff (!rst_n) sum_read && (|count_access));
+  cover property (@(posedge clk) sum_read && (|count_access));
 
   // ===========================================================================
   // Bin flags
   // ===========================================================================
   // Every bin of a summed buffer has been written
   summed_all_written :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_finish |-> &all_written[sum_buffer]);
+  assert property (@(posedge clk) sum_finish |-> &all_written[sum_buffer]);
 
   fresh_bin_counted :
-  cover property (@(posedge clk) disable iff (!rst_n) |fresh_count);
+  cover property (@(posedge clk) |fresh_count);
 
   fresh_bin_summed :
-  cover property (@(posedge clk) disable iff (!rst_n) |fresh_sum);
+  cover property (@(posedge clk) |fresh_sum);
 
   // ===========================================================================
   // Output
   // ===========================================================================
   rec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && !rec_ready |=> rec_valid && $stable(
-      rec_entry
-  ));
+  assert property (@(posedge clk) rec_valid && !rec_ready |=> rec_valid && $stable(rec_entry));
 
   rec_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid |-> rec_entry.kind == ENTRY_HISTOGRAM);
+  assert property (@(posedge clk) rec_valid |-> rec_entry.kind == ENTRY_HISTOGRAM);
 
   reset_no_buffer :
-  assert property (@(posedge clk) !rst_n |-> !buffer_free);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !buffer_free);
 
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !rec_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !rec_valid);
 
 endmodule

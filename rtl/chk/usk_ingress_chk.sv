@@ -20,50 +20,50 @@ module usk_ingress_chk
     input logic                    commit_ack
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Reset
   // ===========================================================================
   a_tready_reset :
-  assert property (@(posedge clk) !rst_n |-> cam_tready == '0);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> cam_tready == '0);
 
   // ===========================================================================
   // Output stream
   // ===========================================================================
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (@(posedge clk) out_valid && !out_ready |=> out_valid);
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) out_valid && !out_ready |=> $stable(out_data));
 
   a_out_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_data.first_beat == (out_data.beat == '0));
+  assert property (@(posedge clk) out_valid |-> out_data.first_beat == (out_data.beat == '0));
 
   a_flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.flush |-> out_data.in_frame == '0);
+  assert property (@(posedge clk) out_valid && out_data.flush |-> out_data.in_frame == '0);
 
   // ===========================================================================
   // Buffers
   // ===========================================================================
   a_elastic_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) elastic_push |-> elastic_ready);
+  assert property (@(posedge clk) elastic_push |-> elastic_ready);
 
   a_event_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
+  assert property (@(posedge clk) event_push |-> event_ready);
 
   // ===========================================================================
   // Commit request
   // ===========================================================================
   a_commit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_req && !commit_ack |=> commit_req && $stable(
-      commit_cam
-  ));
+  assert property (@(posedge clk) commit_req && !commit_ack |=> commit_req && $stable(commit_cam));
 
   a_commit_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |=> !commit_req);
+  assert property (@(posedge clk) commit_ack |=> !commit_req);
 
 endmodule

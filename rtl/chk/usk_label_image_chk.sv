@@ -46,6 +46,13 @@ module usk_label_image_chk
     input logic [LIMG_PORTS-1:0]                 space
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   localparam int unsigned PAGE_BYTES = 4096;
 
   // ===========================================================================
@@ -53,7 +60,7 @@ module usk_label_image_chk
   // ===========================================================================
   // Held low from the first edge that samples reset low, by a register
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=>
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=>
       !run_ready && !link_ready && !done_ready && aw_valid == '0);
 
   // ===========================================================================
@@ -69,27 +76,27 @@ module usk_label_image_chk
   // link always names a lower ID
   for (genvar k = 0; k < 2; k++) begin : g_lane
     a_run_frame :
-    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] |->
+    assert property (@(posedge clk) run_valid[k] |->
         slot_info[run[k].slot].busy && slot_info[run[k].slot].ctx.label_image);
 
     a_run_inside :
-    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] && !run[k].frame_end |->
+    assert property (@(posedge clk) run_valid[k] && !run[k].frame_end |->
         run[k].x_start <= run[k].x_end &&
         DIM_W'(run[k].x_end) < width_of(
         slot_info[run[k].slot].ctx.width
     ));
 
     a_link_lower :
-    assert property (@(posedge clk) disable iff (!rst_n) link_valid[k] |->
+    assert property (@(posedge clk) link_valid[k] |->
         link[k].kind == REMAP_ID && link[k].value < link[k].pid);
 
     a_link_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) link_valid[k] |-> slot_owns[link[k].slot]);
+    assert property (@(posedge clk) link_valid[k] |-> slot_owns[link[k].slot]);
   end
 
   // The next frame's first row can come before this frame's end entry
   a_run_order :
-  assert property (@(posedge clk) disable iff (!rst_n) run_valid == 2'b11 && !run[0].frame_end |->
+  assert property (@(posedge clk) run_valid == 2'b11 && !run[0].frame_end |->
       run[1].frame_end || run[1].slot != run[0].slot || run[1].row > run[0].row ||
       (run[1].row == run[0].row && run[1].x_start > run[0].x_end));
 
@@ -97,7 +104,7 @@ module usk_label_image_chk
   // writer uses when another frame's run ends the frame instead
   for (genvar k = 0; k < 2; k++) begin : g_end
     a_end_row :
-    assert property (@(posedge clk) disable iff (!rst_n) run_valid[k] && run[k].frame_end |->
+    assert property (@(posedge clk) run_valid[k] && run[k].frame_end |->
         run[k].row == slot_last_row(
         slot_info[run[k].slot].ctx.height,
         slot_info[run[k].slot].cut,
@@ -107,39 +114,37 @@ module usk_label_image_chk
   end
 
   a_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |->
+  assert property (@(posedge clk) done_valid |->
       slot_owns[done.entry.slot] && (done.frame_end || done.entry.kind == REMAP_RECORD));
 
   // ===========================================================================
   // Buffers
   // ===========================================================================
   a_buffer_free_at_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take_buffer |-> held != '1);
+  assert property (@(posedge clk) take_buffer |-> held != '1);
 
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) take_buffer |-> order_in_ready);
+  assert property (@(posedge clk) take_buffer |-> order_in_ready);
 
   // Nothing of a frame is still queued once its pass runs
   a_pass_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_active |-> buffer_idle[pass_buffer]);
+  assert property (@(posedge clk) pass_active |-> buffer_idle[pass_buffer]);
 
   // ===========================================================================
   // Image rows
   // ===========================================================================
   a_row_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) writer_emit |->
-      writer_row <= writer_end_row);
+  assert property (@(posedge clk) writer_emit |-> writer_row <= writer_end_row);
 
   // ===========================================================================
   // Bursts
   // ===========================================================================
   for (genvar p = 0; p < LIMG_PORTS; p++) begin : g_port
     a_beat_room :
-    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] || desc_valid[p] |->
-        space[p]);
+    assert property (@(posedge clk) beat_valid[p] || desc_valid[p] |-> space[p]);
 
     a_burst_shape :
-    assert property (@(posedge clk) disable iff (!rst_n) aw_valid[p] |->
+    assert property (@(posedge clk) aw_valid[p] |->
         aw_addr[p][3:0] == 4'd0 && aw_len[p] < 8'(BURST_BEATS) &&
         int'(aw_addr[p][11:0]) + 16 * (int'(aw_len[p]) + 1) <= PAGE_BYTES);
   end

@@ -15,26 +15,27 @@ module usk_morph_chk
     input usk_beat_t out_data
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
   in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(
-      in_data
-  ));
+  assert property (@(posedge clk) in_valid && !in_ready |=> in_valid && $stable(in_data));
 
   out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   reset_closed :
-  assert property (@(posedge clk) !rst_n |=> !in_ready && !out_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !in_ready && !out_valid);
 
   out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) !$isunknown(out_valid));
 
   // ===========================================================================
   // Output row order
@@ -58,28 +59,24 @@ module usk_morph_chk
   end
 
   first_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_data.first_beat == (out_data.beat == '0));
+  assert property (@(posedge clk) out_valid |-> out_data.first_beat == (out_data.beat == '0));
 
   beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
     out_valid && last_seen && !last_end |->
       (out_data.beat == last_index + 1'b1) && (out_data.row == last_row)
       && (out_data.slot == last_slot));
 
   row_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && last_seen && last_end |-> out_data.first_beat);
+  assert property (@(posedge clk) out_valid && last_seen && last_end |-> out_data.first_beat);
 
   // ===========================================================================
   // Foreground
   // ===========================================================================
   fg_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> (out_data.fg & ~out_data.in_frame) == '0);
+  assert property (@(posedge clk) out_valid |-> (out_data.fg & ~out_data.in_frame) == '0);
 
   flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && out_data.flush |-> out_data.fg == '0);
+  assert property (@(posedge clk) out_valid && out_data.flush |-> out_data.fg == '0);
 
 endmodule

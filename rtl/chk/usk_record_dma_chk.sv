@@ -38,6 +38,13 @@ module usk_record_dma_chk
     input logic [$clog2(OUTSTANDING+1)-1:0] inflight
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Burst bookkeeping
   // ===========================================================================
@@ -90,67 +97,60 @@ module usk_record_dma_chk
   // Reset
   // ===========================================================================
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready && !rec_ready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !awvalid && !wvalid && !bready && !rec_ready);
 
   // ===========================================================================
   // Write address channel
   // ===========================================================================
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
   ));
 
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+  assert property (@(posedge clk) awvalid |->
       awlen < 8'(MAX_BEATS) && awsize == 3'd4 && awburst == 2'b01 &&
       awcache == 4'b0011 && awprot == 3'b000 && awaddr[3:0] == 4'd0 &&
       awid < AXI_ID_W'(CAMERAS));
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |->
+  assert property (@(posedge clk) awvalid |->
       int'(awaddr[11:0]) + 16 * (int'(awlen) + 1) <= PAGE_BYTES);
 
   // ===========================================================================
   // Write data channel
   // ===========================================================================
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
-  ));
+  assert property (@(posedge clk) wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
 
   // Every write is of whole 16-bit pixels or entries, and records have all
   // strobes set
   a_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |->
-      wstrb != '0 && pair_low == pair_high);
+  assert property (@(posedge clk) wvalid |-> wstrb != '0 && pair_low == pair_high);
 
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wlast == (beat == data_len));
+  assert property (@(posedge clk) w_fire |-> wlast == (beat == data_len));
 
   // Data never runs ahead of an address that has at least been presented
   a_w_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> int'(bursts_open) + int'(awvalid) > 0);
+  assert property (@(posedge clk) wvalid |-> int'(bursts_open) + int'(awvalid) > 0);
 
   // ===========================================================================
   // Responses and outstanding bursts
   // ===========================================================================
   a_b_no_hang :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> ##[0:3] bready);
+  assert property (@(posedge clk) bvalid |-> ##[0:3] bready);
 
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight <= ($bits(inflight))'(OUTSTANDING));
+  assert property (@(posedge clk) inflight <= ($bits(inflight))'(OUTSTANDING));
 
   // ===========================================================================
   // Record input and slots
   // ===========================================================================
   a_rec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_ready |=>
-      rec_valid && $stable(
-      rec_data
-  ));
+  assert property (@(posedge clk) rec_valid && !rec_ready |=> rec_valid && $stable(rec_data));
 
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |->
-      slot_info[release_slot].busy);
+  assert property (@(posedge clk) release_valid |-> slot_info[release_slot].busy);
 
 endmodule

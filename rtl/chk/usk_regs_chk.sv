@@ -25,6 +25,13 @@ module usk_regs_chk
     input logic [   CAMERAS-1:0] irq_cam
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   localparam int unsigned ACCESS_LIMIT = 4;
   localparam int unsigned SLOW_ACCESS_LIMIT = 16;
 
@@ -41,26 +48,26 @@ module usk_regs_chk
   // Reset
   // ===========================================================================
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready)
   else $error("usk_regs: PREADY high in reset");
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> irq_cam == '0)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> irq_cam == '0)
   else $error("usk_regs: camera interrupt high in reset");
 
   // ===========================================================================
   // Host side
   // ===========================================================================
   a_enable_with_select :
-  assert property (disable iff (!rst_n) penable |-> psel)
+  assert property (penable |-> psel)
   else $error("usk_regs: PENABLE without PSEL");
 
   a_setup_then_access :
-  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (psel && !penable |=> psel && penable)
   else $error("usk_regs: setup phase not followed by access phase");
 
   a_access_stable :
-  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -75,51 +82,51 @@ module usk_regs_chk
   // Block side
   // ===========================================================================
   a_ready_in_access :
-  assert property (disable iff (!rst_n) pready |-> psel && penable)
+  assert property (pready |-> psel && penable)
   else $error("usk_regs: PREADY outside an access phase");
 
   a_error_with_ready :
-  assert property (disable iff (!rst_n) pslverr |-> pready)
+  assert property (pslverr |-> pready)
   else $error("usk_regs: PSLVERR without PREADY");
 
   a_access_bound :
-  assert property (disable iff (!rst_n) psel && penable && !$past(
+  assert property (psel && penable && !$past(
       penable
   ) && !slow_access |-> ##[0:ACCESS_LIMIT-1] pready)
   else $error("usk_regs: access took more than four cycles");
 
   a_slow_access_bound :
-  assert property (disable iff (!rst_n) psel && penable && !$past(
+  assert property (psel && penable && !$past(
       penable
   ) && slow_access |-> ##[0:SLOW_ACCESS_LIMIT-1] pready)
   else $error("usk_regs: context-set or LUT access took more than 16 cycles");
 
   // Context sets live in RAM without reset, so only their reads may be unknown
   a_read_known :
-  assert property (disable iff (!rst_n) pready && !pwrite && !set_window |-> !$isunknown(prdata))
+  assert property (pready && !pwrite && !set_window |-> !$isunknown(prdata))
   else $error("usk_regs: unknown read data");
 
   // ===========================================================================
   // Forwarded windows
   // ===========================================================================
   a_ctx_held :
-  assert property (disable iff (!rst_n) ctx_req && !ctx_ack |=> ctx_req && $stable(ctx_addr))
+  assert property (ctx_req && !ctx_ack |=> ctx_req && $stable(ctx_addr))
   else $error("usk_regs: context request dropped before ack");
 
   a_lut_held :
-  assert property (disable iff (!rst_n) lut_req && !lut_ack |=> lut_req && $stable(lut_addr))
+  assert property (lut_req && !lut_ack |=> lut_req && $stable(lut_addr))
   else $error("usk_regs: LUT request dropped before ack");
 
   a_one_window :
-  assert property (disable iff (!rst_n) !(ctx_req && lut_req))
+  assert property (!(ctx_req && lut_req))
   else $error("usk_regs: both windows requested");
 
   a_ctx_ack_once :
-  assert property (disable iff (!rst_n) ctx_req && ctx_ack |=> !ctx_req)
+  assert property (ctx_req && ctx_ack |=> !ctx_req)
   else $error("usk_regs: context request held after ack");
 
   a_lut_ack_once :
-  assert property (disable iff (!rst_n) lut_req && lut_ack |=> !lut_req)
+  assert property (lut_req && lut_ack |=> !lut_req)
   else $error("usk_regs: LUT request held after ack");
 
 endmodule

@@ -25,47 +25,52 @@ module usk_row_window_chk
     input logic [       1:0] fetch_count
 );
 
+  // Reset is taken as the flops sample it, because its current value
+  // changes at the very edge that samples it, and a one-cycle reset would
+  // then leave that edge checked against the state from before the reset.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Banks
   // ===========================================================================
   write_done :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (bank_we != '0));
+  assert property (@(posedge clk) write_valid |-> (bank_we != '0));
 
   read_or_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
     write_valid && read_now |-> (bank_en == 2'b11) && (bank_we != 2'b11));
 
   one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> (bank_en & ~bank_we) != '0);
+  assert property (@(posedge clk) read_now |-> (bank_en & ~bank_we) != '0);
 
   // ===========================================================================
   // Read-ahead queue
   // ===========================================================================
   fetch_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fetch_count != '0);
+  assert property (@(posedge clk) pop |-> fetch_count != '0);
 
   fetch_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> fetch_count < 2'd2);
+  assert property (@(posedge clk) push && !pop |-> fetch_count < 2'd2);
 
   // Every word read for a row is used within that row
   fetch_empty_at_row_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    row_start |-> (fetch_count == 2'd0) && !read_valid && !read_now);
+  assert property (@(posedge clk) row_start |-> (fetch_count == 2'd0) && !read_valid && !read_now);
 
   fetch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_count <= 2'd2);
+  assert property (@(posedge clk) fetch_count <= 2'd2);
 
   // ===========================================================================
   // Input
   // ===========================================================================
   drain_holds_input :
-  assert property (@(posedge clk) disable iff (!rst_n) !taking |-> !in_ready);
+  assert property (@(posedge clk) !taking |-> !in_ready);
 
   beat_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready |-> (STEP_W'(in_beat_index) == column));
+  assert property (@(posedge clk) in_valid && in_ready |-> (STEP_W'(in_beat_index) == column));
 
   column_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) column <= STEP_W'(LINE_BEATS));
+  assert property (@(posedge clk) column <= STEP_W'(LINE_BEATS));
 
 endmodule
