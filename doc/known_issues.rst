@@ -120,14 +120,6 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
-   * - Label-image run check in random four-camera traffic
-     - test ``top_default_random_seed1006`` (the random test of the default
-       build with seed 1,006) fails on the label image checker's assertion
-       ``a_run_frame`` of lane 0 in every cycle from 95,052 to 95,094, while
-       frames with the label image on from cameras 2 and 3 are in flight.
-       Every record, frame-end record, label-image pixel and remap entry of
-       the 64 frames matched the reference model, so no corrupt output was
-       seen. The cause has not been found.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and

@@ -28,7 +28,10 @@ module usk_label_image_chk
     input logic      [  SLOTS-1:0] slot_owns,
     input logic      [BUFFERS-1:0] held,
     input logic                    take_buffer,
+    input logic      [ SLOT_W-1:0] take_slot,
     input logic                    order_in_ready,
+    input logic                    release_valid,
+    input logic      [ SLOT_W-1:0] release_slot,
 
     input logic             writer_emit,
     input logic [ROW_W-1:0] writer_row,
@@ -72,12 +75,58 @@ module usk_label_image_chk
     return width;
   endfunction
 
+  // ===========================================================================
+  // End entries
+  // ===========================================================================
+  // A frame that another frame's run ended is written, and its slot can be
+  // released and committed again, before its own end entry comes. Such a late
+  // end entry is counted against its slot at the release, so it is told apart
+  // from the end entry of the slot's next frame.
+  logic [SLOTS-1:0]      end_pending;
+  logic [SLOTS-1:0][1:0] late_ends;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_pending <= '0;
+      late_ends   <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic [1:0] late;
+        logic       pending;
+        late    = late_ends[s];
+        pending = end_pending[s];
+        for (int k = 0; k < 2; k++) begin
+          if (run_valid[k] && run_ready && run[k].frame_end && run[k].slot == SLOT_W'(s)) begin
+            if (late != '0) late = late - 1'b1;
+            else pending = 1'b0;
+          end
+        end
+        if (release_valid && release_slot == SLOT_W'(s) && pending) begin
+          late    = late + 1'b1;
+          pending = 1'b0;
+        end
+        if (take_buffer && take_slot == SLOT_W'(s)) pending = 1'b1;
+        late_ends[s]   <= late;
+        end_pending[s] <= pending;
+      end
+    end
+  end
+
   // Only frames with a buffer send, every run lies inside its frame, and a
   // link always names a lower ID
   for (genvar k = 0; k < 2; k++) begin : g_lane
     a_run_frame :
-    assert property (@(posedge clk) run_valid[k] |->
-        slot_info[run[k].slot].busy && slot_info[run[k].slot].ctx.label_image);
+    assert property (@(posedge clk) run_valid[k] && !run[k].frame_end |->
+        slot_info[run[k].slot].busy && slot_info[run[k].slot].ctx.label_image &&
+        end_pending[run[k].slot]);
+
+    a_end_owed :
+    assert property (@(posedge clk) run_valid[k] && run[k].frame_end |->
+        end_pending[run[k].slot] || late_ends[run[k].slot] != '0);
+
+    c_late_end :
+    cover property (@(posedge clk) run_valid[k] && run[k].frame_end &&
+        late_ends[run[k].slot] != '0);
 
     a_run_inside :
     assert property (@(posedge clk) run_valid[k] && !run[k].frame_end |->
@@ -101,10 +150,12 @@ module usk_label_image_chk
       (run[1].row == run[0].row && run[1].x_start > run[0].x_end));
 
   // A frame's end entry names the last row its slot records, which the
-  // writer uses when another frame's run ends the frame instead
+  // writer uses when another frame's run ends the frame instead. A late end
+  // entry is not compared, because its slot may hold another frame by then.
   for (genvar k = 0; k < 2; k++) begin : g_end
     a_end_row :
-    assert property (@(posedge clk) run_valid[k] && run[k].frame_end |->
+    assert property (@(posedge clk) run_valid[k] && run[k].frame_end &&
+        late_ends[run[k].slot] == '0 |->
         run[k].row == slot_last_row(
         slot_info[run[k].slot].ctx.height,
         slot_info[run[k].slot].cut,
