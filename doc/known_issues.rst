@@ -120,6 +120,18 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
+   * - Late frame-end entry of the label image not reached
+     - The writer of the label image can finish a frame when the next
+       frame's run arrives, and the frame's slot can then be released before
+       its own frame-end entry reaches the label image, which drops it. The
+       label image checker counts such late entries (cover point
+       ``c_late_end``). Only the random test of the default build with seed
+       1,006, run on the design before the label image's bus outputs were
+       registered, was seen to reach the case. On this release it was not
+       reached by that test, by the same test with seeds 3, 1,001 to 1,005
+       and 1,007, by ``top_limg_random_all`` or by seven
+       ``top_default_rel_*`` tests, so no test is known to drive a late end
+       entry.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
