@@ -8,6 +8,7 @@ formal/usk_context_track.sv
 formal/usk_context_formal_chk.sv
 formal/usk_record_dma_track.sv
 formal/usk_record_dma_formal_chk.sv
+formal/usk_feat_rules.sv
 formal/usk_feat_track.sv
 formal/usk_feat_formal_chk.sv
 formal/usk_label_track.sv

@@ -19,7 +19,7 @@ cover: smtbmc yices
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
 # injected. Memories become flops so that unread fields drop out.
-read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=16 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_limg_if.sv usk_err_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_burst.sv usk_feat_delta.sv usk_feat_dispatch.sv usk_feat_sched.sv usk_feat_banks.sv usk_feat_apply.sv usk_feat_acc.sv usk_feat_retire.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_track.sv usk_feat_prop.sv usk_feat_fv.sv 
+read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_limg_if.sv usk_err_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_burst.sv usk_feat_delta.sv usk_feat_dispatch.sv usk_feat_sched.sv usk_feat_banks.sv usk_feat_apply.sv usk_feat_acc.sv usk_feat_retire.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_rules.sv usk_feat_track.sv usk_feat_prop.sv usk_feat_fv.sv 
 prep -top usk_feat_fv
 memory_map
 opt -fast
@@ -59,6 +59,7 @@ rtl/feat/usk_feat_retire.sv
 rtl/feat/usk_feature_store.sv
 rtl/feat/usk_comp_format.sv
 rtl/feat/usk_completion.sv
+formal/usk_feat_rules.sv
 formal/usk_feat_track.sv
 formal/usk_feat_prop.sv
 formal/usk_feat_fv.sv

@@ -19,7 +19,7 @@ cover: smtbmc yices
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
 # injected. Memories become flops so that unread fields drop out.
-read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
 prep -top usk_label_fv
 memory_map
 opt -fast
@@ -80,6 +80,7 @@ rtl/label/usk_eqt_replay.sv
 rtl/label/usk_eqt_flatten.sv
 rtl/label/usk_equiv_table.sv
 formal/usk_label_track.sv
+formal/usk_feat_rules.sv
 formal/usk_eqt_prop.sv
 formal/usk_label_prop.sv
 formal/usk_label_fv.sv

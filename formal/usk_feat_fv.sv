@@ -12,7 +12,8 @@ module usk_feat_fv
     input logic        rec_ready,
     input logic        run_ready,
     input logic        link_ready,
-    input logic        limg_done_ready
+    input logic        limg_done_ready,
+    input logic        free_ready
 );
 
   // Reset in the first cycle
@@ -59,7 +60,7 @@ module usk_feat_fv
   assign featop.valid = op_valid;
   assign featop.data  = op;
   assign rec.ready    = rec_ready;
-  assign free.ready   = 1'b1;
+  assign free.ready   = free_ready;
 
   // The label image unit takes runs, links and remap entries when it likes
   assign limg.run_ready  = run_ready;
@@ -80,108 +81,39 @@ module usk_feat_fv
   // ===========================================================================
   // Operation source
   // ===========================================================================
-  // The labeler's rules: a fresh add takes a free label for the current
-  // frame, later adds, merges and closes name open labels of that frame, and
-  // a frame ends once none is open. A closed label comes back when the
-  // completion frees it, a merged one at the next frame end.
-  logic [LABELS-1:0] open;
-  logic [LABELS-1:0] held;
-  logic [LABELS-1:0] parked;
-  logic [SLOT_W-1:0] slot;
-  logic              take;
-  logic [LABELS-1:0] open_added;
-  logic [LABELS-1:0] open_merged;
-  logic [LABELS-1:0] open_closed;
-  logic [LABELS-1:0] fresh_mask;
-  logic [LABELS-1:0] merged_mask;
-  logic [LABELS-1:0] closed_mask;
+  // Any stream that keeps the rules that the labeling proof shows the
+  // labeler keeps
+  logic                        take;
+  logic                        hold_ok;
+  logic [  FEAT_ADD_LANES-1:0] add_ok;
+  logic [FEAT_MERGE_LANES-1:0] merge_ok;
+  logic [FEAT_CLOSE_LANES-1:0] close_ok;
+  logic                        end_ok;
+  logic                        clean;
+  logic                        free_ok;
 
   assign take = featop.valid && featop.ready;
 
-  always_comb begin
-    fresh_mask  = '0;
-    merged_mask = '0;
-    closed_mask = '0;
-    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
-      if (op.add_valid[i] && op.add[i].fresh) fresh_mask[op.add[i].label] = 1'b1;
-    end
-    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
-      if (op.merge_valid[i]) merged_mask[op.merge[i].loser] = 1'b1;
-    end
-    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-      if (op.close_valid[i]) closed_mask[op.close[i].label] = 1'b1;
-    end
-    open_added  = open | fresh_mask;
-    open_merged = open_added & ~merged_mask;
-    open_closed = open_merged & ~closed_mask;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open   <= '0;
-      held   <= '0;
-      parked <= '0;
-      slot   <= '0;
-    end else begin
-      if (take) begin
-        open   <= open_closed;
-        held   <= held | fresh_mask;
-        parked <= parked | merged_mask;
-        if (op.frame_end_valid) begin
-          slot   <= slot + 1'b1;
-          held   <= (held | fresh_mask) & ~(parked | merged_mask);
-          parked <= '0;
-        end
-      end
-      if (free.valid && free.ready) held[free.label] <= 1'b0;
-    end
-  end
-
-  for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
-    always_comb begin
-      if (op_valid && op.add_valid[i]) begin
-        assume (op.add[i].label != NO_LABEL);
-        assume (op.add[i].slot == slot && !op.add[i].poison);
-        assume (op.add[i].x_start <= op.add[i].x_end);
-        assume (op.add[i].area <= RUN_AREA_W'(16));
-        if (op.add[i].fresh)
-          assume (!held[op.add[i].label]);
-          else assume (open_added[op.add[i].label]);
-      end
-    end
-    for (genvar j = 0; j < i; j++) begin : g_pair
-      always_comb begin
-        if (op_valid && op.add_valid[i] && op.add_valid[j] && op.add[i].fresh) begin
-          assume (op.add[j].label != op.add[i].label);
-        end
-      end
-    end
-  end
-
-  for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
-    always_comb begin
-      if (op_valid && op.merge_valid[i]) begin
-        assume (open_added[op.merge[i].winner] && open_added[op.merge[i].loser]);
-        assume (op.merge[i].winner != op.merge[i].loser && !op.merge[i].poison);
-      end
-    end
-  end
+  usk_feat_rules u_rules (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .featop_valid(op_valid),
+      .featop_ready(featop.ready),
+      .featop_data (op),
+      .free_take   (free.valid && free.ready),
+      .free_label  (free.label),
+      .hold_ok     (hold_ok),
+      .add_ok      (add_ok),
+      .merge_ok    (merge_ok),
+      .close_ok    (close_ok),
+      .end_ok      (end_ok),
+      .clean       (clean),
+      .free_ok     (free_ok)
+  );
 
   always_comb begin
-    if (op_valid && op.merge_valid[0] && op.merge_valid[1]) begin
-      assume (op.merge[1].winner != op.merge[0].loser && op.merge[1].loser != op.merge[0].loser);
-    end
-    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-      if (op_valid && op.close_valid[i]) begin
-        assume (open_merged[op.close[i].label] && op.close[i].slot == slot);
-      end
-    end
-    if (op_valid && op.close_valid[0] && op.close_valid[1]) begin
-      assume (op.close[0].label != op.close[1].label);
-    end
-    if (op_valid && op.frame_end_valid) begin
-      assume (open_closed == '0 && op.frame_end.slot == slot);
-      assume (op.frame_end.unlabeled <= AREA_W'(16));
+    if (rst_n) begin
+      assume (hold_ok && add_ok == '1 && merge_ok == '1 && close_ok == '1 && end_ok && clean);
     end
   end
 
@@ -193,7 +125,7 @@ module usk_feat_fv
     if (!rst_n) begin
       end_pending <= '0;
     end else begin
-      if (take && op.frame_end_valid) end_pending[slot] <= 1'b1;
+      if (take && op.frame_end_valid) end_pending[op.frame_end.slot] <= 1'b1;
       if (rec.valid && rec.ready && rec.data.kind == ENTRY_FRAME_END) begin
         end_pending[rec.data.slot] <= 1'b0;
       end
@@ -201,20 +133,12 @@ module usk_feat_fv
   end
 
   always_comb begin
-    if (op_valid) assume (!end_pending[slot]);
-  end
-
-  // Valid stays up until taken, and the operation with it
-  logic        op_held;
-  usk_featop_t op_prev;
-
-  always_ff @(posedge clk) begin
-    op_held <= rst_n && op_valid && !featop.ready;
-    op_prev <= op;
-  end
-
-  always_comb begin
-    if (rst_n && op_held) assume (op_valid && op == op_prev);
+    if (op_valid) begin
+      for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+        if (op.add_valid[i] && op.add[i].fresh) assume (!end_pending[op.add[i].slot]);
+      end
+      if (op.frame_end_valid) assume (!end_pending[op.frame_end.slot]);
+    end
   end
 
   // ===========================================================================
@@ -262,7 +186,9 @@ module usk_feat_fv
       .rec_take   (rec.valid && rec.ready),
       .rec_data   (rec.data),
       .free_take  (free.valid && free.ready),
-      .free_label (free.label)
+      .free_label (free.label),
+      .free_offer (free.valid),
+      .free_ok    (free_ok)
   );
 
 endmodule

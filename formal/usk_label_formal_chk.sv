@@ -50,6 +50,8 @@ module usk_label_formal_chk
     input logic        [        1:0][LABEL_W-1:0] release_label,
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
+    input logic                                   featop_valid,
+    input logic                                   featop_ready,
     input logic                                   featop_take,
     input usk_featop_t                            featop_data
 );
@@ -80,53 +82,10 @@ module usk_label_formal_chk
   // ===========================================================================
   // Reference labels, open components and areas
   // ===========================================================================
+  // Every port of the tracking model has a namesake here
   usk_label_track #(
       .SUM_W(SUM_W)
-  ) u_track (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .beat_take       (beat_take),
-      .beat_data       (beat_data),
-      .alloc_take      (alloc_take),
-      .alloc_label     (alloc_label),
-      .alloc_rank      (alloc_rank),
-      .merge_valid     (merge_valid),
-      .merge_source    (merge_source),
-      .merge_target    (merge_target),
-      .merge_stored    (merge_stored),
-      .swap            (swap),
-      .row_done        (row_done),
-      .root_req        (root_req),
-      .root_label      (root_label),
-      .link_req        (link_req),
-      .link_label      (link_label),
-      .release_valid   (release_valid),
-      .release_label   (release_label),
-      .free_valid      (free_valid),
-      .free_label      (free_label),
-      .featop_take     (featop_take),
-      .featop_data     (featop_data),
-      .live            (live),
-      .merged          (merged),
-      .closed          (closed),
-      .rank            (rank),
-      .snap_root       (snap_root),
-      .root_of         (root_of),
-      .root_ok         (root_ok),
-      .link_ok         (link_ok),
-      .root_asked      (root_asked),
-      .root_asked_label(root_asked_label),
-      .root_asked_root (root_asked_root),
-      .link_asked      (link_asked),
-      .link_asked_label(link_asked_label),
-      .open            (open),
-      .open_added      (open_added),
-      .open_merged     (open_merged),
-      .open_here       (open_here),
-      .pixels          (pixels),
-      .areas_next      (areas_next),
-      .end_slot        (end_slot)
-  );
+  ) u_track (.*);
 
   // ===========================================================================
   // Properties
@@ -262,51 +221,69 @@ module usk_label_formal_chk
     else $error("usk_label: merge links a root to a higher-ranked root");
   end
 
-  // Feature operations name open labels in stream order, and a fresh
-  // label's rank is its first run's row and start column
+  // ===========================================================================
+  // Operation stream rules
+  // ===========================================================================
+  // The stream keeps the rules that the feature-store proof assumes
+  logic                        hold_ok;
+  logic [  FEAT_ADD_LANES-1:0] add_ok;
+  logic [FEAT_MERGE_LANES-1:0] merge_ok;
+  logic [FEAT_CLOSE_LANES-1:0] close_ok;
+  logic                        end_ok;
+  logic                        clean;
+  logic                        free_ok;
+
+  usk_feat_rules u_rules (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .featop_valid(featop_valid),
+      .featop_ready(featop_ready),
+      .featop_data (featop_data),
+      .free_take   (free_valid),
+      .free_label  (free_label),
+      .hold_ok     (hold_ok),
+      .add_ok      (add_ok),
+      .merge_ok    (merge_ok),
+      .close_ok    (close_ok),
+      .end_ok      (end_ok),
+      .clean       (clean),
+      .free_ok     (free_ok)
+  );
+
+  p_op_hold :
+  assert property (hold_ok)
+  else $error("usk_label: feature operation changed or dropped while held");
+
+  p_op_end :
+  assert property (end_ok)
+  else $error("usk_label: frame ended with a component still open");
+
   for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
-    logic               taken;
-    logic [LABEL_W-1:0] label;
-
-    assign taken = featop_take && featop_data.add_valid[i] && featop_data.add[i].label != NO_LABEL;
-    assign label = featop_data.add[i].label;
-
-    p_fresh_new :
-    assert property (taken && featop_data.add[i].fresh |-> !open[label])
-    else $error("usk_label: fresh add of a label still open");
+    p_op_add :
+    assert property (add_ok[i])
+    else $error("usk_label: add lane %0d breaks the stream rules", i);
 
     p_fresh_rank :
-    assert property (taken && featop_data.add[i].fresh |->
-                     rank[label] == {featop_data.add[i].row, featop_data.add[i].x_start})
+    assert property (featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh |->
+                     rank[featop_data.add[i].label] ==
+                     {featop_data.add[i].row, featop_data.add[i].x_start})
     else $error("usk_label: fresh label rank is not its first run");
-
-    p_add_open :
-    assert property (taken && !featop_data.add[i].fresh |-> open_added[label])
-    else $error("usk_label: run added to a label that is not open");
   end
 
   for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
-    p_merge_op_open :
-    assert property (featop_take && featop_data.merge_valid[i] |->
-                     open_merged[i][featop_data.merge[i].winner] &&
-                     open_merged[i][featop_data.merge[i].loser] &&
-                     featop_data.merge[i].winner != featop_data.merge[i].loser)
-    else $error("usk_label: feature merge of a label that is not open");
+    p_op_merge :
+    assert property (merge_ok[i])
+    else $error("usk_label: feature merge lane %0d of a label that is not open", i);
   end
 
   for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
-    p_close_open :
-    assert property (featop_take && featop_data.close_valid[i] |->
-                     open_merged[FEAT_MERGE_LANES][featop_data.close[i].label])
-    else $error("usk_label: close of a label that is not open");
+    p_op_close :
+    assert property (close_ok[i])
+    else $error("usk_label: close lane %0d of a label that is not open", i);
   end
 
-  // At a frame end every component of the frame is closed, and the run areas
-  // and unlabeled pixels add up to the foreground pixels
-  p_all_closed :
-  assert property (featop_take && featop_data.frame_end_valid |-> open_here == '0)
-  else $error("usk_label: frame ended with a component still open");
-
+  // At a frame end the run areas and unlabeled pixels add up to the
+  // foreground pixels
   p_pixel_sum :
   assert property (featop_take && featop_data.frame_end_valid |->
                    areas_next[end_slot] + SUM_W'(featop_data.frame_end.unlabeled) ==

@@ -186,30 +186,41 @@ module usk_label_fv
   );
 
   // ===========================================================================
-  // Completion stand-in
+  // Operation stream rules and completion stand-in
   // ===========================================================================
-  // A root comes back to the table some time after the feature stream has
-  // closed it, and only once.
-  logic [LABELS-1:0] closable;
+  // The labeler must keep the rules that the feature-store proof assumes.
+  // In turn a closed root comes back to the table some time later, and only
+  // once, as the feature-store proof shows of the completion.
+  logic                        hold_ok;
+  logic [  FEAT_ADD_LANES-1:0] add_ok;
+  logic [FEAT_MERGE_LANES-1:0] merge_ok;
+  logic [FEAT_CLOSE_LANES-1:0] close_ok;
+  logic                        end_ok;
+  logic                        clean;
+  logic                        free_ok;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      closable <= '0;
-    end else begin
-      if (featop.valid && featop.ready) begin
-        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-          if (featop.data.close_valid[i]) closable[featop.data.close[i].label] <= 1'b1;
-        end
-      end
-      if (free.valid && free.ready) closable[free.label] <= 1'b0;
-    end
-  end
+  usk_feat_rules u_rules (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .featop_valid(featop.valid),
+      .featop_ready(featop.ready),
+      .featop_data (featop.data),
+      .free_take   (free.valid && free.ready),
+      .free_label  (free.label),
+      .hold_ok     (hold_ok),
+      .add_ok      (add_ok),
+      .merge_ok    (merge_ok),
+      .close_ok    (close_ok),
+      .end_ok      (end_ok),
+      .clean       (clean),
+      .free_ok     (free_ok)
+  );
 
   assign free.valid = free_valid;
   assign free.label = free_label;
 
   always_comb begin
-    if (free_valid) assume (closable[free_label]);
+    if (rst_n && free_valid) assume (free_ok);
   end
 
   // ===========================================================================
@@ -258,7 +269,13 @@ module usk_label_fv
       .free_valid   (free.valid && free.ready),
       .free_label   (free.label),
       .featop_take  (featop.valid && featop.ready),
-      .featop_data  (featop.data)
+      .featop_data  (featop.data),
+      .hold_ok      (hold_ok),
+      .add_ok       (add_ok),
+      .merge_ok     (merge_ok),
+      .close_ok     (close_ok),
+      .end_ok       (end_ok),
+      .clean        (clean)
   );
 
 endmodule

@@ -51,7 +51,14 @@ module usk_label_prop
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
     input logic                                   featop_take,
-    input usk_featop_t                            featop_data
+    input usk_featop_t                            featop_data,
+    // Operation stream rules towards the feature store
+    input logic                                   hold_ok,
+    input logic        [ FEAT_ADD_LANES-1:0]      add_ok,
+    input logic        [FEAT_MERGE_LANES-1:0]     merge_ok,
+    input logic        [FEAT_CLOSE_LANES-1:0]     close_ok,
+    input logic                                   end_ok,
+    input logic                                   clean
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
@@ -80,57 +87,11 @@ module usk_label_prop
   // ===========================================================================
   // Reference labels, open components and areas
   // ===========================================================================
+  // Every port of the tracking model has a namesake here
   usk_label_track #(
       .SUM_W(SUM_W)
-  ) u_track (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .beat_take       (beat_take),
-      .beat_data       (beat_data),
-      .alloc_take      (alloc_take),
-      .alloc_label     (alloc_label),
-      .alloc_rank      (alloc_rank),
-      .merge_valid     (merge_valid),
-      .merge_source    (merge_source),
-      .merge_target    (merge_target),
-      .merge_stored    (merge_stored),
-      .swap            (swap),
-      .row_done        (row_done),
-      .root_req        (root_req),
-      .root_label      (root_label),
-      .link_req        (link_req),
-      .link_label      (link_label),
-      .release_valid   (release_valid),
-      .release_label   (release_label),
-      .free_valid      (free_valid),
-      .free_label      (free_label),
-      .featop_take     (featop_take),
-      .featop_data     (featop_data),
-      .live            (live),
-      .merged          (merged),
-      .closed          (closed),
-      .rank            (rank),
-      .snap_root       (snap_root),
-      .root_of         (root_of),
-      .root_ok         (root_ok),
-      .link_ok         (link_ok),
-      .root_asked      (root_asked),
-      .root_asked_label(root_asked_label),
-      .root_asked_root (root_asked_root),
-      .link_asked      (link_asked),
-      .link_asked_label(link_asked_label),
-      .open            (open),
-      .open_added      (open_added),
-      .open_merged     (open_merged),
-      .open_here       (open_here),
-      .pixels          (pixels),
-      .areas_next      (areas_next),
-      .end_slot        (end_slot)
-  );
+  ) u_track (.*);
 
-  // ===========================================================================
-  // Properties
-  // ===========================================================================
   // ===========================================================================
   // Table contents
   // ===========================================================================
@@ -242,23 +203,24 @@ module usk_label_prop
     end
   end
 
-  // Feature operations name open labels in stream order, and a fresh
-  // label's rank is its first run's row and start column
+  // The operation stream keeps the rules that the feature-store proof
+  // assumes, and a fresh label's rank is its first run's row and start column
+  always_comb begin
+    if (rst_n) begin
+      p_op_hold : assert (hold_ok);
+      p_op_end : assert (end_ok);
+      p_op_clean : assert (clean);
+    end
+  end
+
   for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
-    logic               taken;
-    logic [LABEL_W-1:0] label;
-
-    assign taken = featop_take && featop_data.add_valid[i] && featop_data.add[i].label != NO_LABEL;
-    assign label = featop_data.add[i].label;
-
     always_comb begin
-      if (rst_n && taken) begin
-        if (featop_data.add[i].fresh) begin
-          p_fresh_new : assert (!open[label]);
+      if (rst_n) begin
+        p_op_add : assert (add_ok[i]);
+        if (featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh) begin
           p_fresh_rank :
-          assert (rank[label] == {featop_data.add[i].row, featop_data.add[i].x_start});
-        end else begin
-          p_add_open : assert (open_added[label]);
+          assert (rank[featop_data.add[i].label] ==
+                  {featop_data.add[i].row, featop_data.add[i].x_start});
         end
       end
     end
@@ -266,28 +228,20 @@ module usk_label_prop
 
   for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
     always_comb begin
-      if (rst_n && featop_take && featop_data.merge_valid[i]) begin
-        p_merge_op_open :
-        assert (open_merged[i][featop_data.merge[i].winner] &&
-                open_merged[i][featop_data.merge[i].loser] &&
-                featop_data.merge[i].winner != featop_data.merge[i].loser);
-      end
+      if (rst_n) p_op_merge : assert (merge_ok[i]);
     end
   end
 
   for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
     always_comb begin
-      if (rst_n && featop_take && featop_data.close_valid[i]) begin
-        p_close_open : assert (open_merged[FEAT_MERGE_LANES][featop_data.close[i].label]);
-      end
+      if (rst_n) p_op_close : assert (close_ok[i]);
     end
   end
 
-  // At a frame end every component of the frame is closed, and the run areas
-  // and unlabeled pixels add up to the foreground pixels
+  // At a frame end the run areas and unlabeled pixels add up to the
+  // foreground pixels
   always_comb begin
     if (rst_n && featop_take && featop_data.frame_end_valid) begin
-      p_all_closed : assert (open_here == '0);
       p_pixel_sum :
       assert (areas_next[end_slot] + SUM_W'(featop_data.frame_end.unlabeled) == pixels[end_slot]);
     end
@@ -296,6 +250,27 @@ module usk_label_prop
   // ===========================================================================
   // Reach
   // ===========================================================================
+  // Frames whose stream carried a flattened merge, counted at their ends
+  logic       merge_seen;
+  logic [1:0] frames_merged;
+  logic       merge_taken;
+
+  assign merge_taken = featop_take && featop_data.merge_valid != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_seen    <= 1'b0;
+      frames_merged <= '0;
+    end else if (featop_take) begin
+      if (featop_data.frame_end_valid) begin
+        merge_seen <= 1'b0;
+        if ((merge_seen || merge_taken) && frames_merged != 2'd3) frames_merged <= frames_merged + 1'b1;
+      end else if (merge_taken) begin
+        merge_seen <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       c_merge : cover (merge_valid != '0);
@@ -309,6 +284,9 @@ module usk_label_prop
       c_frame_end_second :
       cover (featop_take && featop_data.frame_end_valid && end_slot == SLOT_W'(1));
       c_free : cover (free_valid);
+      c_two_frames_merged :
+      cover (featop_take && featop_data.frame_end_valid && frames_merged == 2'd1 &&
+             (merge_seen || merge_taken));
     end
   end
 

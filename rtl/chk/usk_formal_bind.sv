@@ -105,19 +105,23 @@ bind usk_top usk_label_formal_chk u_label_formal_chk (
     .release_label(u_equiv_table.u_free.merged_label),
     .free_valid   (free.valid && free.ready),
     .free_label   (free.label),
+    .featop_valid (featop.valid),
+    .featop_ready (featop.ready),
     .featop_take  (featop.valid && featop.ready),
     .featop_data  (featop.data)
 );
 
 bind usk_top usk_feat_formal_chk u_feat_formal_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .featop_take(featop.valid && featop.ready),
-    .featop_data(featop.data),
-    .done_take  (done.valid && done.ready),
-    .done_data  (done.data),
-    .rec_take   (rec.valid && rec.ready),
-    .rec_data   (rec.data),
-    .free_take  (free.valid && free.ready),
-    .free_label (free.label)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .featop_valid(featop.valid),
+    .featop_ready(featop.ready),
+    .featop_data (featop.data),
+    .done_take   (done.valid && done.ready),
+    .done_data   (done.data),
+    .rec_take    (rec.valid && rec.ready),
+    .rec_data    (rec.data),
+    .free_valid  (free.valid),
+    .free_ready  (free.ready),
+    .free_label  (free.label)
 );

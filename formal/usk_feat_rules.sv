@@ -1,0 +1,182 @@
+// =============================================================================
+// usk_feat_rules.sv : feature operation stream rules, labeler to store
+// =============================================================================
+
+module usk_feat_rules
+  import usk_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          featop_valid,
+    input  logic                          featop_ready,
+    input  usk_featop_t                   featop_data,
+    input  logic                          free_take,
+    input  logic [         LABEL_W-1:0]   free_label,
+    output logic                          hold_ok,
+    output logic [  FEAT_ADD_LANES-1:0]   add_ok,
+    output logic [FEAT_MERGE_LANES-1:0]   merge_ok,
+    output logic [FEAT_CLOSE_LANES-1:0]   close_ok,
+    output logic                          end_ok,
+    output logic                          clean,
+    output logic                          free_ok
+);
+
+  // ===========================================================================
+  // Label states
+  // ===========================================================================
+  // open: fresh add seen, not yet merged away or closed. closed: closed and
+  // not yet freed. frame: the slot of the label's fresh add.
+  logic                          take;
+  logic [LABELS-1:0]             open;
+  logic [LABELS-1:0]             closed;
+  logic [LABELS-1:0][SLOT_W-1:0] frame;
+
+  assign take = featop_valid && featop_ready;
+
+  // Adds come first, then merges in lane order, then closes, then the end
+  logic [            LABELS-1:0]             open_added;
+  logic [            LABELS-1:0][SLOT_W-1:0] frame_added;
+  logic [FEAT_MERGE_LANES:0][LABELS-1:0]     open_merged;
+  logic [            LABELS-1:0]             open_closed;
+
+  always_comb begin
+    open_added  = open;
+    frame_added = frame;
+    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+      if (featop_data.add_valid[i] && featop_data.add[i].fresh) begin
+        open_added[featop_data.add[i].label]  = 1'b1;
+        frame_added[featop_data.add[i].label] = featop_data.add[i].slot;
+      end
+    end
+
+    open_merged[0] = open_added;
+    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
+      open_merged[i+1] = open_merged[i];
+      if (featop_data.merge_valid[i]) open_merged[i+1][featop_data.merge[i].loser] = 1'b0;
+    end
+
+    open_closed = open_merged[FEAT_MERGE_LANES];
+    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+      if (featop_data.close_valid[i]) open_closed[featop_data.close[i].label] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open   <= '0;
+      closed <= '0;
+    end else begin
+      if (take) begin
+        open <= open_closed;
+        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+          if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
+        end
+      end
+      if (free_take) closed[free_label] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) frame <= frame_added;
+  end
+
+  // ===========================================================================
+  // Held operation
+  // ===========================================================================
+  logic        held;
+  usk_featop_t held_data;
+
+  always_ff @(posedge clk) begin
+    held      <= rst_n && featop_valid && !featop_ready;
+    held_data <= featop_data;
+  end
+
+  // Lanes that are not valid can carry unknown fields in the simulator,
+  // so the held operation is compared case-wise
+  assign hold_ok = !held || (featop_valid && featop_data === held_data);
+
+  // ===========================================================================
+  // Rules
+  // ===========================================================================
+  // A fresh add takes a label that is neither open nor waiting for its free,
+  // and no other lane of the operation takes it fresh. Later adds, merges
+  // and closes name open labels of the same frame.
+  for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
+    usk_run_feat_t add;
+    logic          twice;
+    logic          good;
+
+    assign add = featop_data.add[i];
+
+    always_comb begin
+      twice = 1'b0;
+      for (int j = 0; j < FEAT_ADD_LANES; j++) begin
+        if (j != i && featop_data.add_valid[j] && featop_data.add[j].fresh &&
+            featop_data.add[j].label == add.label) begin
+          twice = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      good = add.label != NO_LABEL && add.x_start <= add.x_end;
+      if (add.fresh) good = good && !open[add.label] && !closed[add.label] && !twice;
+      else good = good && open_added[add.label] && frame_added[add.label] == add.slot;
+    end
+
+    assign add_ok[i] = !featop_valid || !featop_data.add_valid[i] || good;
+  end
+
+  for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
+    usk_merge_t merge;
+
+    assign merge = featop_data.merge[i];
+    assign merge_ok[i] = !featop_valid || !featop_data.merge_valid[i] ||
+        (merge.winner != merge.loser &&
+         open_merged[i][merge.winner] && open_merged[i][merge.loser] &&
+         frame_added[merge.winner] == frame_added[merge.loser]);
+  end
+
+  for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
+    usk_close_t close;
+    logic       twice;
+
+    assign close = featop_data.close[i];
+
+    always_comb begin
+      twice = 1'b0;
+      for (int j = 0; j < i; j++) begin
+        if (featop_data.close_valid[j] && featop_data.close[j].label == close.label) twice = 1'b1;
+      end
+    end
+
+    assign close_ok[i] = !featop_valid || !featop_data.close_valid[i] ||
+        (open_merged[FEAT_MERGE_LANES][close.label] && !twice &&
+         frame_added[close.label] == close.slot);
+  end
+
+  // A frame ends once none of its labels is open
+  always_comb begin
+    end_ok = 1'b1;
+    if (featop_valid && featop_data.frame_end_valid) begin
+      for (int l = 0; l < LABELS; l++) begin
+        if (open_closed[l] && frame_added[l] == featop_data.frame_end.slot) end_ok = 1'b0;
+      end
+    end
+  end
+
+  // No poisoned operation, which only an uncorrectable error makes
+  always_comb begin
+    clean = 1'b1;
+    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+      if (featop_valid && featop_data.add_valid[i] && featop_data.add[i].poison) clean = 1'b0;
+    end
+    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
+      if (featop_valid && featop_data.merge_valid[i] && featop_data.merge[i].poison) clean = 1'b0;
+    end
+  end
+
+  // The completion offers only closed labels, and frees each once
+  assign free_ok = closed[free_label];
+
+endmodule
