@@ -83,17 +83,32 @@ module usk_feat_rules
   // ===========================================================================
   // Held operation
   // ===========================================================================
+  // Lanes that are not valid are left out, as their fields can be unknown
+  // in the simulator
   logic        held;
+  usk_featop_t shown;
   usk_featop_t held_data;
+
+  always_comb begin
+    shown = featop_data;
+    for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+      if (!featop_data.add_valid[i]) shown.add[i] = '0;
+    end
+    for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
+      if (!featop_data.merge_valid[i]) shown.merge[i] = '0;
+    end
+    for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+      if (!featop_data.close_valid[i]) shown.close[i] = '0;
+    end
+    if (!featop_data.frame_end_valid) shown.frame_end = '0;
+  end
 
   always_ff @(posedge clk) begin
     held      <= rst_n && featop_valid && !featop_ready;
-    held_data <= featop_data;
+    held_data <= shown;
   end
 
-  // Lanes that are not valid can carry unknown fields in the simulator,
-  // so the held operation is compared case-wise
-  assign hold_ok = !held || (featop_valid && featop_data === held_data);
+  assign hold_ok = !held || (featop_valid && shown == held_data);
 
   // ===========================================================================
   // Rules
