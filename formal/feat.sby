@@ -1,6 +1,17 @@
 # =============================================================================
 # feat.sby : feature store and completion at 16 labels, bounded
 # =============================================================================
+# The store is driven by any operation stream that keeps the rules of
+# usk_feat_rules, which label.sby proves of the labeler and the table. The
+# completion must in turn offer only closed labels, which label.sby assumes.
+# A slot is named again only after the frame-end record of its last frame has
+# left, as the record DMA releases it. The build matches label.sby, so the
+# operation fields are the same.
+#
+# Depth 45 takes in the first free (step 19), the first component record
+# (step 20) and the first frame-end record after two component records
+# (step 22), as the cover task shows. abc bmc3 stalled at step 11, so the
+# SMT engine is used.
 
 [tasks]
 bmc: default
@@ -8,12 +19,12 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 45
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -1,25 +1,46 @@
 # =============================================================================
 # label.sby : labeler and table at 16 pixels and 16 labels, bounded
 # =============================================================================
+# Frames of one or two rows, two being the fewest with a merge, of any width
+# up to 16 pixels, back to back with any gaps between beats. The stimulus
+# picks the size once after reset. The labeler and the table must keep the
+# feature operation rules of usk_feat_rules, which feat.sby assumes, and the
+# completion stand-in offers only closed labels, which feat.sby proves of the
+# completion.
+#
+# Depth 60 covers steps 0 to 59. The cover task, with free stimulus, reaches
+# the first log swap at step 16 and the first frame end at step 23. The
+# reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
+# each and gives the steps at which that frame's merge, flattened merge,
+# close and frame end are first reached. Two whole frames with merges take
+# about 111 steps, and depth 60 already peaks at 4.3 GB. On one loaded
+# machine abc bmc3 took 20 minutes to step 17 and the SMT engine 7 minutes
+# to step 20, so the SMT engine is used.
 
 [tasks]
 bmc: default
 cover
+reach
 
 [options]
 bmc: mode bmc
-bmc: depth 21
+bmc: depth 60
 cover: mode cover
 cover: depth 70
+reach: mode cover
+reach: depth 115
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
+reach: smtbmc yices
 
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
 # injected. Memories become flops so that unread fields drop out.
-read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+bmc: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+cover: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+reach: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FV_REACH usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
 prep -top usk_label_fv
 memory_map
 opt -fast

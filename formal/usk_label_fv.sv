@@ -139,6 +139,16 @@ module usk_label_fv
     end
   end
 
+`ifdef USK_FV_REACH
+  // One fixed stimulus for the reach task: frames of 4 x 2 pixels whose
+  // second row joins the two runs of the first, with no backpressure
+  always_comb begin
+    assume (width == DIM_W'(4) && height == HEIGHT_W'(2));
+    assume (beat_valid && featop_ready);
+    assume (beat_fg == (row == '0 ? LANES'(4'b0101) : row == 1 ? LANES'(4'b0010) : '0));
+  end
+`endif
+
   // Valid stays up until taken, and the foreground with it
   logic             beat_held;
   logic [LANES-1:0] fg_prev;
