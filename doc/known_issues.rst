@@ -68,14 +68,27 @@ own.
        entry per cycle. The labeling core logs every error as its own entry
        (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - Every proof of the labeling invariants is bounded, and none covers two
-       whole frames. The equivalence table alone, driven by every sequence
-       that the labeler's interface rules allow, is bounded at depth 13,
-       which ends before the flatten's first root array write. With one lane
-       of each kind and no completions the bound is 18, which takes in the
-       first root array write but not the first release. abc pdr gave no
-       result on the table in 25 minutes, and no helper invariants were
-       written. The labeling proof builds 16 pixels wide and is bounded at
+     - Apart from the table's label recycling, every proof of the labeling
+       invariants is bounded, and none covers two whole frames. The
+       equivalence table alone, driven by every sequence that the labeler's
+       interface rules allow, is proved unbounded only for recycling: a label
+       is handed out only while free, and a merged label is released only
+       while live and out of reach of every lookup (``make formal-eqt``,
+       tasks ``free`` and ``release``). The rank and one-step root
+       properties of its entries, lookups and flatten output have no helper
+       invariants for the link and root copies' write queues or the flatten
+       pipeline, so they are bounded: at depth 13 on the whole table, which
+       ends before the flatten's first root array write, at depth 9 with
+       the free lists cut away so that labels come back in any order (task
+       ``table``), and at depth 18 with one lane of each kind and no
+       completions (``make formal-eqt_narrow``), which takes in the first
+       root array write but not the first release. The table proofs take
+       two interface rules as given: a completion never frees a label that
+       a merge of the same cycle names, and a row logs at most MAX_WIDTH
+       merges. The ``top_twins_*`` tests check both rules and the table's
+       helper invariants in simulation, except the merge-log pending-source
+       and log-read invariants, because a full-size log holds 8,192 entries.
+       The labeling proof builds 16 pixels wide and is bounded at
        depth 21, while its covers reach the first flatten at step 16, the
        first frame end at step 23 and the first merge at step 30. The
        feature-store proof is bounded at depth 12, before its first record,
@@ -120,6 +133,31 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
+   * - Label-image run check in random four-camera traffic
+     - test ``top_default_random_seed1006`` (the random test of the default
+       build with seed 1,006) fails on the label image checker's assertion
+       ``a_run_frame`` of lane 0 in every cycle from 95,052 to 95,094, while
+       frames with the label image on from cameras 2 and 3 are in flight.
+       Every record, frame-end record, label-image pixel and remap entry of
+       the 64 frames matched the reference model, so no corrupt output was
+       seen. The cause has not been found.
+   * - Label-image option of a set kept through reset
+     - test ``top_default_rel_set_reset`` writes a set with SET_OPTIONS bit 1
+       set, resets the block and sends a frame with that set unchanged.
+       SET_OPTIONS still reads 1 and the set's other fields apply, but the
+       frame writes no label image and no remap table, and its frame-end
+       record has ids 0 and status bit 7 clear (interface specification,
+       sections 5.4 and 7.4). The frame passes when the set is written
+       again after the reset.
+   * - Checkers after a reset of one cycle
+     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
+       edge at four points of four-camera traffic. The bound checkers of the
+       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
+       histogram and record DMA then report valid or data changed before
+       ready, or a count that does not follow the pushes and pops, at that
+       edge. Every frame after the resets matched the reference model. With
+       seed 2,401 and random reset lengths, the checkers fired at the two
+       resets held for one cycle and not at those held for four and five.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
