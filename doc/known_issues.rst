@@ -88,14 +88,24 @@ own.
        merges. The ``top_twins_*`` tests check both rules and the table's
        helper invariants in simulation, except the merge-log pending-source
        and log-read invariants, because a full-size log holds 8,192 entries.
-       The labeling proof builds 16 pixels wide and is bounded at
-       depth 21, while its covers reach the first flatten at step 16, the
-       first frame end at step 23 and the first merge at step 30. The
-       feature-store proof is bounded at depth 12, before its first record,
-       so one record per component and the area sum are not proved, and it
-       was last run before the feature store's dispatch change. The
-       FIFO, error log and context proofs are unbounded, and the record DMA
-       proof is bounded at depth 14.
+       The labeling proof and the feature-store proof meet at the feature
+       operation stream. The labeling proof shows that the labeler and the
+       table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
+       feature-store proof assumes exactly those rules, while the
+       completion's offer of closed labels is shown by the second proof and
+       assumed by the first. The labeling proof builds 16 pixels wide and
+       two rows high and is bounded at depth 18, which ends before the first
+       merge. Its cover task reaches the first log swap at step 16 and the
+       first frame end at step 23, and with a fixed frame of 4 x 2 pixels
+       the first merge at step 30. A frame of two rows with a merge takes
+       about 51 cycles in the labeler, so two whole frames with merges would
+       need a depth of about 111. The feature-store proof, with completion,
+       is bounded at depth 11, before its first component record at step 20,
+       so one record per component and the area sum are not proved. Both
+       engines stall at step 11 of the feature-store proof and slow down
+       sharply past step 16 of the labeling proof. The FIFO, error log and
+       context proofs are unbounded, and the record DMA proof is bounded at
+       depth 14.
    * - Coverage and formal proofs outside CI
      - CI runs ``make lint elab mutants test``. ``make coverage`` needs about
        31 Verilator builds and ``make formal`` took about 45 minutes of wall

@@ -8,10 +8,10 @@
 # left, as the record DMA releases it. The build matches label.sby, so the
 # operation fields are the same.
 #
-# Depth 45 takes in the first free (step 19), the first component record
-# (step 20) and the first frame-end record after two component records
-# (step 22), as the cover task shows. abc bmc3 stalled at step 11, so the
-# SMT engine is used.
+# Depth 11 ends before the first component record, which the cover task
+# reaches at step 20, with the first free at step 19 and the first frame-end
+# record after two component records at step 22. Both engines stall at
+# step 11.
 
 [tasks]
 bmc: default
@@ -19,7 +19,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 45
+bmc: depth 11
 cover: mode cover
 cover: depth 24
 

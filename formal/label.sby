@@ -8,14 +8,13 @@
 # completion stand-in offers only closed labels, which feat.sby proves of the
 # completion.
 #
-# Depth 60 covers steps 0 to 59. The cover task, with free stimulus, reaches
-# the first log swap at step 16 and the first frame end at step 23. The
-# reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
-# each and gives the steps at which that frame's merge, flattened merge,
-# close and frame end are first reached. Two whole frames with merges take
-# about 111 steps, and depth 60 already peaks at 4.3 GB. On one loaded
-# machine abc bmc3 took 20 minutes to step 17 and the SMT engine 7 minutes
-# to step 20, so the SMT engine is used.
+# Depth 18 ends before the first merge. The cover task, with free stimulus,
+# reaches the first log swap at step 16 and the first frame end at step 23.
+# The reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
+# each, and reaches the first merge at step 30. A frame of two rows with a
+# merge takes about 51 cycles in the labeler, so two whole frames with
+# merges would need a depth of about 111. Both engines slow down sharply
+# past the first log swap at step 16.
 
 [tasks]
 bmc: default
@@ -24,14 +23,14 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 60
+bmc: depth 18
 cover: mode cover
 cover: depth 70
 reach: mode cover
 reach: depth 115
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 reach: smtbmc yices
 
