@@ -29,6 +29,8 @@ module usk_label_window
     output logic            [          2:0]              slot_valid,
     output usk_lab_upper_t  [          2:0]              slot_info,
     output usk_lab_star_t   [          2:0]              slot_star,
+    // Their roots before the merges of merge_q
+    output logic            [          2:0][LABEL_W-1:0] slot_held,
     // Entries that can reach the three slots next cycle
     output logic            [          4:0][  COL_W-1:0] ahead_start,
     output logic            [          4:0][  COL_W-1:0] ahead_end
@@ -108,13 +110,52 @@ module usk_label_window
     answer_miss_c <= decision;
   end
 
+  // The three replays are composed from registers before the answer comes,
+  // so the table's answer meets one rank of compares and not three in a row.
+  // A later set only sees the target of an earlier one.
+  usk_lab_star_t [LAB_LANES-1:0] via_a;
+  usk_lab_star_t [LAB_LANES-1:0] via_b;
+
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      usk_lab_star_t base;
-      base = answer_base[lane];
-      if (answer_asked[lane] && link_merged[lane]) base = '{link_parent[lane], link_rank[lane]};
-      answer_now[lane] =
-          lab_follow(lab_follow(lab_follow(base, answer_miss_a), answer_miss_b), answer_miss_c);
+      via_a[lane] = lab_follow(lab_follow('{answer_miss_a[lane].target, answer_miss_a[lane].rank},
+                                          answer_miss_b), answer_miss_c);
+      via_b[lane] = lab_follow('{answer_miss_b[lane].target, answer_miss_b[lane].rank},
+                               answer_miss_c);
+    end
+  end
+
+  function automatic usk_lab_star_t replay(input usk_lab_star_t current,
+                                           input usk_lab_merges_t miss_a,
+                                           input usk_lab_merges_t miss_b,
+                                           input usk_lab_merges_t miss_c,
+                                           input usk_lab_star_t [LAB_LANES-1:0] through_a,
+                                           input usk_lab_star_t [LAB_LANES-1:0] through_b);
+    usk_lab_star_t result;
+    result = current;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_c[lane].valid && (miss_c[lane].source == current.label)) begin
+        result = '{miss_c[lane].target, miss_c[lane].rank};
+      end
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_b[lane].valid && (miss_b[lane].source == current.label)) result = through_b[lane];
+    end
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (miss_a[lane].valid && (miss_a[lane].source == current.label)) result = through_a[lane];
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      usk_lab_star_t from_base;
+      usk_lab_star_t from_link;
+      from_base = replay(answer_base[lane], answer_miss_a, answer_miss_b, answer_miss_c, via_a,
+                         via_b);
+      from_link = replay('{link_parent[lane], link_rank[lane]}, answer_miss_a, answer_miss_b,
+                         answer_miss_c, via_a, via_b);
+      answer_now[lane] = (answer_asked[lane] && link_merged[lane]) ? from_link : from_base;
       answer_poison[lane] = answer_asked[lane] && link_poison[lane];
     end
   end  // ===========================================================================
@@ -134,38 +175,47 @@ module usk_label_window
   // Each clock the entries move down by the passed count, and an entry two
   // cycles after its request takes its answer. An uncorrectable link drops
   // the upper run from the sweep.
-  entry_t [DEPTH-1:0] entry_next;
-  logic   [CNT_W-1:0] count_next;
-  logic   [CNT_W-1:0] kept;
+  // The entries are moved for every count the sweep can pass, and its
+  // decision only selects the result
+  entry_t [      3:0][DEPTH-1:0] shifted;
+  entry_t [DEPTH-1:0]            entry_next;
+  logic   [CNT_W-1:0]            count_next;
+  logic   [CNT_W-1:0]            kept;
 
   assign kept       = count - CNT_W'(pass_count);
   assign count_next = kept + CNT_W'(load_count);
 
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      entry_t moved;
-      moved = current[index];
-      if (pass_count == 2'd1) moved = current[(index+1)%DEPTH];
-      if (pass_count == 2'd2) moved = current[(index+2)%DEPTH];
-      entry_next[index] = moved;
-      if (moved.age == 2'd2) begin
-        entry_next[index].star = answer_now[moved.lane];
-        entry_next[index].age  = 2'd3;
-        if (answer_poison[moved.lane]) begin
-          entry_next[index].info.root   = NO_LABEL;
-          entry_next[index].info.poison = 1'b1;
-          entry_next[index].star        = '0;
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [CNT_W-1:0] pass_kept;
+      pass_kept = count - CNT_W'(pass);
+      for (int index = 0; index < DEPTH; index++) begin
+        entry_t moved;
+        moved = current[index];
+        if (pass == 1) moved = current[(index+1)%DEPTH];
+        if (pass == 2) moved = current[(index+2)%DEPTH];
+        shifted[pass][index] = moved;
+        if (moved.age == 2'd2) begin
+          shifted[pass][index].star = answer_now[moved.lane];
+          shifted[pass][index].age  = 2'd3;
+          if (answer_poison[moved.lane]) begin
+            shifted[pass][index].info.root   = NO_LABEL;
+            shifted[pass][index].info.poison = 1'b1;
+            shifted[pass][index].star        = '0;
+          end
+        end else begin
+          if (moved.age != 2'd3) shifted[pass][index].age = moved.age + 2'd1;
         end
-      end else begin
-        if (moved.age != 2'd3) entry_next[index].age = moved.age + 2'd1;
-      end
-      for (int lane = 0; lane < LAB_LANES; lane++) begin
-        if ((load_count > 2'(lane)) && (CNT_W'(index) == kept + CNT_W'(lane))) begin
-          entry_next[index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+        for (int lane = 0; lane < LAB_LANES; lane++) begin
+          if ((load_count > 2'(lane)) && (CNT_W'(index) == pass_kept + CNT_W'(lane))) begin
+            shifted[pass][index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+          end
         end
       end
     end
   end
+
+  assign entry_next = shifted[pass_count];
 
   logic [DEPTH-1:0][1:0] age;
 
@@ -198,6 +248,7 @@ module usk_label_window
     assign slot_valid[slot] = (count > CNT_W'(slot)) && (entry[slot].age == 2'd3);
     assign slot_info[slot]  = entry[slot].info;
     assign slot_star[slot]  = current[slot].star;
+    assign slot_held[slot]  = held[slot].star.label;
   end
 
   for (genvar index = 0; index < 5; index++) begin : g_ahead
