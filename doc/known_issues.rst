@@ -92,8 +92,8 @@ own.
        need a depth of about 111. The feature-store proof, with completion,
        is bounded at depth 11, before its first component record at step 20,
        so one record per component and the area sum are not proved. Both
-       engines stall at step 11 of the feature-store proof and slow down
-       sharply past step 16 of the labeling proof. Both bounds were measured
+       engines stall at step 11 of the feature-store proof, and abc bmc3
+       slows down sharply past step 16 of the labeling proof. Both bounds were measured
        before the labeler retiming and the registered completion outputs,
        and were not run again on the current tree. The FIFO, error log and
        context proofs are unbounded, and the record DMA proof is bounded at

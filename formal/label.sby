@@ -13,8 +13,8 @@
 # The reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
 # each, and reaches the first merge at step 30. A frame of two rows with a
 # merge takes about 51 cycles in the labeler, so two whole frames with
-# merges would need a depth of about 111. Both engines slow down sharply
-# past the first log swap at step 16.
+# merges would need a depth of about 111. abc bmc3 slows down sharply past
+# the first log swap at step 16.
 
 [tasks]
 bmc: default
