@@ -23,6 +23,12 @@ $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby cover
 
+# Reach of the labeling proof with one fixed frame of 4 x 2 pixels
+.PHONY: formal-reach-label
+formal-reach-label:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby reach
+
 # Proofs that the surviving mutants are equivalent to the design
 .PHONY: formal-mutants
 formal-mutants:
