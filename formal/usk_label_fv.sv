@@ -139,6 +139,16 @@ module usk_label_fv
     end
   end
 
+`ifdef USK_FV_REACH
+  // One fixed stimulus for the reach task: frames of 4 x 2 pixels whose
+  // second row joins the two runs of the first, with no backpressure
+  always_comb begin
+    assume (width == DIM_W'(4) && height == HEIGHT_W'(2));
+    assume (beat_valid && featop_ready);
+    assume (beat_fg == (row == '0 ? LANES'(4'b0101) : row == 1 ? LANES'(4'b0010) : '0));
+  end
+`endif
+
   // Valid stays up until taken, and the foreground with it
   logic             beat_held;
   logic [LANES-1:0] fg_prev;
@@ -186,30 +196,41 @@ module usk_label_fv
   );
 
   // ===========================================================================
-  // Completion stand-in
+  // Operation stream rules and completion stand-in
   // ===========================================================================
-  // A root comes back to the table some time after the feature stream has
-  // closed it, and only once.
-  logic [LABELS-1:0] closable;
+  // The labeler must keep the rules that the feature-store proof assumes.
+  // In turn a closed root comes back to the table some time later, and only
+  // once, as the feature-store proof shows of the completion.
+  logic                        hold_ok;
+  logic [  FEAT_ADD_LANES-1:0] add_ok;
+  logic [FEAT_MERGE_LANES-1:0] merge_ok;
+  logic [FEAT_CLOSE_LANES-1:0] close_ok;
+  logic                        end_ok;
+  logic                        clean;
+  logic                        free_ok;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      closable <= '0;
-    end else begin
-      if (featop.valid && featop.ready) begin
-        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-          if (featop.data.close_valid[i]) closable[featop.data.close[i].label] <= 1'b1;
-        end
-      end
-      if (free.valid && free.ready) closable[free.label] <= 1'b0;
-    end
-  end
+  usk_feat_rules u_rules (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .featop_valid(featop.valid),
+      .featop_ready(featop.ready),
+      .featop_data (featop.data),
+      .free_take   (free.valid && free.ready),
+      .free_label  (free.label),
+      .hold_ok     (hold_ok),
+      .add_ok      (add_ok),
+      .merge_ok    (merge_ok),
+      .close_ok    (close_ok),
+      .end_ok      (end_ok),
+      .clean       (clean),
+      .free_ok     (free_ok)
+  );
 
   assign free.valid = free_valid;
   assign free.label = free_label;
 
   always_comb begin
-    if (free_valid) assume (closable[free_label]);
+    if (rst_n && free_valid) assume (free_ok);
   end
 
   // ===========================================================================
@@ -258,7 +279,13 @@ module usk_label_fv
       .free_valid   (free.valid && free.ready),
       .free_label   (free.label),
       .featop_take  (featop.valid && featop.ready),
-      .featop_data  (featop.data)
+      .featop_data  (featop.data),
+      .hold_ok      (hold_ok),
+      .add_ok       (add_ok),
+      .merge_ok     (merge_ok),
+      .close_ok     (close_ok),
+      .end_ok       (end_ok),
+      .clean        (clean)
   );
 
 endmodule
