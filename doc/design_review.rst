@@ -293,8 +293,12 @@ The table below lists every finding.
        ``top_default_rate_chain``
      - A single 4,095-merge chain flattens in 2,065 cycles and the staircase
        followed by dense rows runs with zero input stalls. Chains of 63
-       merges repeated every 67 rows stall the input, so the flatten must be
-       widened (known issue)
+       merges repeated every 67 rows stall the input 11,936 cycles (known
+       issue). The flatten waits for the feature store's merges for about a
+       third of a chain row, and the rows between chains recover about 14
+       cycles each, so a wider flatten alone would need five entries per
+       clock for such chains and more for shorter ones (interface
+       specification, section 12.2)
    * - F6
      - Serious
      - A blob can leave on the bus before a short line below it reveals the
