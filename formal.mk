@@ -3,13 +3,16 @@
 # =============================================================================
 
 FORMAL_DIR    ?= $(BUILD_DIR)/formal
+FORMAL_JOBS   ?= $(JOBS)
 FORMAL_PROOFS := fifo_d4 fifo_d5 error_log_d4 context record_dma eqt eqt_narrow feat label
 FORMAL_COVERS := record_dma eqt eqt_narrow feat label
 
 .PHONY: formal formal-cover
 .PHONY: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+# The proofs run side by side, because the longest takes most of the time
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-cover: $(addprefix formal-cover-,$(FORMAL_COVERS))
 
