@@ -33,7 +33,7 @@ GLS_CELL_DIR     = $(SYN_FLOW)/platforms/asap7/verilog/stdcell
 GLS_CELLS        = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 GLS_SIM          = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps --threads $(GLS_THREADS) \
                    --seed $(GLS_SEED) $(addprefix -v ,$(GLS_CELLS)) \
-                   $(addprefix +define+,$(DEFS_$(GLS_BUILD)) $(GLS_DEFS))
+                   $(addprefix +define+,USK_GATE_LEVEL $(DEFS_$(GLS_BUILD)) $(GLS_DEFS))
 
 ifeq ($(filter $(GLS_BUILD),$(BUILDS)),)
 $(error GLS_BUILD must be one of: $(BUILDS))
@@ -60,8 +60,9 @@ gls-synth-run:
 # =============================================================================
 # Top-level test on the netlist
 # =============================================================================
-# The testbench drives and checks the ports only, so it runs unchanged
-# around the netlist, compiled for the same width and label count.
+# The testbench drives and checks the ports only, so it runs around the
+# netlist, compiled for the same width and label count. USK_GATE_LEVEL
+# takes out its one probe of internal flags, whose test then fails.
 gls: $(GLS_NETLIST)
 	/usr/bin/time -f 'wall %e s, peak %M kB' -o $(GLS_DIR)/$(GLS_TEST)_time.txt \
 	  $(GLS_SIM) -f dv/gls/gls_top.f $(GLS_NETLIST) --top tb_usk \
