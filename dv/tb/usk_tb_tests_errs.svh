@@ -100,12 +100,18 @@ task automatic test_inject_twice();
   what = $sformatf("inject twice memory %0d", memory);
   errs_setup();
   watching = 1;
+
+  // The error flags are internal, so a netlist cannot run this test
+`ifdef USK_GATE_LEVEL
+  fail({what, ": the netlist has no internal error flags to watch"});
+`else
   fork
     while (watching) begin
       @(posedge clk);
       if (dut.table_ecc_uncorr || dut.store_ecc_uncorr) event_cycle.push_back(cycle);
     end
   join_none
+`endif
 
   arm = {27'b0, 1'b1, 3'(memory), 1'b1};
   apb.wr(REG_INJECT_BITS, {6'b0, 10'd9, 6'b0, 10'd4});
