@@ -78,76 +78,106 @@ own.
        merges. The ``top_twins_*`` tests check both rules and the table's
        helper invariants in simulation, except the merge-log pending-source
        and log-read invariants, because a full-size log holds 8,192 entries.
-       The labeling proof builds 16 pixels wide and is bounded at
-       depth 21, while its covers reach the first flatten at step 16, the
-       first frame end at step 23 and the first merge at step 30. The
-       feature-store proof is bounded at depth 12, before its first record,
-       so one record per component and the area sum are not proved, and it
-       was last run before the feature store's dispatch change. The
-       FIFO, error log and context proofs are unbounded, and the record DMA
-       proof is bounded at depth 14.
+       The labeling proof and the feature-store proof meet at the feature
+       operation stream. The labeling proof shows that the labeler and the
+       table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
+       feature-store proof assumes exactly those rules, while the
+       completion's offer of closed labels is shown by the second proof and
+       assumed by the first. The labeling proof builds 16 pixels wide and
+       two rows high and is bounded at depth 18, which ends before the first
+       merge. Its cover task reaches the first log swap at step 16 and the
+       first frame end at step 23, and with a fixed frame of 4 x 2 pixels
+       the first merge at step 30. A frame of two rows with a merge takes
+       about 51 cycles in the labeler, so two whole frames with merges would
+       need a depth of about 111. The feature-store proof, with completion,
+       is bounded at depth 11, before its first component record at step 20,
+       so one record per component and the area sum are not proved. Both
+       engines stall at step 11 of the feature-store proof, and abc bmc3
+       slows down sharply past step 16 of the labeling proof. Both bounds were measured
+       before the labeler retiming and the registered completion outputs,
+       and were not run again on the current tree. The FIFO, error log and
+       context proofs are unbounded, and the record DMA proof is bounded at
+       depth 14.
    * - Coverage and formal proofs outside CI
-     - CI runs ``make lint elab mutants test``. ``make coverage`` needs about
-       31 Verilator builds and ``make formal`` took about 45 minutes of wall
-       time on a loaded eight-core machine, so with both, CI was estimated
-       at about 50 minutes on eight cores and 2 hours 50 minutes on two,
-       over the two-hour limit.
+     - CI runs ``make lint elab mutants test``. ``make coverage`` needs 31
+       Verilator builds (29 when the folded stats and stages builds are not
+       counted twice). Measured builds took 177 to 277 s of processor time
+       for the labeler and labeling-core testbenches. A top-level build
+       takes about 220 s to generate, and the compile of its testbench file,
+       one coroutine of 28 MB of C++, took over 6 minutes of processor time
+       and 3.8 GB without finishing, twice per run. The whole run is
+       estimated at well over the 40 to 50 processor-minutes that CI can
+       spare, so it stays outside CI.
    * - Coverage not complete
-     - ``make coverage`` was not completed on this release. The Verilator
-       builds of the top level and of the labeling core were killed for
-       memory on a loaded machine, and a later run on the tree before the
-       last labeler, error-queue and dispatch changes was stopped after 27
-       of 148 tests. The labeler, feature-store and banked-RAM unit tests
-       reach 99.1% of lines and 97.6% of branches in ``rtl/label``, and
-       99.7% and 98.9% in ``rtl/feat``. The other units and the cover points
-       were not measured, so the 90% target is not shown.
+     - ``make coverage`` was not completed on this release. On the shared
+       machine, at a load average of 35 to 60, both top-level builds were
+       stopped unfinished (one compile was first killed for memory), and the
+       run was stopped after 16 of 29 builds and 69 tests. No top-level test
+       and none of the test plan's 45 cover points was measured, on the
+       tree before the labeler retiming and the registered table error
+       flags, and
+       ``rtl/top``, ``rtl/regs``, ``rtl/gray``, ``rtl/morph``, the classifier
+       and the RAM and SECDED primitives have no figure. The tests that ran
+       reach 99.8% of lines and 98.7% of branches in ``rtl/label``, 100.0%
+       and 99.5% in ``rtl/feat``, and 99.7% and 98.6% over the folders they
+       reach, so the 90% target is not shown for the design.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Thirteen of the fourteen blocks route with no DRC violation and no
-       unrouted net, and ten of them meet setup and hold at both corners.
-       The labeling core missed setup at the slow corner by 220 ps, on the
-       error flags that gather every bank's decoder across its die. Each
-       decoder's flags now pass a register before they are counted, and the
-       labeling core was not laid out again since. Completion misses
-       by 16 ps on its path from the free-list ready input to the done-queue
-       ready output. The label image misses setup by 185 ps and hold by
-       121 ps on its path from the halted-ring flags to the write address
-       valid output and on its write address. The feature store was not laid
-       out with the current constraints. The proof of the RTL against the
-       layout-size netlist gave no answer within 600 s for ingress, gray
-       stage, run encoder and label image, while every routed netlist was
-       proved equal to its layout-size netlist. The layout predates the last
-       changes to the labeler, the error queue and the feature store.
+       Twelve of the fourteen blocks were laid out on this release, and each
+       routes with no DRC violation and no unrouted net and meets setup and
+       hold at both corners. Completion and the label image, which missed
+       before, now drive their ready and bus outputs from registers. The
+       labeling core and the feature store were not laid out on this
+       release. Their runs were killed for memory on a loaded machine, the
+       labeling core during clock tree synthesis (6.7 GB) and the feature
+       store during global routing (5.1 GB), and were not run again. The
+       labeling core's last estimate, after the clock tree, was -613 ps at
+       the slow corner on the equivalence table's link copies. On the older
+       tree it missed by 220 ps on the error flags that gather every bank's
+       decoder, and each decoder's flags now pass a register before they are
+       counted.
+   * - Port timing in layout
+     - Ports are timed against a virtual clock that the router gives one
+       latency for both corners, taken from the slow corner's tree, with the
+       earliest register as its early value and the latest as its late one.
+       At the fast corner an output then needs about 200 ps more delay than
+       the fast tree asks for, and a path from an input straight to an output
+       loses the spread between the two values (242 ps in the label image)
+       from the 260 ps that the port budgets leave it. The label image's hold
+       misses came from this, not from short paths, so such paths are cut by
+       registers. Latencies for each corner were not set up.
+   * - Equivalence of the routed blocks
+     - The routed netlist of every laid-out block was proved equal to its
+       layout-size netlist. The proof of the RTL against that netlist passed
+       for the error log, registers, context, histogram, classifier, record
+       DMA and morphology, and gave no answer within 900 s for ingress, run
+       encoder, gray stage, label image and completion (``make pnr-eq``).
+       Completion was proved equal on the older tree, before its skid entry
+       was added. On ingress, tried by hand on the same job, a run of
+       1,500 s, registers paired by name, a search of moved registers only,
+       registers without reset started from a value chosen after reset, and a
+       netlist synthesized with no power-up value chosen and no rewrites that
+       are hard to prove each gave no answer. On completion, registers
+       started from a value chosen after reset gave none either. Synthesis
+       leaves 43 fewer register bits in ingress than the RTL has, 14 of them
+       found constant, so the registers cannot be paired one to one.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
-   * - Label-image run check in random four-camera traffic
-     - test ``top_default_random_seed1006`` (the random test of the default
-       build with seed 1,006) fails on the label image checker's assertion
-       ``a_run_frame`` of lane 0 in every cycle from 95,052 to 95,094, while
-       frames with the label image on from cameras 2 and 3 are in flight.
-       Every record, frame-end record, label-image pixel and remap entry of
-       the 64 frames matched the reference model, so no corrupt output was
-       seen. The cause has not been found.
-   * - Label-image option of a set kept through reset
-     - test ``top_default_rel_set_reset`` writes a set with SET_OPTIONS bit 1
-       set, resets the block and sends a frame with that set unchanged.
-       SET_OPTIONS still reads 1 and the set's other fields apply, but the
-       frame writes no label image and no remap table, and its frame-end
-       record has ids 0 and status bit 7 clear (interface specification,
-       sections 5.4 and 7.4). The frame passes when the set is written
-       again after the reset.
-   * - Checkers after a reset of one cycle
-     - test ``top_default_rel_reset_one`` holds ``rst_n`` low for one clock
-       edge at four points of four-camera traffic. The bound checkers of the
-       FIFOs, the skid buffers, ingress, labeler, feature store, completion,
-       histogram and record DMA then report valid or data changed before
-       ready, or a count that does not follow the pushes and pops, at that
-       edge. Every frame after the resets matched the reference model. With
-       seed 2,401 and random reset lengths, the checkers fired at the two
-       resets held for one cycle and not at those held for four and five.
+   * - Late frame-end entry of the label image not reached
+     - The writer of the label image can finish a frame when the next
+       frame's run arrives, and the frame's slot can then be released before
+       its own frame-end entry reaches the label image, which drops it. The
+       label image checker counts such late entries (cover point
+       ``c_late_end``). Only the random test of the default build with seed
+       1,006, run on the design before the label image's bus outputs were
+       registered, was seen to reach the case. On this release it was not
+       reached by that test, by the same test with seeds 3, 1,001 to 1,005
+       and 1,007, by ``top_limg_random_all`` or by seven
+       ``top_default_rel_*`` tests, so no test is known to drive a late end
+       entry.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
