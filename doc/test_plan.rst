@@ -196,7 +196,10 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ``top_stages_rel_faults``
    * - Synthesized netlist
      - One top-level test on the synthesized top, and every control output
-       known after reset from an unknown state
+       known after reset from an unknown state. The netlist runs the same
+       testbench with USK_GATE_LEVEL defined, which leaves out the internal
+       error-flag probe of ``top_inject_twice``, so that test fails on a
+       netlist
      - ``make gls``, ``make gls-reset``
 
 3 Cover Points
