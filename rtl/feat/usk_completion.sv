@@ -141,6 +141,18 @@ module usk_completion
       .drop     (c1_drop)
   );
 
+  // The corner count's add is split across the stage register, because the
+  // whole add behind c1_done missed the clock in the default build.
+  localparam int unsigned CORNER_W = 27;
+  localparam int unsigned CORNER_LOW_W = 14;
+  localparam int unsigned CORNER_HIGH_W = CORNER_W - CORNER_LOW_W;
+
+  // Low half of the corner count, with its carry
+  logic [CORNER_LOW_W:0] c1_corner;
+
+  assign c1_corner = (CORNER_LOW_W + 1)'(c1_done.feat.q1[CORNER_LOW_W-1:0]) +
+      (CORNER_LOW_W + 1)'(c1_done.feat.q3[CORNER_LOW_W-1:0]);
+
   // ===========================================================================
   // Queue push and label free
   // ===========================================================================
@@ -153,7 +165,14 @@ module usk_completion
   logic           [      LABEL_W-1:0] c2_label;
   logic           [       SLOT_W-1:0] c2_slot;
   logic           [FRAME_COUNT_W-1:0] c2_area;
+  /* verilator lint_off UNUSEDSIGNAL */
   usk_comp_rec_t                      c2_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  usk_comp_rec_t                      c2_rec_out;
+  logic           [   CORNER_LOW_W:0] c2_corner;
+  logic           [CORNER_HIGH_W-1:0] c2_q1_high;
+  logic           [CORNER_HIGH_W-1:0] c2_q3_high;
+  logic           [CORNER_HIGH_W-1:0] c2_corner_high;
   /* verilator lint_off UNUSEDSIGNAL */
   usk_frame_end_t                     c2_end_info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -196,7 +215,19 @@ module usk_completion
       c2_poison    <= c1_done.poison;
       c2_pid_count <= c1_done.pid_count;
       c2_limg      <= LABEL_IMAGE && c1_slot.ctx.label_image;
+      c2_corner    <= c1_corner;
+      c2_q1_high   <= c1_done.feat.q1[CORNER_W-1:CORNER_LOW_W];
+      c2_q3_high   <= c1_done.feat.q3[CORNER_W-1:CORNER_LOW_W];
     end
+  end
+
+  // Corner count high half
+  assign c2_corner_high = c2_q1_high + c2_q3_high +
+      CORNER_HIGH_W'(c2_corner[CORNER_LOW_W]);
+
+  always_comb begin
+    c2_rec_out             = c2_rec;
+    c2_rec_out.quad_corner = {c2_corner_high, c2_corner[CORNER_LOW_W-1:0]};
   end
 
   // A frame end first passes the frame's histogram records from the
@@ -331,7 +362,7 @@ module usk_completion
       push_entry.data = end_rec;
     end else begin
       push_entry.kind = ENTRY_COMPONENT;
-      push_entry.data = c2_rec;
+      push_entry.data = c2_rec_out;
     end
   end
 
