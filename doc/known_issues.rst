@@ -121,6 +121,15 @@ own.
        reach 99.8% of lines and 98.7% of branches in ``rtl/label``, 100.0%
        and 99.5% in ``rtl/feat``, and 99.7% and 98.6% over the folders they
        reach, so the 90% target is not shown for the design.
+   * - Timing margin of full-size synthesis
+     - Both builds meet 575 MHz in the synthesis estimate, the default build
+       by 7.2 ps (``make synth SYN_BUILD=default``). Two runs of the minimal
+       build whose RTL differed only in the completion's corner-count add,
+       which was on neither run's worst path, gave +10.9 ps and +43.5 ps
+       (``make synth``), so a margin of a few picoseconds can become a miss
+       after an unrelated change. The worst path of the default build, from
+       a link port's forwarding register in the equivalence table to its
+       root answer cache, was also the worst of the first minimal run.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
