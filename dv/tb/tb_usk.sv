@@ -1107,6 +1107,55 @@ module tb_usk;
   `include "usk_tb_tests_release.svh"
 
   // ===========================================================================
+  // Test entries
+  // ===========================================================================
+  // Every test is entered through a task of its own that Verilator keeps out of
+  // line. Inlined, all tests became one generated function too large to compile
+  // with coverage. The metacomment is a plain comment to other simulators.
+  task automatic run_smoke();           /*verilator no_inline_task*/ test_smoke();          endtask
+  task automatic run_corners();         /*verilator no_inline_task*/ test_corners();        endtask
+  task automatic run_random();          /*verilator no_inline_task*/ test_random();         endtask
+  task automatic run_contexts();        /*verilator no_inline_task*/ test_contexts();       endtask
+  task automatic run_faults();          /*verilator no_inline_task*/ test_faults();         endtask
+  task automatic run_ring();            /*verilator no_inline_task*/ test_ring();           endtask
+  task automatic run_reset();           /*verilator no_inline_task*/ test_reset();          endtask
+  task automatic run_idle();            /*verilator no_inline_task*/ test_idle();           endtask
+  task automatic run_throughput();      /*verilator no_inline_task*/ test_throughput();     endtask
+  task automatic run_single();          /*verilator no_inline_task*/ test_single();         endtask
+  task automatic run_inject();          /*verilator no_inline_task*/ test_inject();         endtask
+  task automatic run_inj_range();       /*verilator no_inline_task*/ test_inject_range();   endtask
+  task automatic run_inj_twice();       /*verilator no_inline_task*/ test_inject_twice();   endtask
+  task automatic run_stair_chain();     /*verilator no_inline_task*/ test_stair_chain();    endtask
+  task automatic run_gray();            /*verilator no_inline_task*/ test_gray();           endtask
+  task automatic run_morph();           /*verilator no_inline_task*/ test_morph();          endtask
+  task automatic run_switch();          /*verilator no_inline_task*/ test_switch();         endtask
+  task automatic run_lone();            /*verilator no_inline_task*/ test_lone();           endtask
+  task automatic run_cuts();            /*verilator no_inline_task*/ test_cuts();           endtask
+  task automatic run_hist();            /*verilator no_inline_task*/ test_hist();           endtask
+  task automatic run_probe();           /*verilator no_inline_task*/ test_probe();          endtask
+  task automatic run_cams();            /*verilator no_inline_task*/ test_cams();           endtask
+  task automatic run_rate();            /*verilator no_inline_task*/ test_rate();           endtask
+  task automatic run_reset_burst();     /*verilator no_inline_task*/ test_reset_burst();    endtask
+  task automatic run_w1c();             /*verilator no_inline_task*/ test_w1c();            endtask
+  task automatic run_rel_ring_multi();  /*verilator no_inline_task*/ test_rel_ring_multi(); endtask
+  task automatic run_rel_halt();        /*verilator no_inline_task*/ test_rel_halt();       endtask
+  task automatic run_rel_sizes();       /*verilator no_inline_task*/ test_rel_sizes();      endtask
+  task automatic run_rel_faults();      /*verilator no_inline_task*/ test_rel_faults();     endtask
+  task automatic run_rel_reset();       /*verilator no_inline_task*/ test_rel_reset();      endtask
+  task automatic run_rel_slow_bus();    /*verilator no_inline_task*/ test_rel_slow_bus();   endtask
+  task automatic run_rel_ring_edge();   /*verilator no_inline_task*/ test_rel_ring_edge();  endtask
+  task automatic run_rel_first_beat();  /*verilator no_inline_task*/ test_rel_first_beat(); endtask
+  task automatic run_rel_lone_beat();   /*verilator no_inline_task*/ test_rel_lone_beat();  endtask
+  task automatic run_rel_enable();      /*verilator no_inline_task*/ test_rel_enable();     endtask
+  task automatic run_rel_set_reset();   /*verilator no_inline_task*/ test_rel_set_reset();  endtask
+  task automatic run_limg_f2();         /*verilator no_inline_task*/ test_limg_f2();        endtask
+  task automatic run_limg_s6();         /*verilator no_inline_task*/ test_limg_s6();        endtask
+  task automatic run_limg_full();       /*verilator no_inline_task*/ test_limg_full();      endtask
+  task automatic run_limg_slverr();     /*verilator no_inline_task*/ test_limg_slverr();    endtask
+  task automatic run_limg_regs();       /*verilator no_inline_task*/ test_limg_regs();      endtask
+  task automatic run_limg_drop();       /*verilator no_inline_task*/ test_limg_drop();      endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1135,34 +1184,59 @@ module tb_usk;
     end
 
     case (test_name)
-      "smoke":       test_smoke();
-      "corners":     test_corners();
-      "random":      test_random();
-      "contexts":    test_contexts();
-      "faults":      test_faults();
-      "ring":        test_ring();
-      "reset":       test_reset();
-      "idle":        test_idle();
-      "throughput":  test_throughput();
-      "single":      test_single();
-      "inject":      test_inject();
-      "inj_range":   test_inject_range();
-      "inj_twice":   test_inject_twice();
-      "stair_chain": test_stair_chain();
-      "gray":        test_gray();
-      "morph":       test_morph();
-      "switch":      test_switch();
-      "lone":        test_lone();
-      "cuts":        test_cuts();
-      "hist":        test_hist();
-      "probe":       test_probe();
-      "cams":        test_cams();
-      "rate":        test_rate();
+      "smoke":          run_smoke();
+      "corners":        run_corners();
+      "random":         run_random();
+      "contexts":       run_contexts();
+      "faults":         run_faults();
+      "ring":           run_ring();
+      "reset":          run_reset();
+      "idle":           run_idle();
+      "throughput":     run_throughput();
+      "single":         run_single();
+      "inject":         run_inject();
+      "inj_range":      run_inj_range();
+      "inj_twice":      run_inj_twice();
+      "stair_chain":    run_stair_chain();
+      "gray":           run_gray();
+      "morph":          run_morph();
+      "switch":         run_switch();
+      "lone":           run_lone();
+      "cuts":           run_cuts();
+      "hist":           run_hist();
+      "probe":          run_probe();
+      "cams":           run_cams();
+      "rate":           run_rate();
+      "reset_burst":    run_reset_burst();
+      "w1c":            run_w1c();
+      "rel_ring_multi": run_rel_ring_multi();
+      "rel_halt":       run_rel_halt();
+      "rel_sizes":      run_rel_sizes();
+      "rel_faults":     run_rel_faults();
+      "rel_reset":      run_rel_reset();
+      "rel_slow_bus":   run_rel_slow_bus();
+      "rel_ring_edge":  run_rel_ring_edge();
+      "rel_first_beat": run_rel_first_beat();
+      "rel_lone_beat":  run_rel_lone_beat();
+      "rel_enable":     run_rel_enable();
+      "rel_set_reset":  run_rel_set_reset();
+      "limg_f2":        run_limg_f2();
+      "limg_s6":        run_limg_s6();
+      "limg_full":      run_limg_full();
+      "limg_slverr":    run_limg_slverr();
+      "limg_regs":      run_limg_regs();
+      "limg_drop":      run_limg_drop();
       default: begin
+`ifdef VERILATOR
+        // The dispatch of the included files inlines every test it names once
+        // more, so Verilator builds enter only the tests listed above.
+        fail($sformatf("no test named %s", test_name));
+`else
         bit found;
         test_cover(test_name, found);
         if (!found) test_release(test_name, found);
         if (!found) test_limg(test_name);
+`endif
       end
     endcase
     final_checks();
