@@ -6,11 +6,13 @@
 # of the default -Os on a file of the top level.
 OPT_FAST := -O1
 
-# A testbench initial block that calls many timed tasks becomes a single
-# coroutine of over 100,000 lines, and optimising it takes the compiler far
-# longer than the whole test run. Files over 4 MB are therefore compiled like
-# the slow-path files, at the same level and with the same precompiled header.
-LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +4M))
+# Test code is compiled like the slow-path files (no optimisation, with their
+# precompiled header). The test entries of the top-level testbench are
+# coroutines of up to 50,000 lines each, and optimising them costs more than
+# the test runs gain. Any other file over 4 MB is treated the same way.
+SLOW_SOURCES  := $(shell grep -l '__VnoInFunc_run_' *.cpp 2>/dev/null) \
+                 $(shell find . -maxdepth 1 -name '*.cpp' -size +4M)
+LARGE_OBJECTS := $(sort $(patsubst ./%,%,$(SLOW_SOURCES:.cpp=.o)))
 $(LARGE_OBJECTS): $(VK_PCH_H).slow.gch
 $(LARGE_OBJECTS): private OPT_FAST := $(OPT_SLOW)
 $(LARGE_OBJECTS): private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)

@@ -24,10 +24,12 @@ import time
 # every evaluation, and the top-level tests take about thirty times as long.
 # Output groups are turned off because they join the generated files into one
 # unit per compile job, and a single compiler then took over 1 GB and most of
-# the build time on the top level.
+# the build time on the top level. The test entries of the top-level testbench
+# are kept out of line, and Verilator flags their use of module variables as
+# IMPURE although the generated coroutines reach them through the model.
 BUILD_OPTIONS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique",
     "--unroll-count", "512", "--unroll-stmts", "1000000", "--output-groups", "0",
 ]
 
