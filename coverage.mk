@@ -9,6 +9,10 @@ COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
 COVERAGE_TIMEOUT    ?= 1800
 
+# Builds at a time. A top-level build holds 2 GB while it is generated, and
+# the machine is shared with layout and synthesis runs.
+COVERAGE_BUILDS     ?= 1
+
 # Builds folded into the default build, as FILE_LIST:DEFINES:ARGS. Every
 # option is a generate block of its own, so the builds "stages" and "stats"
 # hold no line or branch that the default and minimal builds lack. A stats
@@ -36,7 +40,7 @@ COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
-COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
+COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \

@@ -205,6 +205,8 @@ def main():
     parser.add_argument("--builds", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-memory", type=float, default=4.5,
                         help="free memory in GB that a build of the largest file list needs")
+    parser.add_argument("--memory-floor", type=float, default=6.0,
+                        help="free memory in GB below which no build starts")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
     parser.add_argument("--skip", default="", help="leave out tests whose name matches")
@@ -338,7 +340,8 @@ def main():
             build = pending_builds[0] if pending_builds else None
             if build:
                 need = args.build_memory * (1 << 30) * build.size / largest
-                if running and memory_free() < need + memory_held():
+                if memory_free() < args.memory_floor * (1 << 30) or \
+                        (running and memory_free() < need + memory_held()):
                     build = None
             # Builds hold at most half the slots while tests wait, so a first
             # run without earlier times still runs tests as builds finish
