@@ -90,25 +90,37 @@ own.
      - CI runs ``make lint elab mutants test``. ``make coverage`` needs 31
        Verilator builds (29 when the folded stats and stages builds are not
        counted twice). Measured builds took 177 to 277 s of processor time
-       for the labeler and labeling-core testbenches. A top-level build
-       takes about 220 s to generate, and the compile of its testbench file,
-       one coroutine of 28 MB of C++, took over 6 minutes of processor time
-       and 3.8 GB without finishing, twice per run. The whole run is
-       estimated at well over the 40 to 50 processor-minutes that CI can
-       spare, so it stays outside CI.
+       for the labeler and labeling-core testbenches. The default top-level
+       build took 109 s of processor time and 2.0 GB to generate, then 655 s
+       to compile at two jobs with at most 0.8 GB per compiler, in 10 minutes
+       at a load average of about 28. The minimal top-level build took 739 s
+       and 1.8 GB. The 98 top-level tests took 3,132 s of processor time
+       (``make coverage COVERAGE_ONLY=^top_``). With about 42
+       processor-minutes for the unit and labeling-core builds and tests,
+       the whole run is estimated at 120 processor-minutes, over the 40 to
+       50 that CI can spare, so it stays outside CI.
    * - Coverage not complete
-     - ``make coverage`` was not completed on this release. On the shared
-       machine, at a load average of 35 to 60, both top-level builds were
-       stopped unfinished (one compile was first killed for memory), and the
-       run was stopped after 16 of 29 builds and 69 tests. No top-level test
-       and none of the test plan's 45 cover points was measured, on the
-       tree before the labeler retiming and the registered table error
-       flags, and
-       ``rtl/top``, ``rtl/regs``, ``rtl/gray``, ``rtl/morph``, the classifier
-       and the RAM and SECDED primitives have no figure. The tests that ran
-       reach 99.8% of lines and 98.7% of branches in ``rtl/label``, 100.0%
-       and 99.5% in ``rtl/feat``, and 99.7% and 98.6% over the folders they
-       reach, so the 90% target is not shown for the design.
+     - ``make coverage`` was not completed on this release. The top-level
+       tests were run on their own (``make coverage COVERAGE_ONLY=^top_``) on
+       commit e893e4c, with the exclusions of commit 26442e8. Of 98 tests, 75
+       passed and 23 failed under Verilator, 5 of them known failures listed
+       here. The other 18 pass in the simulator: ``top_stats_gray``,
+       ``top_stats_morph``, ``top_stats_morph_x``, ``top_stats_switch``,
+       ``top_stats_switch_wide``, ``top_stats_hist``,
+       ``top_default_switch``, ``top_default_cams``, ``top_cams``,
+       ``top_limg_switch_all``, ``top_rel_sizes``, ``top_rel_faults``,
+       ``top_stages_rel_faults``, ``top_stats_rel_ring_multi``,
+       ``top_default_rel_ring_multi``, ``top_default_rel_reset``,
+       ``top_default_rel_slow_bus`` and ``top_stats_rel_set_reset``. In most
+       of them a frame handed to a camera is never committed. The cause was
+       not found, and a difference between the simulators or in the
+       out-of-line test entries of the Verilator build is not ruled out.
+       Over the 75 passing tests, 99.6% of lines and 97.6% of branches are
+       hit, and 50 of 51 cover points, with every point of the test plan.
+       ``commit_after_reset`` of the histogram checker is never hit. The
+       unit and labeling-core tests were not run on this tree, so
+       ``usk_ram_banked.sv``, ``usk_ram_sp.sv`` and the SECDED files have no
+       figure, and four exclusions of ``usk_ram_sp.sv`` match no point.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
