@@ -113,7 +113,9 @@ own.
        ``top_default_rel_ring_multi``, ``top_default_rel_reset``,
        ``top_default_rel_slow_bus`` and ``top_stats_rel_set_reset``. In most
        of them a frame handed to a camera is never committed. The cause was
-       not found, and a difference between the simulators or in the
+       not found. Verilator draws other random values from the same seed, so
+       these tests ran other frames than in the simulator and may have found
+       design faults, but a difference between the simulators or in the
        out-of-line test entries of the Verilator build is not ruled out.
        Over the 75 passing tests, 99.6% of lines and 97.6% of branches are
        hit, and 50 of 51 cover points, with every point of the test plan.
