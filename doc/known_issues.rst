@@ -117,12 +117,16 @@ own.
        these tests ran other frames than in the simulator and may have found
        design faults, but a difference between the simulators or in the
        out-of-line test entries of the Verilator build is not ruled out.
-       Over the 75 passing tests, 99.6% of lines and 97.6% of branches are
-       hit, and 50 of 51 cover points, with every point of the test plan.
-       ``commit_after_reset`` of the histogram checker is never hit. The
-       unit and labeling-core tests were not run on this tree, so
-       ``usk_ram_banked.sv``, ``usk_ram_sp.sv`` and the SECDED files have no
-       figure, and four exclusions of ``usk_ram_sp.sv`` match no point.
+       A second pass on the same tree ran 15 of the 33 unit and
+       labeling-core builds and 67 of their tests before it was stopped
+       (``limg_random`` failed, on an end-row assertion of the label-image
+       checker). Over the 141 passing tests, 99.9% of lines and 99.0% of
+       branches are hit (``rtl/label`` 99.8% and 99.1%, ``rtl/regs`` 98.7%
+       and 96.8%, ``rtl/ingress`` 100.0% and 96.4%, every other folder 100%
+       of lines and at least 97.4% of branches), and all 51 cover points.
+       ``usk_ram_banked.sv``, ``usk_ram_sp.sv`` and the SECDED files are
+       measured only in unit tests that did not run, so they have no
+       figure and four exclusions of ``usk_ram_sp.sv`` match no point.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
