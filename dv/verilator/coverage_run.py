@@ -24,10 +24,12 @@ import time
 # every evaluation, and the top-level tests take about thirty times as long.
 # Output groups are turned off because they join the generated files into one
 # unit per compile job, and a single compiler then took over 1 GB and most of
-# the build time on the top level.
+# the build time on the top level. The test entries of the top-level testbench
+# are kept out of line, and Verilator flags their use of module variables as
+# IMPURE although the generated coroutines reach them through the model.
 BUILD_OPTIONS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique",
     "--unroll-count", "512", "--unroll-stmts", "1000000", "--output-groups", "0",
 ]
 
@@ -203,6 +205,8 @@ def main():
     parser.add_argument("--builds", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-memory", type=float, default=4.5,
                         help="free memory in GB that a build of the largest file list needs")
+    parser.add_argument("--memory-floor", type=float, default=6.0,
+                        help="free memory in GB below which no build starts")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
     parser.add_argument("--skip", default="", help="leave out tests whose name matches")
@@ -336,7 +340,8 @@ def main():
             build = pending_builds[0] if pending_builds else None
             if build:
                 need = args.build_memory * (1 << 30) * build.size / largest
-                if running and memory_free() < need + memory_held():
+                if memory_free() < args.memory_floor * (1 << 30) or \
+                        (running and memory_free() < need + memory_held()):
                     build = None
             # Builds hold at most half the slots while tests wait, so a first
             # run without earlier times still runs tests as builds finish
