@@ -93,14 +93,12 @@ own.
        is bounded at depth 11, before its first component record at step 20,
        so one record per component and the area sum are not proved. Both
        engines stall at step 11 of the feature-store proof, and abc bmc3
-       slows down sharply past step 16 of the labeling proof. Both bounds were measured
-       before the labeler retiming and the registered completion outputs,
-       and were not run again on the current tree. The FIFO, error log and
+       slows down sharply past step 16 of the labeling proof. The FIFO, error log and
        context proofs are unbounded, and the record DMA proof is bounded at
        depth 14.
-   * - Coverage and formal proofs outside CI
-     - CI runs ``make lint elab mutants test``. ``make coverage`` needs 31
-       Verilator builds (29 when the folded stats and stages builds are not
+   * - Coverage outside CI
+     - CI runs ``make lint elab mutants test formal``. ``make coverage``
+       needs 31 Verilator builds (29 when the folded stats and stages builds are not
        counted twice). Measured builds took 177 to 277 s of processor time
        for the labeler and labeling-core testbenches. The default top-level
        build took 109 s of processor time and 2.0 GB to generate, then 655 s
