@@ -58,14 +58,6 @@ ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_featu
 export CORE_UTILIZATION    = 35
 endif
 
-# The labeling core misses by some 900 ps after placement, on the error
-# flags that gather every bank's decoder across the die. Setup repair is told
-# to stop at -1000 ps to bound its run time on a block that cannot close, and
-# the router still takes the worst paths to about -220 ps.
-ifeq ($(DESIGN_NAME),usk_label_core_syn)
-export SETUP_SLACK_MARGIN  = -1000
-endif
-
 # The label image is mostly macro area, so a low utilization gives a die
 # whose port-to-port wires alone miss the clock.
 ifeq ($(DESIGN_NAME),usk_label_image)
