@@ -104,19 +104,22 @@ own.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Twelve of the fourteen blocks were laid out on this release, and each
-       routes with no DRC violation and no unrouted net and meets setup and
-       hold at both corners. Completion and the label image, which missed
-       before, now drive their ready and bus outputs from registers. The
-       labeling core and the feature store were not laid out on this
-       release. Their runs were killed for memory on a loaded machine, the
-       labeling core during clock tree synthesis (6.7 GB) and the feature
-       store during global routing (5.1 GB), and were not run again. The
-       labeling core's last estimate, after the clock tree, was -613 ps at
-       the slow corner on the equivalence table's link copies. On the older
-       tree it missed by 220 ps on the error flags that gather every bank's
-       decoder, and each decoder's flags now pass a register before they are
-       counted.
+       Every block routes with no DRC violation and no unrouted net, and 13
+       of the 14 meet setup and hold at both corners. The labeling core
+       misses on its feature operation outputs alone: setup at the slow
+       corner by 0.3 ps (``featop.data[746]`` and ``[773]``, total -0.5 ps)
+       and hold at the fast corner by 93.8 ps (``featop.data[231]`` and
+       ``[481]``, total -1,851.6 ps). Each such path runs from an entry of
+       the labeler's feature operation queue (``u_ops.fo_mem``) through the
+       queue's read multiplexer to the port. Hold needs about 95 ps more
+       delay at the fast corner, and the slow corner has no setup slack left
+       for it, which is the port timing item below. Its paths between
+       registers meet, with 32.4 ps of setup slack at the slow corner and
+       9.0 ps of hold slack at the fast one. The table's link copies and
+       error flags, on which earlier layouts missed, now meet, and setup
+       repair was enabled on this block again. Completion and the label
+       image, which missed before, drive their ready and bus outputs from
+       registers (``make pnr-block BLOCK=label_core``, ``make pnr-report``).
    * - Port timing in layout
      - Ports are timed against a virtual clock that the router gives one
        latency for both corners, taken from the slow corner's tree, with the
@@ -132,7 +135,8 @@ own.
        layout-size netlist. The proof of the RTL against that netlist passed
        for the error log, registers, context, histogram, classifier, record
        DMA and morphology, and gave no answer within 900 s for ingress, run
-       encoder, gray stage, label image and completion (``make pnr-eq``).
+       encoder, gray stage, label image, completion, the feature store and
+       the labeling core (``make pnr-eq``).
        Completion was proved equal on the older tree, before its skid entry
        was added. On ingress, tried by hand on the same job, a run of
        1,500 s, registers paired by name, a search of moved registers only,
