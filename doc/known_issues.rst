@@ -179,16 +179,14 @@ own.
      - The routed netlist of every laid-out block was proved equal to its
        layout-size netlist. The proof of the RTL against that netlist passed
        for the error log, registers, context, histogram, classifier, record
-       DMA and morphology, and gave no answer within 900 s for ingress, run
-       encoder, gray stage, label image, completion, the feature store and
-       the labeling core (``make pnr-eq``).
-       Completion was proved equal on the older tree, before its skid entry
-       was added. On ingress, tried by hand on the same job, a run of
-       1,500 s, registers paired by name, a search of moved registers only,
-       registers without reset started from a value chosen after reset, and a
-       netlist synthesized with no power-up value chosen and no rewrites that
-       are hard to prove each gave no answer. On completion, registers
-       started from a value chosen after reset gave none either. Synthesis
+       DMA, morphology and completion, and gave no answer within 900 s for
+       ingress, run encoder, gray stage, label image, the feature store and
+       the labeling core (``make pnr-eq``). On ingress, tried by hand on the
+       same job, a run of 1,500 s, registers paired by name, a search of
+       moved registers only, registers without reset started from a value
+       chosen after reset, and a netlist synthesized with no power-up value
+       chosen and no rewrites that are hard to prove each gave no answer.
+       Synthesis
        leaves 43 fewer register bits in ingress than the RTL has, 14 of them
        found constant, so the registers cannot be paired one to one.
    * - Four cameras at full height
