@@ -130,7 +130,8 @@ own.
        A second pass on the same tree ran 15 of the 33 unit and
        labeling-core builds and 67 of their tests before it was stopped
        (``limg_random`` failed, on an end-row assertion of the label-image
-       checker). Over the 141 passing tests, 99.9% of lines and 99.0% of
+       checker that was corrected later on this release for late frame-end
+       entries). Over the 141 passing tests, 99.9% of lines and 99.0% of
        branches are hit (``rtl/label`` 99.8% and 99.1%, ``rtl/regs`` 98.7%
        and 96.8%, ``rtl/ingress`` 100.0% and 96.4%, every other folder 100%
        of lines and at least 97.4% of branches), and all 51 cover points.
