@@ -97,7 +97,9 @@ own.
        context proofs are unbounded, and the record DMA proof is bounded at
        depth 14.
    * - Coverage outside CI
-     - CI runs ``make lint elab mutants test formal``. ``make coverage``
+     - CI runs ``make lint elab mutants test formal``, which took 37 minutes
+       and 178 processor-minutes on an eight-core machine shared with other
+       jobs, so about 90 minutes are expected on two cores. ``make coverage``
        needs 31 Verilator builds (29 when the folded stats and stages builds are not
        counted twice). Measured builds took 177 to 277 s of processor time
        for the labeler and labeling-core testbenches. The default top-level
@@ -122,11 +124,20 @@ own.
        ``top_stages_rel_faults``, ``top_stats_rel_ring_multi``,
        ``top_default_rel_ring_multi``, ``top_default_rel_reset``,
        ``top_default_rel_slow_bus`` and ``top_stats_rel_set_reset``. In most
-       of them a frame handed to a camera is never committed. The cause was
-       not found. Verilator draws other random values from the same seed, so
-       these tests ran other frames than in the simulator and may have found
-       design faults, but a difference between the simulators or in the
-       out-of-line test entries of the Verilator build is not ruled out.
+       of them a frame handed to a camera is never committed. Seventeen of
+       them failed because the camera model made two nonblocking writes to
+       TVALID in one time step at the end of a frame, and Verilator with
+       timing does not let the last one win as the language requires, so a
+       frame reached the design without its start-of-frame beat and was
+       dropped as specified. The model now drives its pins at the falling
+       edge from values set with blocking writes. The seventeen tests passed
+       under Verilator with that model and the coverage options, and every
+       top-level test passes or fails as before in the simulator, but the
+       coverage figures below were not measured again with it.
+       ``top_stats_rel_set_reset`` fails because the fold runs it in the
+       default build, where it sets the label image option directly, so it
+       repeats the default-build test of a set kept through reset, whose
+       expectation changed on this release, and the fold must leave it out.
        A second pass on the same tree ran 15 of the 33 unit and
        labeling-core builds and 67 of their tests before it was stopped
        (``limg_random`` failed, on an end-row assertion of the label-image

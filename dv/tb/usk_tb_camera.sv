@@ -21,6 +21,20 @@ module usk_tb_camera #(
   longint unsigned        stall_cycles = 0;
   longint unsigned        beats = 0;
   bit                     idle = 1;
+  logic                   next_tvalid = 1'b0;
+  logic                   next_tuser = 1'b0;
+  logic                   next_tlast = 1'b0;
+  logic            [47:0] next_tdata = '0;
+
+  // The tasks set next_* with blocking writes and the pins follow at the
+  // falling edge. Verilator with timing does not let the last of two
+  // nonblocking writes in one step win, which lost a frame's first beat.
+  always @(negedge clk) begin
+    tvalid <= next_tvalid;
+    tuser  <= next_tuser;
+    tlast  <= next_tlast;
+    tdata  <= next_tdata;
+  end
 
   // ===========================================================================
   // Counters
@@ -35,10 +49,10 @@ module usk_tb_camera #(
   // ===========================================================================
   task automatic send_beat(input logic [47:0] data, input logic user, input logic last,
                            output longint unsigned when);
-    tvalid <= 1'b1;
-    tdata  <= data;
-    tuser  <= user;
-    tlast  <= last;
+    next_tvalid = 1'b1;
+    next_tdata  = data;
+    next_tuser  = user;
+    next_tlast  = last;
     @(posedge clk);
     while (!tready) @(posedge clk);
     when  = cycle;
@@ -47,10 +61,10 @@ module usk_tb_camera #(
 
   task automatic blank(int unsigned cycles);
     if (cycles == 0) return;
-    tvalid <= 1'b0;
-    tuser  <= 1'b0;
-    tlast  <= 1'b0;
-    tdata  <= 'x;
+    next_tvalid = 1'b0;
+    next_tuser  = 1'b0;
+    next_tlast  = 1'b0;
+    next_tdata  = 'x;
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -106,7 +120,7 @@ module usk_tb_camera #(
       idle    = 0;
       current = job;
       if (job.hold) begin
-        tvalid <= 1'b0;
+        next_tvalid = 1'b0;
         while (!(job.release_start)) @(posedge clk);
       end
       job.started = 1;
@@ -115,9 +129,9 @@ module usk_tb_camera #(
       // A frame can end on a beat with no blanking after it (a cut line or
       // an extra line), and without a next job that beat would be offered
       // again. A next frame sent at once overrides these in the same step.
-      tvalid <= 1'b0;
-      tuser  <= 1'b0;
-      tlast  <= 1'b0;
+      next_tvalid = 1'b0;
+      next_tuser  = 1'b0;
+      next_tlast  = 1'b0;
 
       job.sent = 1;
       current  = null;
@@ -142,9 +156,9 @@ module usk_tb_camera #(
         @(negedge rst_n);
       join_any
       disable fork;
-      tvalid <= 1'b0;
-      tuser  <= 1'b0;
-      tlast  <= 1'b0;
+      next_tvalid = 1'b0;
+      next_tuser  = 1'b0;
+      next_tlast  = 1'b0;
       if (current != null) current.sent = 1;
       current = null;
       idle    = 1;
