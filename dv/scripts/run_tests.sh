@@ -17,14 +17,19 @@ run_one() {
   # The wall-clock limit only stops a hung simulator, because each test's
   # cycle watchdog catches a hung design. The longest tests take many
   # minutes on a loaded two-core machine.
+  # The processor seconds of each test, children included, go on its result
+  # line, so that the cost of the list can be read from results.txt.
+  local TIMEFORMAT=%U+%S timing rc cpu
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1800}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" $args >"$log" 2>&1
-  local rc=$?
-  if [ $rc -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
-    echo "PASS $name" >"$out/$name.result"
+  timing=$( { time { timeout "${TEST_TIMEOUT:-1800}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" \
+                       $args >"$log" 2>&1; echo "rc $?"; }; } 2>&1 )
+  rc=$(echo "$timing" | awk '$1 == "rc" { print $2 }')
+  cpu=$(echo "$timing" | tail -n 1 | awk -F+ '{ printf "%.0f", $1 + $2 }')
+  if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
+    echo "PASS $name ${cpu} s" >"$out/$name.result"
   else
     {
-      echo "FAIL $name (exit $rc, log $log)"
+      echo "FAIL $name (exit $rc, ${cpu} s, log $log)"
       tail -n 5 "$log" | sed 's/^/    /'
     } >"$out/$name.result"
   fi
