@@ -45,7 +45,11 @@ module usk_context_formal_chk
   // ===========================================================================
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); p_owned :
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
+  p_owned :
   assert property (busy == owned)
   else $error("usk_context: busy slots differ from commits less releases");
 

@@ -54,7 +54,9 @@ module usk_feat_formal_chk
   // ===========================================================================
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   p_done_all :
   assert property (done_take && done_data.frame_end |-> owed_here == '0)

@@ -63,7 +63,11 @@ module usk_fifo_formal_chk #(
   // ===========================================================================
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); p_count :
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
+  p_count :
   assert property (count == level)
   else $error("usk_fifo: count differs from pushes less pops");
 

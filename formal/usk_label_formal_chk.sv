@@ -92,7 +92,9 @@ module usk_label_formal_chk
   // ===========================================================================
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   // ===========================================================================
   // Table contents

@@ -53,14 +53,20 @@ module usk_record_dma_formal_chk
   // ===========================================================================
   // Properties
   // ===========================================================================
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   for (genvar c = 0; c < CAMERAS; c++) begin : g_camera
     p_head_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && moved[c] |-> on_boundary[c])
+    assert property (settled && moved[c] |-> on_boundary[c])
     else $error("usk_record_dma: head published off a frame boundary");
   end
 
   p_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> end_open[release_slot])
+  assert property (release_valid |-> end_open[release_slot])
   else $error("usk_record_dma: slot released without a frame-end entry");
 
 endmodule
