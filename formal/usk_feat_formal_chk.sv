@@ -43,11 +43,33 @@ module usk_feat_formal_chk
   // ===========================================================================
   // Reference closes, records and areas
   // ===========================================================================
-  // Every port of the tracking model has a namesake here
   usk_feat_track #(
       .SUM_W  (SUM_W),
       .TOTAL_W(TOTAL_W)
-  ) u_track (.*);
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .done_take       (done_take),
+      .done_data       (done_data),
+      .rec_take        (rec_take),
+      .rec_data        (rec_data),
+      .free_take       (free_take),
+      .free_label      (free_label),
+      .owed            (owed),
+      .owed_here       (owed_here),
+      .recorded        (recorded),
+      .expect_area     (expect_area),
+      .expect_count    (expect_count),
+      .expect_unlabeled(expect_unlabeled),
+      .done_area       (done_area),
+      .queue_area      (queue_area),
+      .queue_count     (queue_count),
+      .rec_component   (rec_component),
+      .rec_end         (rec_end),
+      .rec_filtered    (rec_filtered)
+  );
 
   // ===========================================================================
   // Properties
@@ -89,35 +111,5 @@ module usk_feat_formal_chk
   p_free_recorded :
   assert property (free_take |-> recorded[free_label])
   else $error("usk_feat: label freed before its record");
-
-  // The completion offers only closed labels, as the labeling proof assumes
-  logic                        hold_ok;
-  logic [  FEAT_ADD_LANES-1:0] add_ok;
-  logic [FEAT_MERGE_LANES-1:0] merge_ok;
-  logic [FEAT_CLOSE_LANES-1:0] close_ok;
-  logic                        end_ok;
-  logic                        clean;
-  logic                        free_ok;
-
-  usk_feat_rules u_rules (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .featop_valid(featop_valid),
-      .featop_ready(featop_ready),
-      .featop_data (featop_data),
-      .free_take   (free_take),
-      .free_label  (free_label),
-      .hold_ok     (hold_ok),
-      .add_ok      (add_ok),
-      .merge_ok    (merge_ok),
-      .close_ok    (close_ok),
-      .end_ok      (end_ok),
-      .clean       (clean),
-      .free_ok     (free_ok)
-  );
-
-  p_free_closed :
-  assert property (free_valid |-> free_ok)
-  else $error("usk_feat: completion offers a label that is not closed");
 
 endmodule

@@ -57,10 +57,10 @@ module usk_feat_fv
       .rst_n(rst_n)
   );
 
-  assign featop.valid = op_valid;
-  assign featop.data  = op;
-  assign rec.ready    = rec_ready;
-  assign free.ready   = free_ready;
+  assign featop.valid    = op_valid;
+  assign featop.data     = op;
+  assign rec.ready       = rec_ready;
+  assign free.ready      = free_ready;
 
   // The label image unit takes runs, links and remap entries when it likes
   assign limg.run_ready  = run_ready;
@@ -82,40 +82,23 @@ module usk_feat_fv
   // Operation source
   // ===========================================================================
   // Any stream that keeps the rules that the labeling proof shows the
-  // labeler keeps
-  logic                        take;
-  logic                        hold_ok;
-  logic [  FEAT_ADD_LANES-1:0] add_ok;
-  logic [FEAT_MERGE_LANES-1:0] merge_ok;
-  logic [FEAT_CLOSE_LANES-1:0] close_ok;
-  logic                        end_ok;
-  logic                        clean;
-  logic                        free_ok;
+  // labeler keeps. The completion must offer only closed labels in turn.
+  logic take;
 
   assign take = featop.valid && featop.ready;
 
-  usk_feat_rules u_rules (
+  usk_feat_rules #(
+      .CHECK("assume")
+  ) u_rules (
       .clk         (clk),
       .rst_n       (rst_n),
-      .featop_valid(op_valid),
+      .featop_valid(featop.valid),
       .featop_ready(featop.ready),
-      .featop_data (op),
-      .free_take   (free.valid && free.ready),
-      .free_label  (free.label),
-      .hold_ok     (hold_ok),
-      .add_ok      (add_ok),
-      .merge_ok    (merge_ok),
-      .close_ok    (close_ok),
-      .end_ok      (end_ok),
-      .clean       (clean),
-      .free_ok     (free_ok)
+      .featop_data (featop.data),
+      .free_valid  (free.valid),
+      .free_ready  (free.ready),
+      .free_label  (free.label)
   );
-
-  always_comb begin
-    if (rst_n) begin
-      assume (hold_ok && add_ok == '1 && merge_ok == '1 && close_ok == '1 && end_ok && clean);
-    end
-  end
 
   // A slot is taken again only after the frame-end record of its last frame
   // has left the queue, as the DMA releases it.
@@ -186,9 +169,7 @@ module usk_feat_fv
       .rec_take   (rec.valid && rec.ready),
       .rec_data   (rec.data),
       .free_take  (free.valid && free.ready),
-      .free_label (free.label),
-      .free_offer (free.valid),
-      .free_ok    (free_ok)
+      .free_label (free.label)
   );
 
 endmodule

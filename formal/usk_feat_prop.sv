@@ -14,9 +14,7 @@ module usk_feat_prop
     input logic                         rec_take,
     input usk_rec_entry_t               rec_data,
     input logic                         free_take,
-    input logic           [LABEL_W-1:0] free_label,
-    input logic                         free_offer,
-    input logic                         free_ok
+    input logic           [LABEL_W-1:0] free_label
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
@@ -38,11 +36,33 @@ module usk_feat_prop
   // ===========================================================================
   // Reference closes, records and areas
   // ===========================================================================
-  // Every port of the tracking model has a namesake here
   usk_feat_track #(
       .SUM_W  (SUM_W),
       .TOTAL_W(TOTAL_W)
-  ) u_track (.*);
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .done_take       (done_take),
+      .done_data       (done_data),
+      .rec_take        (rec_take),
+      .rec_data        (rec_data),
+      .free_take       (free_take),
+      .free_label      (free_label),
+      .owed            (owed),
+      .owed_here       (owed_here),
+      .recorded        (recorded),
+      .expect_area     (expect_area),
+      .expect_count    (expect_count),
+      .expect_unlabeled(expect_unlabeled),
+      .done_area       (done_area),
+      .queue_area      (queue_area),
+      .queue_count     (queue_count),
+      .rec_component   (rec_component),
+      .rec_end         (rec_end),
+      .rec_filtered    (rec_filtered)
+  );
 
   // ===========================================================================
   // Properties
@@ -71,7 +91,6 @@ module usk_feat_prop
 
   always_comb begin
     if (rst_n && free_take) p_free_recorded : assert (recorded[free_label]);
-    if (rst_n && free_offer) p_free_closed : assert (free_ok);
   end
 
   // ===========================================================================

@@ -2,23 +2,23 @@
 // usk_feat_rules.sv : feature operation stream rules, labeler to store
 // =============================================================================
 
+// CHECK sets the direction of the rules. "assert" holds the labeler to them
+// and takes the completion's frees as given, "assume" takes the stream as
+// given and holds the completion to its frees, and "sim" checks both with
+// concurrent assertions in the simulator.
 module usk_feat_rules
   import usk_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          featop_valid,
-    input  logic                          featop_ready,
-    input  usk_featop_t                   featop_data,
-    input  logic                          free_take,
-    input  logic [         LABEL_W-1:0]   free_label,
-    output logic                          hold_ok,
-    output logic [  FEAT_ADD_LANES-1:0]   add_ok,
-    output logic [FEAT_MERGE_LANES-1:0]   merge_ok,
-    output logic [FEAT_CLOSE_LANES-1:0]   close_ok,
-    output logic                          end_ok,
-    output logic                          clean,
-    output logic                          free_ok
+#(
+    parameter string CHECK = "sim"
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      featop_valid,
+    input logic                      featop_ready,
+    input usk_featop_t               featop_data,
+    input logic                      free_valid,
+    input logic                      free_ready,
+    input logic        [LABEL_W-1:0] free_label
 );
 
   // ===========================================================================
@@ -27,17 +27,19 @@ module usk_feat_rules
   // open: fresh add seen, not yet merged away or closed. closed: closed and
   // not yet freed. frame: the slot of the label's fresh add.
   logic                          take;
+  logic                          free_take;
   logic [LABELS-1:0]             open;
   logic [LABELS-1:0]             closed;
   logic [LABELS-1:0][SLOT_W-1:0] frame;
 
-  assign take = featop_valid && featop_ready;
+  assign take      = featop_valid && featop_ready;
+  assign free_take = free_valid && free_ready;
 
   // Adds come first, then merges in lane order, then closes, then the end
-  logic [            LABELS-1:0]             open_added;
-  logic [            LABELS-1:0][SLOT_W-1:0] frame_added;
-  logic [FEAT_MERGE_LANES:0][LABELS-1:0]     open_merged;
-  logic [            LABELS-1:0]             open_closed;
+  logic [        LABELS-1:0]             open_added;
+  logic [        LABELS-1:0][SLOT_W-1:0] frame_added;
+  logic [FEAT_MERGE_LANES:0][LABELS-1:0] open_merged;
+  logic [        LABELS-1:0]             open_closed;
 
   always_comb begin
     open_added  = open;
@@ -88,6 +90,7 @@ module usk_feat_rules
   logic        held;
   usk_featop_t shown;
   usk_featop_t held_data;
+  logic        hold_ok;
 
   always_comb begin
     shown = featop_data;
@@ -113,6 +116,13 @@ module usk_feat_rules
   // ===========================================================================
   // Rules
   // ===========================================================================
+  logic [  FEAT_ADD_LANES-1:0] add_ok;
+  logic [FEAT_MERGE_LANES-1:0] merge_ok;
+  logic [FEAT_CLOSE_LANES-1:0] close_ok;
+  logic                        end_ok;
+  logic                        clean;
+  logic                        free_ok;
+
   // A fresh add takes a label that is neither open nor waiting for its free,
   // and no other lane of the operation takes it fresh. Later adds, merges
   // and closes name open labels of the same frame.
@@ -192,6 +202,80 @@ module usk_feat_rules
   end
 
   // The completion offers only closed labels, and frees each once
-  assign free_ok = closed[free_label];
+  assign free_ok = !free_valid || closed[free_label];
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  // Any other value than the two proof directions elaborates the concurrent
+  // assertions, which the proof front end refuses
+  if (CHECK == "assert") begin : g_assert
+    always_comb begin
+      if (rst_n) begin
+        p_hold : assert (hold_ok);
+        p_add : assert (add_ok == '1);
+        p_merge : assert (merge_ok == '1);
+        p_close : assert (close_ok == '1);
+        p_end : assert (end_ok);
+        p_clean : assert (clean);
+        a_free_closed : assume (free_ok);
+      end
+    end
+
+  end else if (CHECK == "assume") begin : g_assume
+    always_comb begin
+      if (rst_n) begin
+        a_hold : assume (hold_ok);
+        a_add : assume (add_ok == '1);
+        a_merge : assume (merge_ok == '1);
+        a_close : assume (close_ok == '1);
+        a_end : assume (end_ok);
+        a_clean : assume (clean);
+        p_free_closed : assert (free_ok);
+      end
+    end
+
+  end else begin : g_sim
+    default clocking @(posedge clk);
+    endclocking
+    // verilog_format: off
+    default disable iff (!$sampled(rst_n));
+    // verilog_format: on
+
+    p_hold :
+    assert property (hold_ok)
+    else $error("usk_feat_rules: feature operation changed or dropped while held");
+
+    for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
+      p_add :
+      assert property (add_ok[i])
+      else $error("usk_feat_rules: add lane %0d breaks the stream rules", i);
+    end
+
+    for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
+      p_merge :
+      assert property (merge_ok[i])
+      else $error("usk_feat_rules: merge lane %0d of a label that is not open", i);
+    end
+
+    for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
+      p_close :
+      assert property (close_ok[i])
+      else $error("usk_feat_rules: close lane %0d of a label that is not open", i);
+    end
+
+    p_end :
+    assert property (end_ok)
+    else $error("usk_feat_rules: frame ended with a component still open");
+
+    p_free_closed :
+    assert property (free_ok)
+    else $error("usk_feat_rules: completion offers a label that is not closed");
+
+    // An injected uncorrectable error poisons operations by design, so clean
+    // is left to the proofs, which inject none
+    logic unused_clean;
+    assign unused_clean = clean;
+  end
 
 endmodule

@@ -50,8 +50,6 @@ module usk_label_formal_chk
     input logic        [        1:0][LABEL_W-1:0] release_label,
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
-    input logic                                   featop_valid,
-    input logic                                   featop_ready,
     input logic                                   featop_take,
     input usk_featop_t                            featop_data
 );
@@ -82,10 +80,53 @@ module usk_label_formal_chk
   // ===========================================================================
   // Reference labels, open components and areas
   // ===========================================================================
-  // Every port of the tracking model has a namesake here
   usk_label_track #(
       .SUM_W(SUM_W)
-  ) u_track (.*);
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_take       (beat_take),
+      .beat_data       (beat_data),
+      .alloc_take      (alloc_take),
+      .alloc_label     (alloc_label),
+      .alloc_rank      (alloc_rank),
+      .merge_valid     (merge_valid),
+      .merge_source    (merge_source),
+      .merge_target    (merge_target),
+      .merge_stored    (merge_stored),
+      .swap            (swap),
+      .row_done        (row_done),
+      .root_req        (root_req),
+      .root_label      (root_label),
+      .link_req        (link_req),
+      .link_label      (link_label),
+      .release_valid   (release_valid),
+      .release_label   (release_label),
+      .free_valid      (free_valid),
+      .free_label      (free_label),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .live            (live),
+      .merged          (merged),
+      .closed          (closed),
+      .rank            (rank),
+      .snap_root       (snap_root),
+      .root_of         (root_of),
+      .root_ok         (root_ok),
+      .link_ok         (link_ok),
+      .root_asked      (root_asked),
+      .root_asked_label(root_asked_label),
+      .root_asked_root (root_asked_root),
+      .link_asked      (link_asked),
+      .link_asked_label(link_asked_label),
+      .open            (open),
+      .open_added      (open_added),
+      .open_merged     (open_merged),
+      .open_here       (open_here),
+      .pixels          (pixels),
+      .areas_next      (areas_next),
+      .end_slot        (end_slot)
+  );
 
   // ===========================================================================
   // Properties
@@ -224,64 +265,15 @@ module usk_label_formal_chk
   end
 
   // ===========================================================================
-  // Operation stream rules
+  // Operation stream
   // ===========================================================================
-  // The stream keeps the rules that the feature-store proof assumes
-  logic                        hold_ok;
-  logic [  FEAT_ADD_LANES-1:0] add_ok;
-  logic [FEAT_MERGE_LANES-1:0] merge_ok;
-  logic [FEAT_CLOSE_LANES-1:0] close_ok;
-  logic                        end_ok;
-  logic                        clean;
-  logic                        free_ok;
-
-  usk_feat_rules u_rules (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .featop_valid(featop_valid),
-      .featop_ready(featop_ready),
-      .featop_data (featop_data),
-      .free_take   (free_valid),
-      .free_label  (free_label),
-      .hold_ok     (hold_ok),
-      .add_ok      (add_ok),
-      .merge_ok    (merge_ok),
-      .close_ok    (close_ok),
-      .end_ok      (end_ok),
-      .clean       (clean),
-      .free_ok     (free_ok)
-  );
-
-  p_op_hold :
-  assert property (hold_ok)
-  else $error("usk_label: feature operation changed or dropped while held");
-
-  p_op_end :
-  assert property (end_ok)
-  else $error("usk_label: frame ended with a component still open");
-
+  // The stream rules themselves are checked by the usk_feat_rules twin
   for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
-    p_op_add :
-    assert property (add_ok[i])
-    else $error("usk_label: add lane %0d breaks the stream rules", i);
-
     p_fresh_rank :
     assert property (featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh |->
                      rank[featop_data.add[i].label] ==
                      {featop_data.add[i].row, featop_data.add[i].x_start})
     else $error("usk_label: fresh label rank is not its first run");
-  end
-
-  for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
-    p_op_merge :
-    assert property (merge_ok[i])
-    else $error("usk_label: feature merge lane %0d of a label that is not open", i);
-  end
-
-  for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
-    p_op_close :
-    assert property (close_ok[i])
-    else $error("usk_label: close lane %0d of a label that is not open", i);
   end
 
   // At a frame end the run areas and unlabeled pixels add up to the

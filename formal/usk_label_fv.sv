@@ -201,37 +201,21 @@ module usk_label_fv
   // The labeler must keep the rules that the feature-store proof assumes.
   // In turn a closed root comes back to the table some time later, and only
   // once, as the feature-store proof shows of the completion.
-  logic                        hold_ok;
-  logic [  FEAT_ADD_LANES-1:0] add_ok;
-  logic [FEAT_MERGE_LANES-1:0] merge_ok;
-  logic [FEAT_CLOSE_LANES-1:0] close_ok;
-  logic                        end_ok;
-  logic                        clean;
-  logic                        free_ok;
+  assign free.valid = free_valid;
+  assign free.label = free_label;
 
-  usk_feat_rules u_rules (
+  usk_feat_rules #(
+      .CHECK("assert")
+  ) u_rules (
       .clk         (clk),
       .rst_n       (rst_n),
       .featop_valid(featop.valid),
       .featop_ready(featop.ready),
       .featop_data (featop.data),
-      .free_take   (free.valid && free.ready),
-      .free_label  (free.label),
-      .hold_ok     (hold_ok),
-      .add_ok      (add_ok),
-      .merge_ok    (merge_ok),
-      .close_ok    (close_ok),
-      .end_ok      (end_ok),
-      .clean       (clean),
-      .free_ok     (free_ok)
+      .free_valid  (free.valid),
+      .free_ready  (free.ready),
+      .free_label  (free.label)
   );
-
-  assign free.valid = free_valid;
-  assign free.label = free_label;
-
-  always_comb begin
-    if (rst_n && free_valid) assume (free_ok);
-  end
 
   // ===========================================================================
   // Properties
@@ -279,13 +263,7 @@ module usk_label_fv
       .free_valid   (free.valid && free.ready),
       .free_label   (free.label),
       .featop_take  (featop.valid && featop.ready),
-      .featop_data  (featop.data),
-      .hold_ok      (hold_ok),
-      .add_ok       (add_ok),
-      .merge_ok     (merge_ok),
-      .close_ok     (close_ok),
-      .end_ok       (end_ok),
-      .clean        (clean)
+      .featop_data  (featop.data)
   );
 
 endmodule

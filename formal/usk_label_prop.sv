@@ -51,14 +51,7 @@ module usk_label_prop
     input logic                                   free_valid,
     input logic        [LABEL_W-1:0]              free_label,
     input logic                                   featop_take,
-    input usk_featop_t                            featop_data,
-    // Operation stream rules towards the feature store
-    input logic                                   hold_ok,
-    input logic        [ FEAT_ADD_LANES-1:0]      add_ok,
-    input logic        [FEAT_MERGE_LANES-1:0]     merge_ok,
-    input logic        [FEAT_CLOSE_LANES-1:0]     close_ok,
-    input logic                                   end_ok,
-    input logic                                   clean
+    input usk_featop_t                            featop_data
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
@@ -87,10 +80,53 @@ module usk_label_prop
   // ===========================================================================
   // Reference labels, open components and areas
   // ===========================================================================
-  // Every port of the tracking model has a namesake here
   usk_label_track #(
       .SUM_W(SUM_W)
-  ) u_track (.*);
+  ) u_track (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_take       (beat_take),
+      .beat_data       (beat_data),
+      .alloc_take      (alloc_take),
+      .alloc_label     (alloc_label),
+      .alloc_rank      (alloc_rank),
+      .merge_valid     (merge_valid),
+      .merge_source    (merge_source),
+      .merge_target    (merge_target),
+      .merge_stored    (merge_stored),
+      .swap            (swap),
+      .row_done        (row_done),
+      .root_req        (root_req),
+      .root_label      (root_label),
+      .link_req        (link_req),
+      .link_label      (link_label),
+      .release_valid   (release_valid),
+      .release_label   (release_label),
+      .free_valid      (free_valid),
+      .free_label      (free_label),
+      .featop_take     (featop_take),
+      .featop_data     (featop_data),
+      .live            (live),
+      .merged          (merged),
+      .closed          (closed),
+      .rank            (rank),
+      .snap_root       (snap_root),
+      .root_of         (root_of),
+      .root_ok         (root_ok),
+      .link_ok         (link_ok),
+      .root_asked      (root_asked),
+      .root_asked_label(root_asked_label),
+      .root_asked_root (root_asked_root),
+      .link_asked      (link_asked),
+      .link_asked_label(link_asked_label),
+      .open            (open),
+      .open_added      (open_added),
+      .open_merged     (open_merged),
+      .open_here       (open_here),
+      .pixels          (pixels),
+      .areas_next      (areas_next),
+      .end_slot        (end_slot)
+  );
 
   // ===========================================================================
   // Table contents
@@ -203,38 +239,14 @@ module usk_label_prop
     end
   end
 
-  // The operation stream keeps the rules that the feature-store proof
-  // assumes, and a fresh label's rank is its first run's row and start column
-  always_comb begin
-    if (rst_n) begin
-      p_op_hold : assert (hold_ok);
-      p_op_end : assert (end_ok);
-      p_op_clean : assert (clean);
-    end
-  end
-
+  // A fresh label's rank is its first run's row and start column
   for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
     always_comb begin
-      if (rst_n) begin
-        p_op_add : assert (add_ok[i]);
-        if (featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh) begin
-          p_fresh_rank :
-          assert (rank[featop_data.add[i].label] ==
-                  {featop_data.add[i].row, featop_data.add[i].x_start});
-        end
+      if (rst_n && featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh) begin
+        p_fresh_rank :
+        assert (rank[featop_data.add[i].label] ==
+                {featop_data.add[i].row, featop_data.add[i].x_start});
       end
-    end
-  end
-
-  for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
-    always_comb begin
-      if (rst_n) p_op_merge : assert (merge_ok[i]);
-    end
-  end
-
-  for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
-    always_comb begin
-      if (rst_n) p_op_close : assert (close_ok[i]);
     end
   end
 
@@ -264,7 +276,8 @@ module usk_label_prop
     end else if (featop_take) begin
       if (featop_data.frame_end_valid) begin
         merge_seen <= 1'b0;
-        if ((merge_seen || merge_taken) && frames_merged != 2'd3) frames_merged <= frames_merged + 1'b1;
+        if ((merge_seen || merge_taken) && frames_merged != 2'd3)
+          frames_merged <= frames_merged + 1'b1;
       end else if (merge_taken) begin
         merge_seen <= 1'b1;
       end

@@ -105,8 +105,6 @@ bind usk_top usk_label_formal_chk u_label_formal_chk (
     .release_label(u_equiv_table.u_free.merged_label),
     .free_valid   (free.valid && free.ready),
     .free_label   (free.label),
-    .featop_valid (featop.valid),
-    .featop_ready (featop.ready),
     .featop_take  (featop.valid && featop.ready),
     .featop_data  (featop.data)
 );
@@ -121,6 +119,19 @@ bind usk_top usk_feat_formal_chk u_feat_formal_chk (
     .done_data   (done.data),
     .rec_take    (rec.valid && rec.ready),
     .rec_data    (rec.data),
+    .free_valid  (free.valid),
+    .free_ready  (free.ready),
+    .free_label  (free.label)
+);
+
+bind usk_top usk_feat_rules #(
+    .CHECK("sim")
+) u_feat_rules (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .featop_valid(featop.valid),
+    .featop_ready(featop.ready),
+    .featop_data (featop.data),
     .free_valid  (free.valid),
     .free_ready  (free.ready),
     .free_label  (free.label)
