@@ -46,11 +46,29 @@ own.
        so the sweep's row-start and retirement cycles must overlap the row
        before. The minimal build keeps the lag at 12 cycles.
    * - Two-sided comb with the label image on
-     - The repeated two-sided comb needs more than 65,535 provisional IDs in
-       one frame, logs LIMG_FULL as specified, and stalls the input 59,596
-       cycles (test ``top_default_rate_comb2``). The cause of the stall has
-       not been found. The minimal build runs the same frame with no stall
-       (``top_rate_comb2``).
+     - The label-image writer sends a beat of the image only once the next
+       labeled run lies past it, and an empty row brings it no run. In the
+       two-sided comb every eighth row is empty, so the writer sends the last
+       beat of the row above it and the 1,024 blank beats of the empty row only
+       when the first run of the next band arrives. It sends at most one beat a
+       cycle, and with the bus taking a data beat in 70% of cycles the blank
+       row took 1,389 to 1,485 cycles. Its run queue is full for nearly all of
+       them, the feature store stops taking the labeler's operations, the run
+       FIFO fills, and the run encoder input is held 1,387 to 1,481 cycles on
+       row 16 and every eighth row after it (929 on row 8). The writer then
+       takes 2,048 to 2,099 cycles on each of the other rows of teeth, 2,067 on
+       average, and these rows recover only about 13 cycles each. About 1,300
+       cycles of lag are added every eight rows, and test
+       ``top_default_rate_comb2`` stalls the input 59,588 cycles. The hold
+       begins on row 8, long before the frame runs out of IDs at the last tooth
+       of row 120, and keeps its size after it. The remap buffers and the link
+       and done paths never held. The stall is therefore a rate shortfall of
+       the writer and no cost of LIMG_FULL, because the image needs half a data
+       beat a cycle on average, within the bus bandwidth. The minimal build
+       (``top_rate_comb2``) and the default build with the label image off
+       (``+limg=0``, run by hand) run the same frame with no stall. The cycle
+       counts were taken with ``+rate_trace`` and with probes of the writer
+       outside the suite.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
