@@ -40,7 +40,12 @@ own.
        blanking must cover every per-row cost. With the label image on, the
        sweep loses 9 cycles at each row start, 5 in retirement and about 6 in
        row sequencing, the rightmost-run table's write queues hold it 14
-       more, and the feature store's bank queues 6 to 12 more. The lag grows
+       more, and the feature store's bank queues 6 to 12 more. Probes
+       outside the suite, on the first 96 rows (``+rate_height=96``), found
+       that the label-image unit never held the store. On every other row
+       the store's reorder buffer of 64 runs was full for 6 cycles, and the
+       store held the labeler 13 cycles on that row against 5 on every row
+       with the label image off. The lag grows
        about 8 cycles a row, and test ``top_default_rate_comb`` stalls the
        input 2,466 cycles over 512 rows. Deeper queues only move the hold,
        so the sweep's row-start and retirement cycles must overlap the row
