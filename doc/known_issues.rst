@@ -74,6 +74,19 @@ own.
        (``+limg=0``, run by hand) run the same frame with no stall. The cycle
        counts were taken with ``+rate_trace`` and with probes of the writer
        outside the suite.
+   * - Empty rows with the label image on
+     - The label-image writer sends the blank beats of a run of empty rows only
+       when the next labeled run arrives, every beat of each row at most one a
+       cycle, and holds the labeler until they are sent. A frame 8,192 wide and
+       64 rows high, with a band of teeth closed by a full row, 16 empty rows
+       and a second such band, stalled the input 20,445 cycles with the label
+       image on and none with it off. With 4 empty rows it stalled 2,573
+       cycles. The 16 empty rows took the writer 23,584 cycles. With the label
+       image on, a frame of 16 empty rows and then teeth down to a full last
+       row stalled the input 20,338 cycles, because the writer sent its first
+       16 rows only at the first run. These runs used patterns that the suite
+       does not have, in a copy of the testbench, with the bus and blanking of
+       the rate tests.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
