@@ -26,6 +26,30 @@ function automatic void rate_comb_two_sided(usk_tb_frame job);
   end
 endfunction
 
+// Two bands of teeth on every other column, each closed by a full row, with
+// a gap of empty rows between them
+function automatic void rate_gap_between(usk_tb_frame job, int gap);
+  int band;
+  band = (int'(job.height) - gap) / 2;
+  job.clear();
+  for (int y = 0; y < int'(job.height); y++) begin
+    if (y >= band && y < band + gap) continue;
+    if (y == band - 1 || y == int'(job.height) - 1)
+      for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
+    else for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
+  end
+endfunction
+
+// A gap of empty rows on top, then teeth on every other column down to a
+// full last row
+function automatic void rate_gap_above(usk_tb_frame job, int gap);
+  job.clear();
+  for (int y = gap; y < int'(job.height); y++) begin
+    if (y == int'(job.height) - 1) for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
+    else for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
+  end
+endfunction
+
 function automatic void rate_checker(usk_tb_frame job);
   job.clear();
   for (int y = 0; y < int'(job.height); y++)
@@ -188,6 +212,7 @@ task automatic test_rate();
   int                  bus;
   int                  steps;
   int                  dense;
+  int                  gap;
   int                  override;
   int unsigned         line_time;
   int unsigned         bound;
@@ -213,10 +238,12 @@ task automatic test_rate();
   bus   = 70;
   steps = 64;
   dense = 2;
+  gap   = 16;
   void'($value$plusargs("rate_mix=%s", mix));
   void'($value$plusargs("tp_bus=%d", bus));
   void'($value$plusargs("chain_steps=%d", steps));
   void'($value$plusargs("chain_dense=%d", dense));
+  void'($value$plusargs("gap_rows=%d", gap));
   case (mix)
     "comb": begin
       patterns = '{"comb"};
@@ -242,6 +269,10 @@ task automatic test_rate();
       patterns = '{"chains"};
       heights  = '{268};
     end
+    "gaps": begin
+      patterns = '{"gap between bands", "gap above teeth"};
+      heights  = '{64, 64};
+    end
     default: begin
       patterns = '{mix};
       heights  = '{64};
@@ -264,16 +295,18 @@ task automatic test_rate();
     chains = 0;
     merges = 0;
     case (patterns[p])
-      "comb":             rate_comb(job);
-      "two-sided comb":   rate_comb_two_sided(job);
-      "checkerboard":     rate_checker(job);
-      "spiral":           job.fill_spiral();
-      "nested U":         rate_nested_u(job);
-      "staggered starts": rate_staggered_starts(job);
-      "staggered ends":   rate_staggered_ends(job);
-      "dashes":           rate_dashes(job);
-      "chains":           rate_chains(job, steps, dense, chains, merges);
-      default:            fail($sformatf("rate: no pattern %s", patterns[p]));
+      "comb":              rate_comb(job);
+      "two-sided comb":    rate_comb_two_sided(job);
+      "checkerboard":      rate_checker(job);
+      "spiral":            job.fill_spiral();
+      "nested U":          rate_nested_u(job);
+      "staggered starts":  rate_staggered_starts(job);
+      "staggered ends":    rate_staggered_ends(job);
+      "dashes":            rate_dashes(job);
+      "chains":            rate_chains(job, steps, dense, chains, merges);
+      "gap between bands": rate_gap_between(job, gap);
+      "gap above teeth":   rate_gap_above(job, gap);
+      default:             fail($sformatf("rate: no pattern %s", patterns[p]));
     endcase
     job.hblank_min = 32;
     job.hblank_max = 32;
@@ -281,6 +314,8 @@ task automatic test_rate();
     job.name       = patterns[p];
     if (patterns[p] == "chains")
       job.name = $sformatf("chains of %0d merges, %0d per chain row", steps - 1, merges);
+    if (patterns[p] == "gap between bands" || patterns[p] == "gap above teeth")
+      job.name = $sformatf("%s, %0d empty rows", patterns[p], gap);
     stalls = cam_stalls(0);
     encoder_frames.delete();
     send(job);
