@@ -77,16 +77,21 @@ own.
    * - Empty rows with the label image on
      - The label-image writer sends the blank beats of a run of empty rows only
        when the next labeled run arrives, every beat of each row at most one a
-       cycle, and holds the labeler until they are sent. A frame 8,192 wide and
-       64 rows high, with a band of teeth closed by a full row, 16 empty rows
-       and a second such band, stalled the input 20,445 cycles with the label
-       image on and none with it off. With 4 empty rows it stalled 2,573
-       cycles. The 16 empty rows took the writer 23,584 cycles. With the label
-       image on, a frame of 16 empty rows and then teeth down to a full last
-       row stalled the input 20,338 cycles, because the writer sent its first
-       16 rows only at the first run. These runs used patterns that the suite
-       does not have, in a copy of the testbench, with the bus and blanking of
-       the rate tests.
+       cycle, and holds the labeler until they are sent. The default build with
+       the label image on runs two frames 8,192 wide and 64 rows high in
+       test ``top_default_rate_gaps``. The first holds two bands of teeth, each
+       closed by a full row, with 16 empty rows between them. It stalls the
+       input 20,411 cycles, and the lag at the run encoder input peaks on row
+       40, the first row after the gap. The second holds 16 empty rows and then
+       teeth down to a full last row. It stalls the input 20,399 cycles with
+       the lag peaking on row 16, because the writer sends its first 16 rows
+       only at the first run. The run encoder input is held up to 23,007 cycles
+       on one row. With 4 empty rows (``+gap_rows=4``, run by hand) the two
+       frames stalled 2,629 and 2,622 cycles. The minimal build
+       (``top_rate_gaps``) and the default build with the label image off
+       (``+limg=0``, run by hand) run the same frames with no stall. A probe of
+       the writer outside the suite found that the 16 empty rows took it 23,584
+       cycles.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the

@@ -114,14 +114,16 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
        of their own, with zero input stalls (review R8 and F5). Sustained
-       rate on frames of 128 to 512 rows at width 8,192 with 32 cycles of
+       rate on frames of 64 to 512 rows at width 8,192 with 32 cycles of
        blanking and the memory under random backpressure, in the minimal
        build and in the default build with the label image on: a comb, a
        two-sided comb repeated every eight rows, a checkerboard, spirals as
        high as the frame, nested U shapes whose arms merge up to 126 rows
-       down, dashes that open and end 64 components on every row, and chains
-       of 63 merges repeated every 67 rows with dense rows between (section
-       12.2 of the interface specification). Each fails on any input stall
+       down, dashes that open and end 64 components on every row, chains of
+       63 merges repeated every 67 rows with dense rows between (section 12.2
+       of the interface specification), two bands of teeth closed by full
+       rows with 16 empty rows between them, and 16 empty rows above teeth
+       that reach a full last row. Each fails on any input stall
        and on any record later than two line times plus 256 cycles. It prints
        the peak lag of the run encoder input behind the block input, the peak
        count of beats between the two, and the cycles the run encoder input
