@@ -15,6 +15,10 @@ module usk_labeler_chk
     input logic                            featop_valid,
     input logic                            featop_ready,
     input usk_featop_t                     featop_data,
+    // Operations as assembled, and the room signal to the sweep
+    input logic                            ops_push,
+    input usk_featop_t                     ops_next,
+    input logic                            ops_go,
     // Merge decisions with both ranks, two per clock
     input logic         [1:0]              merge_valid,
     input logic         [1:0][LABEL_W-1:0] merge_source,
@@ -79,6 +83,48 @@ module usk_labeler_chk
       featop_data.close_valid
   ))
   else fail("usk_labeler: unknown feature operation valid bits");
+
+  // ===========================================================================
+  // Operation queue
+  // ===========================================================================
+  // The labeler holds four operations, the output register included
+  localparam int unsigned OPS_PLACES = 4;
+
+  usk_featop_t ops_held  [$];
+  int unsigned ops_count;
+  logic        ops_order;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ops_held.delete();
+      ops_count <= 0;
+      ops_order <= 1'b1;
+    end else begin
+      ops_order <= 1'b1;
+      if (featop_valid && featop_ready) begin
+        ops_order <= (ops_held.size() != 0) && (featop_data === ops_held[0]);
+        if (ops_held.size() != 0) void'(ops_held.pop_front());
+      end
+      if (ops_push) ops_held.push_back(ops_next);
+      ops_count <= ops_count + int'(ops_push) - int'(featop_valid && featop_ready);
+    end
+  end
+
+  a_featop_order :
+  assert property (ops_order)
+  else fail("usk_labeler: feature operation left out of order or changed");
+
+  a_featop_no_bubble :
+  assert property (featop_valid == (ops_count != 0))
+  else fail("usk_labeler: feature operation valid does not match the operations held");
+
+  a_featop_room :
+  assert property (ops_count <= OPS_PLACES)
+  else fail("usk_labeler: more feature operations than places");
+
+  a_featop_go :
+  assert property (ops_go |-> ops_count <= OPS_PLACES - 2)
+  else fail("usk_labeler: go with fewer than two free places");
 
   // ===========================================================================
   // Allocation

@@ -239,34 +239,62 @@ module usk_label_ops
   // ===========================================================================
   // Operation queue
   // ===========================================================================
-  usk_featop_t [FO_DEPTH-1:0] fo_mem;
+  // The port is driven by the output register, and the queue behind it holds
+  // the other three places. fo_count counts both, so go is unchanged.
+  localparam int unsigned FO_QUEUE = FO_DEPTH - 1;
+
+  usk_featop_t [FO_QUEUE-1:0] fo_mem;
   logic        [FO_PTR_W-1:0] fo_head;
   logic        [FO_PTR_W-1:0] fo_tail;
   logic        [FO_CNT_W-1:0] fo_count;
   logic                       fo_pop;
+  logic                       fo_queue_empty;
+  logic                       fo_out_free;
+  logic                       fo_bypass;
+  logic                       fo_queue_push;
+  logic                       fo_queue_pop;
+  usk_featop_t                fo_head_data;
 
   // A cycle of pieces may still be in the stage, so two places are kept
-  assign go     = fo_count <= FO_CNT_W'(FO_DEPTH - 2);
-  assign fo_pop = featop_valid && featop_ready;
+  assign go             = fo_count <= FO_CNT_W'(FO_DEPTH - 2);
+  assign fo_pop         = featop_valid && featop_ready;
+  assign fo_queue_empty = fo_count <= FO_CNT_W'(1);
+  assign fo_out_free    = !featop_valid || featop_ready;
+  assign fo_bypass      = fo_out_free && fo_queue_empty;
+  assign fo_queue_push  = fo_push && !fo_bypass;
+  assign fo_queue_pop   = fo_out_free && !fo_queue_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fo_head  <= '0;
-      fo_tail  <= '0;
-      fo_count <= '0;
+      fo_head      <= '0;
+      fo_tail      <= '0;
+      fo_count     <= '0;
+      featop_valid <= 1'b0;
     end else begin
-      if (fo_push) fo_tail <= fo_tail + FO_PTR_W'(1);
-      if (fo_pop) fo_head <= fo_head + FO_PTR_W'(1);
+      if (fo_queue_push)
+        fo_tail <= (fo_tail == FO_PTR_W'(FO_QUEUE - 1)) ? '0 : fo_tail + FO_PTR_W'(1);
+      if (fo_queue_pop)
+        fo_head <= (fo_head == FO_PTR_W'(FO_QUEUE - 1)) ? '0 : fo_head + FO_PTR_W'(1);
       fo_count <= fo_count + FO_CNT_W'(fo_push) - FO_CNT_W'(fo_pop);
+      if (fo_out_free) featop_valid <= fo_push || !fo_queue_empty;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fo_push) fo_mem[fo_tail] <= fo_next;
+  // Head place, read without an index past the three places
+  always_comb begin
+    fo_head_data = fo_mem[0];
+    for (int place = 1; place < FO_QUEUE; place++) begin
+      if (fo_head == FO_PTR_W'(place)) fo_head_data = fo_mem[place];
+    end
   end
 
-  assign featop_valid = fo_count != '0;
-  assign featop_data  = fo_mem[fo_head];
+  // The tail place is written on every push, even one that goes straight to
+  // the output register, to keep featop_ready off the queue's write enables.
+  // It is free then, or it is the head that moves out on this edge.
+  always_ff @(posedge clk) begin
+    if (fo_push) fo_mem[fo_tail] <= fo_next;
+    if (fo_out_free) featop_data <= fo_queue_empty ? fo_next : fo_head_data;
+  end
 
   // ===========================================================================
   // Errors
