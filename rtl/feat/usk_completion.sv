@@ -87,52 +87,44 @@ module usk_completion
   logic          [ECC_TALLY_W-1:0] c1_corr;
   logic          [ECC_TALLY_W-1:0] c1_uncorr;
 
-  // The first stage has a skid entry, so done.ready comes from a register.
+  // The first stage is a skid buffer, so done.ready comes from a register.
   // Taken from the move below, it timed free.ready and limg.done_ready
   // through to the port. The ECC counts of a frame end are held with it.
-  logic                            take;
-  logic                            c1_load;
-  logic                            skid_valid;
-  usk_done_t                       skid_done;
-  logic          [ECC_TALLY_W-1:0] skid_corr;
-  logic          [ECC_TALLY_W-1:0] skid_uncorr;
+  // The buffer loads its output register also when empty, so c1_done is
+  // used only in a move.
+  typedef struct packed {
+    usk_done_t              done;
+    logic [ECC_TALLY_W-1:0] corr;
+    logic [ECC_TALLY_W-1:0] uncorr;
+  } c1_entry_t;
 
-  assign take    = done.valid && done.ready;
-  assign c1_load = !c1_valid || c1_move;
+  logic      take;
+  c1_entry_t done_entry;
+  c1_entry_t c1_entry;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid   <= 1'b0;
-      skid_valid <= 1'b0;
-      done.ready <= 1'b0;
-    end else if (c1_load) begin
-      c1_valid   <= skid_valid || take;
-      skid_valid <= 1'b0;
-      done.ready <= 1'b1;
-    end else begin
-      skid_valid <= skid_valid || take;
-      done.ready <= !(skid_valid || take);
-    end
-  end
+  // The counts change in every clock, so the buffer is offered an entry
+  // only in a clock that takes it, and never holds its input waiting
+  assign take       = done.valid && done.ready;
+  assign done_entry = '{done: done.data, corr: corr_count, uncorr: uncorr_count};
 
-  always_ff @(posedge clk) begin
-    if (c1_load && skid_valid) begin
-      c1_done   <= skid_done;
-      c1_corr   <= skid_corr;
-      c1_uncorr <= skid_uncorr;
-    end else if (c1_load && take) begin
-      c1_done   <= done.data;
-      c1_corr   <= corr_count;
-      c1_uncorr <= uncorr_count;
-    end
-    if (take && !c1_load) begin
-      skid_done   <= done.data;
-      skid_corr   <= corr_count;
-      skid_uncorr <= uncorr_count;
-    end
-  end
+  usk_skid #(
+      .WIDTH($bits(c1_entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_ready (done.ready),
+      .in_data  (done_entry),
+      .out_valid(c1_valid),
+      .out_ready(c1_move),
+      .out_data (c1_entry)
+  );
 
-  assign c1_slot = slots.info[c1_done.slot];
+  assign c1_done   = c1_entry.done;
+  assign c1_corr   = c1_entry.corr;
+  assign c1_uncorr = c1_entry.uncorr;
+
+  assign c1_slot   = slots.info[c1_done.slot];
 
   usk_comp_format u_format (
       .done     (c1_done),
@@ -143,7 +135,7 @@ module usk_completion
 
   // The corner count's add is split across the stage register, because the
   // whole add behind c1_done missed the clock in the default build.
-  localparam int unsigned CORNER_W = 27;
+  localparam int unsigned CORNER_W = $bits(c1_rec.quad_corner);
   localparam int unsigned CORNER_LOW_W = 14;
   localparam int unsigned CORNER_HIGH_W = CORNER_W - CORNER_LOW_W;
 
@@ -222,8 +214,7 @@ module usk_completion
   end
 
   // Corner count high half
-  assign c2_corner_high = c2_q1_high + c2_q3_high +
-      CORNER_HIGH_W'(c2_corner[CORNER_LOW_W]);
+  assign c2_corner_high = c2_q1_high + c2_q3_high + CORNER_HIGH_W'(c2_corner[CORNER_LOW_W]);
 
   always_comb begin
     c2_rec_out             = c2_rec;
