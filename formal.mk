@@ -26,11 +26,24 @@ $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby cover
 
-# Reach of the labeling proof with one fixed frame of 4 x 2 pixels
-.PHONY: formal-reach-label
+# =============================================================================
+# Labeling proof on frames of 4 x 2 pixels
+# =============================================================================
+.PHONY: formal-cover-label-frame formal-reach-label formal-deep
+
+formal-cover-label-frame:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby frame_cover
+
+# One fixed stimulus with one merge a frame
 formal-reach-label:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby reach
+
+# Two whole frames with merges, outside CI
+formal-deep:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby deep
 
 # Proofs that the surviving mutants are equivalent to the design
 .PHONY: formal-mutants

@@ -8,18 +8,21 @@
 # completion stand-in offers only closed labels, which feat.sby proves of the
 # completion.
 #
-# Depth 18 ends before the first merge. The cover task, with free stimulus,
-# reaches the first log swap at step 16 and the first frame end at step 23.
-# The reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
-# each, and reaches the first merge at step 30. A frame of two rows with a
-# merge takes about 51 cycles in the labeler, so two whole frames with
-# merges would need a depth of about 111. abc bmc3 slows down sharply past
-# the first log swap at step 16.
+# Task bmc, the one that CI runs, is bounded at depth 18, which ends before
+# the first merge. The frame tasks fix every frame to 4 x 2 pixels with a
+# beat offered in every cycle and any foreground. Their cover task reaches
+# the first log swap at step 16, the first merge at step 30, the first frame
+# end with foreground at step 31 and the first close at step 35. Task deep
+# runs the same frames to depth 116, past the end of two whole frames with
+# merges, outside CI, and has not been completed. The reach task fixes the
+# stimulus to frames of 4 x 2 pixels with one merge each.
 
 [tasks]
 bmc: default
 cover
 reach
+frame_cover
+deep
 
 [options]
 bmc: mode bmc
@@ -28,16 +31,24 @@ cover: mode cover
 cover: depth 70
 reach: mode cover
 reach: depth 115
+frame_cover: mode cover
+frame_cover: depth 70
+deep: mode bmc
+deep: depth 116
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
 reach: smtbmc yices
+frame_cover: smtbmc yices
+deep: abc bmc3
 
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
 # injected. Memories become flops so that unread fields drop out.
 bmc: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+frame_cover: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FV_FRAME_4X2 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
+deep: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FV_FRAME_4X2 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
 cover: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
 reach: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FV_REACH usk_pkg.sv usk_axi_wr_if.sv usk_beat_if.sv usk_commit_if.sv usk_csr_if.sv usk_done_if.sv usk_eqt_if.sv usk_err_if.sv usk_featop_if.sv usk_free_if.sv usk_gray_if.sv usk_rec_if.sv usk_run_if.sv usk_slot_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_run_enc_pkg.sv usk_run_window.sv usk_run_feature.sv usk_run_accum.sv usk_run_encoder.sv usk_label_pkg.sv usk_label_input.sv usk_label_upper.sv usk_label_window.sv usk_label_decide.sv usk_label_geometry.sv usk_label_step.sv usk_label_sweep.sv usk_label_watch.sv usk_label_retire.sv usk_label_errq.sv usk_label_ops.sv usk_labeler.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_feat_rules.sv usk_eqt_prop.sv usk_label_prop.sv usk_label_fv.sv 
 prep -top usk_label_fv

@@ -149,6 +149,15 @@ module usk_label_fv
   end
 `endif
 
+`ifdef USK_FV_FRAME_4X2
+  // Frame tasks: frames of 4 x 2 pixels with any foreground and a beat
+  // offered in every cycle, while the store and the free stand-in stay free
+  always_comb begin
+    assume (width == DIM_W'(4) && height == HEIGHT_W'(2));
+    assume (beat_valid);
+  end
+`endif
+
   // Valid stays up until taken, and the foreground with it
   logic             beat_held;
   logic [LANES-1:0] fg_prev;
