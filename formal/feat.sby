@@ -13,11 +13,13 @@
 # reaches the completion at step 11, and from there the frame-end checks
 # stall abc bmc3 and yices alike, so they are never exercised. Task records
 # leaves them out and reaches depth 19, which takes in the first component
-# dones at steps 17 and 18 but stops before the first free at step 19,
-# where it stalls in turn. The cover task reaches the first merge at step 2,
-# the second frame-end record, of two empty frames, at step 15, the first
-# free at step 19, the first component record at step 20 and a frame-end
-# record after two component records at step 22.
+# dones at steps 17 and 18 but stops before the first free at step 19, on
+# which abc bmc3 had not finished after 7 minutes. The cover task reaches
+# the first merge at step 2, the second frame-end record, of two empty
+# frames, at step 15, the first free at step 19, the first component record
+# at step 20 and a frame-end record after two component records at step 22.
+# It had not reached the end record of a second frame with a merge when it
+# was stopped during step 23.
 
 [tasks]
 bmc: default
