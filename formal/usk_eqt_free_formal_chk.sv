@@ -47,7 +47,9 @@ module usk_eqt_free_formal_chk
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   function automatic logic unissued(input logic [LABEL_W-1:0] label);
     return (label >> 3) >= LABEL_W'(virgin_next[label[2:0]]);

@@ -40,7 +40,9 @@ module usk_eqt_log_formal_chk
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   // Logs rotate through the current row, the row before and the row two
   // back
