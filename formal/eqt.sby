@@ -16,11 +16,27 @@
 #    cuts the free list's outputs, merge_hold and the flatten pipeline's
 #    room, idle and drop signals, and assumes the allocation properties.
 #    Each side depends on the other only through earlier cycles, so the
-#    pair proves both.
+#    pair proves both. The release task also proves that a released label
+#    was merged before the last swap (p_release_old_watch).
 #  - The induction watches one label, chosen freely and then held, and
 #    proves each property for it, which proves it for every label.
+#  - The link task proves the rank property of the link lookups for the
+#    watched label (p_link_rank_watch). It assumes the allocation
+#    properties (p_alloc_free, p_alloc_pair), which the free task proves,
+#    and the release properties (p_release_live, p_release_pair,
+#    p_release_unused, p_release_old), which the release task proves.
+#    Neither of those tasks assumes a property of the link task, so the
+#    assumptions form no cycle. It cuts swap, row_ready, the hold of the
+#    root lookups' link copies, the releases and the free list's outputs
+#    to free inputs, which leaves every value the design can give them,
+#    and drops the lookup rules and the completion's lookup rule, which
+#    only narrow its inputs.
 #  - The table task cuts the free list's outputs as the release task does
-#    and is bounded.
+#    and is bounded. The root lookup, flatten and root array properties
+#    (p_root_step, p_root_unmerged, p_root_rank, p_flat_rank,
+#    p_table_step) are proved only by the bounded bmc and table tasks,
+#    because the root copies and the flatten pipeline have no helper
+#    invariants.
 
 [tasks]
 bmc: default
@@ -28,6 +44,7 @@ cover
 free: default
 release: default
 table: default
+link: default
 
 [options]
 bmc: mode bmc
@@ -40,6 +57,8 @@ release: mode prove
 release: depth 3
 table: mode bmc
 table: depth 9
+link: mode prove
+link: depth 3
 
 [engines]
 bmc: abc bmc3
@@ -47,29 +66,36 @@ cover: smtbmc yices
 free: smtbmc bitwuzla
 release: smtbmc yices
 table: abc bmc3
+link: smtbmc bitwuzla
 
 [script]
-read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
+read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_copy_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
 
-bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch
-cover: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch
+bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch
+cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch
 
 free: cutpoint w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.merge_hold w:u_table.swap w:eqt.row_ready
 free: chformal -assert2assume c:*p_release_live c:*p_release_pair c:p_release_room
 free: chformal -assume -remove c:*a_merge_* c:*a_lookup_* c:*a_free_root c:*a_free_lookup
-free: chformal -assert -remove c:*h_log* c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+free: chformal -assert -remove c:*h_log* c:*h_link* c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
 free: chformal -cover -remove
 
 release: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
 release: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-release: chformal -assert -remove c:*h_free* c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+release: chformal -assert -remove c:*h_free* c:*h_link* c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
 release: chformal -cover -remove
 
 table: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
 table: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-table: chformal -assert -remove c:*h_free* c:*h_log* c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
+table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
 table: chformal -cover -remove
+
+link: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.lookup_hold w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
+link: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_release_live c:*p_release_pair c:*p_release_unused c:*p_release_old
+link: chformal -assume -remove c:*a_lookup_* c:*a_free_lookup
+link: chformal -assert -remove c:* c:*h_link* c:*p_link_rank_watch %u %d
+link: chformal -cover -remove
 
 memory_map
 opt -fast
@@ -97,5 +123,6 @@ rtl/label/usk_eqt_replay.sv
 rtl/label/usk_eqt_flatten.sv
 rtl/label/usk_equiv_table.sv
 formal/usk_label_track.sv
+formal/usk_eqt_copy_track.sv
 formal/usk_eqt_prop.sv
 formal/usk_eqt_fv.sv

@@ -640,6 +640,21 @@ module usk_eqt_fv
         p_release_unused_watch :
         assert (live[watch] && root_of[watch] != watch && !root_ok[watch] && !link_ok[watch] &&
                 !(free_valid && free_label == watch));
+        p_release_old_watch : assert (snap_root[watch] != watch && !u_track.born_cur[watch]);
+      end
+    end
+  end
+
+  // A released label was merged before the last swap, so no merge of the
+  // current row can have named it as a root
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_old
+    logic [LABEL_W-1:0] label;
+
+    assign label = u_table.u_free.merged_label[lane];
+
+    always_comb begin
+      if (rst_n && u_table.u_free.merged_valid[lane]) begin
+        p_release_old : assert (snap_root[label] != label && !u_track.born_cur[label]);
       end
     end
   end
@@ -710,6 +725,157 @@ module usk_eqt_fv
   end
 
   // ===========================================================================
+  // Link copies
+  // ===========================================================================
+  // Each link copy, its write queues included, holds at the watched label
+  // the last link written there. While the label is merged in the current
+  // row that link names a live label of lower rank in the same tree, and
+  // neither a completion nor a release can free either label before the
+  // merged bits swap. Only the data bits of the first codeword are
+  // compared, because the decoder stand-in reads nothing else.
+  localparam int unsigned ENTRY_DATA_W = LABEL_W + RANK_W;
+  localparam int unsigned COPY_WORD_W = 2 * secded_code_w(ENTRY_DATA_W);
+  localparam int unsigned COPY_QUEUE = 16;
+  localparam int unsigned COPY_HOLD_AT = 8;
+  localparam int unsigned LINK_BANKS = 8;
+  localparam int unsigned LINK_ROW_W = LABEL_W - 3;
+
+  logic [LABELS-1:0]                  link_written;
+  logic [LABELS-1:0][COPY_WORD_W-1:0] link_word;
+
+  usk_eqt_copy_track #(
+      .WIDTH(COPY_WORD_W),
+      .DEPTH(LABELS)
+  ) u_link_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we     (merge_valid),
+      .waddr  (merge_source),
+      .wdata  (u_table.merge_word),
+      .written(link_written),
+      .word   (link_word)
+  );
+
+  function automatic logic [LABEL_W-1:0] word_parent(input logic [COPY_WORD_W-1:0] word);
+    return word[ENTRY_DATA_W-1-:LABEL_W];
+  endfunction
+
+  function automatic logic [RANK_W-1:0] word_rank(input logic [COPY_WORD_W-1:0] word);
+    return word[RANK_W-1:0];
+  endfunction
+
+  // A label of the current row's tree that no release can reach
+  logic [LABELS-1:0] kept;
+
+  always_comb begin
+    for (int l = 0; l < LABELS; l++) begin
+      kept[l] = live[l] && (snap_root[l] == LABEL_W'(l) || u_track.born_cur[l]);
+    end
+  end
+
+  logic [LABEL_W-1:0] link_parent_watch;
+  logic [ RANK_W-1:0] link_rank_watch;
+  logic               link_sound;
+
+  assign link_parent_watch = word_parent(link_word[watch]);
+  assign link_rank_watch = word_rank(link_word[watch]);
+  assign link_sound = link_written[watch] && link_rank_watch == rank[link_parent_watch] &&
+      rank[link_parent_watch] < rank[watch] && live[link_parent_watch] && live[watch];
+
+  always_comb begin
+    if (rst_n && u_table.merged_cur[watch]) begin
+      h_link_merged :
+      assert (link_sound && root_of[watch] != watch &&
+              root_of[watch] == root_of[link_parent_watch] && kept[watch] &&
+              kept[link_parent_watch]);
+    end
+  end
+
+  // A live root is a root at the last swap or was born since
+  for (genvar l = 0; l < LABELS; l++) begin : g_link_root
+    always_comb begin
+      if (rst_n && live[l] && root_of[l] == LABEL_W'(l)) begin
+        h_link_root : assert (kept[l]);
+      end
+    end
+  end
+
+  // Merges go on for three cycles after a bank passes the hold level, so
+  // a bank above it keeps room for two writes in each of those cycles. Only
+  // the watched label's bank is bounded, as no other bank holds its words.
+  logic [5:0] merge_budget;
+
+  assign merge_budget = 6'd2 * (6'(!(eqt.merge_hold && hold_q == 2'b11)) +
+                                6'(!(eqt.merge_hold && hold_q[0])) + 6'(!eqt.merge_hold));
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_link_copy
+    logic [LINK_BANKS-1:0][ENTRY_DATA_W-1:0] bank_word;
+    logic [LINK_BANKS-1:0]                   bank_over;
+    logic [LINK_ROW_W-1:0]                   row;
+
+    assign row = watch[LABEL_W-1:3];
+
+    for (genvar bank = 0; bank < LINK_BANKS; bank++) begin : g_bank
+      logic [5:0] count;
+
+      assign count           = 6'(u_table.u_link.g_copy[copy].u_copy.queue_count[bank]);
+      assign bank_over[bank] = count > 6'(COPY_HOLD_AT);
+
+      // Newest queued write first, then the RAM word
+      always_comb begin
+        bank_word[bank] =
+            u_table.u_link.g_copy[copy].u_copy.g_bank[bank].u_ram.mem[row][ENTRY_DATA_W-1:0];
+        for (int index = 0; index < COPY_QUEUE; index++) begin
+          if (6'(index) < count &&
+              u_table.u_link.g_copy[copy].u_copy.g_bank[bank].queue[index].row == row) begin
+            bank_word[bank] =
+                u_table.u_link.g_copy[copy].u_copy.g_bank[bank].queue[index].data[ENTRY_DATA_W-1:0];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && watch[2:0] == 3'(bank)) begin
+          h_link_queue :
+          assert (count <= 6'(COPY_QUEUE) &&
+                  (!bank_over[bank] || count + merge_budget <= 6'(COPY_QUEUE)));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        h_link_hold : assert (u_table.u_link.g_copy[copy].u_copy.hold == |bank_over);
+        h_link_word :
+        assert (!link_written[watch] ||
+                bank_word[watch[2:0]] == link_word[watch][ENTRY_DATA_W-1:0]);
+      end
+    end
+
+    // A read of the watched label, merged when asked, returns its link
+    always_comb begin
+      if (rst_n && u_table.u_link.stage_valid[copy] && u_table.u_link.stage_read[copy] &&
+          u_table.u_link.stage_merged[copy] && u_table.u_link.stage_label[copy] == watch) begin
+        h_link_read :
+        assert (link_sound && u_table.u_link.copy_rdata[copy][ENTRY_DATA_W-1:0] ==
+                link_word[watch][ENTRY_DATA_W-1:0]);
+      end
+    end
+  end
+
+  // Link lookups as the property states them, for the watched label
+  for (genvar lane = 0; lane < 2; lane++) begin : g_link_watch
+    always_comb begin
+      if (rst_n && link_asked[lane] && link_asked_label[lane] == watch && eqt.link_merged[lane] &&
+          !eqt.link_poison[lane]) begin
+        p_link_rank_watch :
+        assert (eqt.link_rank[lane] == rank[eqt.link_parent[lane]] &&
+                rank[eqt.link_parent[lane]] < rank[watch]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   usk_eqt_prop u_prop (
@@ -764,6 +930,7 @@ module usk_eqt_fv
       c_flatten : cover (eqt.flat_valid != '0 && flat_ready);
       c_table_write : cover (u_table.root_write != '0);
       c_root_merged : cover (root_asked != '0 && (eqt.root_merged & ~eqt.root_wait) != '0);
+      c_link_merged : cover (link_asked != '0 && eqt.link_merged != '0);
       c_release : cover (u_table.u_free.merged_valid != '0);
       if (!NARROW) c_free : cover (free_valid && free.ready);
     end
