@@ -186,3 +186,39 @@ bind usk_eqt_flatten usk_eqt_log_formal_chk u_log_formal_chk (
     .release_stage (release_stage),
     .release_word  (release_word)
 );
+
+// The link twin keeps its own reference state, because the link checks read
+// the tree of the current row
+bind usk_top usk_eqt_link_formal_chk u_eqt_link_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_take   ({u_labeler.u_sweep.got1, u_labeler.u_sweep.got0}),
+    .alloc_label  (u_labeler.u_sweep.fresh_label),
+    .alloc_rank   ({u_labeler.u_sweep.final_star[1].rank, u_labeler.u_sweep.final_star[0].rank}),
+    .merge_valid  (eqt.merge_valid),
+    .merge_source (eqt.merge_source),
+    .merge_target (eqt.merge_target),
+    .merge_stored (eqt.merge_stored),
+    .merge_word   (u_equiv_table.merge_word),
+    .merge_hold   (eqt.merge_hold),
+    .swap         (u_equiv_table.swap),
+    .row_done     (eqt.row_done),
+    .merged_cur   (u_equiv_table.merged_cur),
+    .root_req     (eqt.root_req),
+    .root_label   (eqt.root_label),
+    .link_req     (eqt.link_req),
+    .link_label   (eqt.link_label),
+    .release_valid(u_equiv_table.u_free.merged_valid),
+    .release_label(u_equiv_table.u_free.merged_label),
+    .free_valid   (free.valid && free.ready),
+    .free_label   (free.label),
+    .queue_count0 (u_equiv_table.u_link.g_copy[0].u_copy.queue_count),
+    .queue_count1 (u_equiv_table.u_link.g_copy[1].u_copy.queue_count),
+    .copy_hold0   (u_equiv_table.u_link.g_copy[0].u_copy.hold),
+    .copy_hold1   (u_equiv_table.u_link.g_copy[1].u_copy.hold),
+    .stage_valid  (u_equiv_table.u_link.stage_valid),
+    .stage_read   (u_equiv_table.u_link.stage_read),
+    .stage_merged (u_equiv_table.u_link.stage_merged),
+    .stage_label  (u_equiv_table.u_link.stage_label),
+    .copy_rdata   (u_equiv_table.u_link.copy_rdata)
+);
