@@ -20,8 +20,9 @@
 #    was merged before the last swap (p_release_old_watch).
 #  - The induction watches one label, chosen freely and then held, and
 #    proves each property for it, which proves it for every label.
-#  - The link task proves the rank property of the link lookups for the
-#    watched label (p_link_rank_watch). It assumes the allocation
+#  - The link task proves the rank property of the link lookups
+#    (p_link_rank) in its form for the watched label (p_link_rank_watch),
+#    by k-induction at depth 3. It assumes the allocation
 #    properties (p_alloc_free, p_alloc_pair), which the free task proves,
 #    and the release properties (p_release_live, p_release_pair,
 #    p_release_unused, p_release_old), which the release task proves.
