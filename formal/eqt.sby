@@ -31,7 +31,9 @@
 #    root lookups' link copies, the releases and the free list's outputs
 #    to free inputs, which leaves every value the design can give them,
 #    and drops the lookup rules and the completion's lookup rule, which
-#    only narrow its inputs.
+#    only narrow its inputs. Its induction step took under two minutes
+#    with bitwuzla. An earlier form, which compared whole words and bounded
+#    every bank, had not finished after 15 minutes with yices.
 #  - The table task cuts the free list's outputs as the release task does
 #    and is bounded. The root lookup, flatten and root array properties
 #    (p_root_step, p_root_unmerged, p_root_rank, p_flat_rank,
