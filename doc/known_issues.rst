@@ -116,12 +116,16 @@ own.
        at depth 9 with the free lists cut away so that labels come back in
        any order (task ``table``), and at depth 18 with one lane of each
        kind and no completions (``make formal-eqt_narrow``), which takes in
-       the first root array write but not the first release. An unbounded
-       proof of these was not attempted. It needs invariants that tie each
-       entry of the log being flattened, the flatten's word queue, read and
-       resolve stages, forwarded roots and output queue to the roots as of
-       the swap, and the root copies' words and queues to the flatten's
-       writes. The table proofs take two interface rules as given: a
+       the first root array write but not the first release. No helper
+       invariants were written for them. A plain k-induction at depth 3 of
+       the flatten output and root array properties, with the recycling and
+       merge-log invariants taken as given, fails in its first step from an
+       unreachable state, a pair in the flatten's output queue that no
+       flatten wrote, whose winner is its own loser. The proof needs
+       invariants that tie each entry of the log being flattened, the
+       flatten's word queue, read and resolve stages, forwarded roots and
+       output queue to the roots as of the swap, and the root copies' words
+       and queues to the flatten's writes. The table proofs take two interface rules as given: a
        completion never frees a label that a merge of the same cycle names,
        and a row logs at most MAX_WIDTH merges. The ``top_twins_*`` tests
        check both rules and the table's helper invariants in simulation,
