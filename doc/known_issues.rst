@@ -105,34 +105,32 @@ own.
        interface rules allow, is proved unbounded for recycling: a label
        is handed out only while free, and a merged label is released only
        while live and out of reach of every lookup (``make formal-eqt``,
-       tasks ``free`` and ``release``). It is also proved
-       unbounded, by k-induction at depth 3, that a link lookup of a label
-       merged in the current row returns a label of lower rank together with
-       that label's rank (task ``link``). The one-step root and rank
-       properties of the root lookups, the root array writes and the flatten
-       output have no helper invariants for the root copies' write queues
-       or the flatten pipeline, so they are bounded: at depth 13 on the
-       whole table, which ends before the flatten's first root array write,
-       at depth 9 with the free lists cut away so that labels come back in
-       any order (task ``table``), and at depth 18 with one lane of each
-       kind and no completions (``make formal-eqt_narrow``), which takes in
-       the first root array write but not the first release. No helper
-       invariants were written for them. A plain k-induction at depth 3 of
-       the flatten output and root array properties, with the recycling and
-       merge-log invariants taken as given, fails in its first step from an
-       unreachable state, a pair in the flatten's output queue that no
-       flatten wrote, whose winner is its own loser. The proof needs
-       invariants that tie each entry of the log being flattened, the
-       flatten's word queue, read and resolve stages, forwarded roots and
-       output queue to the roots as of the swap, and the root copies' words
-       and queues to the flatten's writes. The table proofs take two interface rules as given: a
-       completion never frees a label that a merge of the same cycle names,
-       and a row logs at most MAX_WIDTH merges. The ``top_twins_*`` tests
-       check both rules and the table's helper invariants in simulation,
-       except the merge-log pending-source and log-read invariants, because
-       a full-size log holds 8,192 entries. The link invariants are checked
-       there at the labels that each merge and link lookup names, not at
-       every label in every cycle.
+       tasks ``free`` and ``release``). It is also proved unbounded, by
+       k-induction at depth 3, that a link lookup of a label merged in the
+       current row returns a label of lower rank together with that label's
+       rank (task ``link``). The one-step root and rank properties of the root
+       lookups, the root array writes and the flatten output have no helper
+       invariants for the root copies' write queues or the flatten pipeline, so
+       they are bounded: at depth 13 on the whole table, which ends before the
+       flatten's first root array write, at depth 9 with the free lists cut
+       away so that labels come back in any order (task ``table``), and at
+       depth 18 with one lane of each kind and no completions
+       (``make formal-eqt_narrow``), which takes in the first root array write
+       but not the first release. A plain k-induction at depth 3 of the flatten output
+       and root array properties, with the recycling and merge-log invariants
+       taken as given, fails in its first step from an unreachable state, a
+       pair in the flatten's output queue that no flatten wrote, whose winner
+       is its own loser. The proof needs invariants that tie each entry of the
+       log being flattened, the flatten's word queue, read and resolve stages,
+       forwarded roots and output queue to the roots as of the swap, and the
+       root copies' words and queues to the flatten's writes. The table proofs
+       take two interface rules as given: a completion never frees a label that
+       a merge of the same cycle names, and a row logs at most MAX_WIDTH
+       merges. The ``top_twins_*`` tests check both rules and the table's
+       helper invariants in simulation, except the merge-log pending-source and
+       log-read invariants, because a full-size log holds 8,192 entries. The
+       link invariants are checked there at the labels that each merge and link
+       lookup names, not at every label in every cycle.
        The labeling proof and the feature-store proof meet at the feature
        operation stream. The labeling proof shows that the labeler and the
        table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
