@@ -117,7 +117,7 @@ run_test() {
   local result
   result=$(cat "$log/$name.result" 2>/dev/null | head -n 1)
   case "$result" in
-    "PASS $name") echo PASS ;;
+    "PASS $name" | "PASS $name "*) echo PASS ;;
     "FAIL $name (exit 124,"*) echo TIMEOUT ;;
     "FAIL $name"*) echo FAIL ;;
     *) echo ERROR ;;
