@@ -6,6 +6,14 @@
 SIM_BIN       ?= poppy
 SIM_WRAPPER    = tools/sim.sh
 
+# Threads of one test and the build cache
+# Tests run side by side at about one job per core, where poppy's extra
+# threads only add processor time.
+SIM_THREADS   ?= 1
+SIM_CACHE     ?= $(BUILD_DIR)/sim_cache
+SIM_ENV        = SIM_BIN=$(SIM_BIN) SIM_WRAPPER=$(SIM_WRAPPER) SIM_THREADS=$(SIM_THREADS) \
+                 SIM_CACHE=$(SIM_CACHE)
+
 # Elaboration check: $(call ELAB_CMD,file-list,top,defines)
 ELAB_BIN      ?= gatesyn
 ELAB_CMD       = $(ELAB_BIN) lint --top $(2) --rules chip --no-latches $(3) -f $(1)
