@@ -230,7 +230,7 @@ The table below lists every finding.
        run to the line end, and the input stalls for about 480 cycles.
      - Open runs go out as pieces and progress markers at least every 16
        beats, and upper runs retire as the scan passes them.
-     - Run encoder unit test (two-sided comb stream); ``core_tp_comb2``,
+     - Run encoder unit test (two-sided comb stream); ``core_store_comb2``,
        ``core_lab_comb2``, the two-sided comb of ``top_throughput``, and the
        two-sided comb repeated over 384 rows in ``top_rate_comb2`` and
        ``top_default_rate_comb2``

@@ -128,7 +128,8 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        was held, which shows the run FIFO full
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
-       ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``
+       ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
+       ``core_store_checker``, ``core_store_comb2``
    * - Four cameras at full rate
      - Four cameras at width 5,120 stream frames of 128 rows back to back,
        each with its next frame waiting at its input, so the arbiter switches
