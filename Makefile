@@ -22,7 +22,7 @@ DEFS_default :=
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))
 dashdefs     = $(addprefix -D,$(DEFS_$(1)))
 
-.PHONY: all lint test elab clean versions check-tools
+.PHONY: all lint test test-times elab clean versions check-tools
 all: lint test elab
 
 # =============================================================================
@@ -39,10 +39,17 @@ lint-%:
 # =============================================================================
 # Tests
 # =============================================================================
+# The longest tests start first, weighed by the previous run in the build
+# folder or else by dv/tests.times, which make test-times writes from the
+# last run.
 test:
 	@mkdir -p $(BUILD_DIR)/test
-	SIM_WRAPPER=$(SIM_WRAPPER) SIM_BIN=$(SIM_BIN) KNOWN_ISSUES=doc/known_issues.rst \
+	$(SIM_ENV) TEST_TIMES=dv/tests.times KNOWN_ISSUES=doc/known_issues.rst \
 	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
+
+test-times:
+	dv/scripts/test_times.sh $(BUILD_DIR)/test/results.txt >dv/tests.times.new
+	mv dv/tests.times.new dv/tests.times
 
 # =============================================================================
 # Elaboration check

@@ -36,15 +36,51 @@ run_one() {
   cat "$out/$name.result"
 }
 
+# =============================================================================
+# Run order
+# =============================================================================
+# Longest tests start first, so that the last test to finish is a short one.
+# A test is weighed by its processor seconds in the previous run in OUT, else
+# in the times file $TEST_TIMES. A test found in neither starts first, and
+# equal weights keep the list order.
+ordered="$out/order.list"
+{
+  cat "$out"/*.result 2>/dev/null | awk '
+    $1 == "PASS" && $4 == "s" { print $2, $3 }
+    $1 == "FAIL" { for (i = 3; i < NF; i++) if ($(i + 1) == "s,") { print $2, $i; break } }'
+  echo "|"
+  [ -f "${TEST_TIMES:-}" ] && grep -v '^#' "$TEST_TIMES"
+  echo "|"
+  cat "$list"
+} | awk -F'|' '
+  part == 0 && $0 == "|" { part = 1; next }
+  part == 1 && $0 == "|" { part = 2; next }
+  part < 2 {
+    split($0, word, " ")
+    if (word[1] != "" && !((word[1], part) in seconds)) seconds[word[1], part] = word[2] + 0
+    next
+  }
+  {
+    name = $1
+    gsub(/[ \t]/, "", name)
+    if (name == "" || name ~ /^#/) next
+    if ((name, 0) in seconds) weight = seconds[name, 0]
+    else if ((name, 1) in seconds) weight = seconds[name, 1]
+    else weight = -1
+    printf "%d\t%d\t%s\n", weight < 0 ? 1e9 : weight, NR, $0
+  }' | sort -t "$(printf '\t')" -k1,1nr -k2,2n | cut -f 3- >"$ordered.new"
+mv "$ordered.new" "$ordered"
+
+# =============================================================================
+# Runs
+# =============================================================================
 rm -f "$out"/*.result
 while IFS='|' read -r name flist top seed random args; do
   name=$(echo "$name" | xargs)
-  [ -z "$name" ] && continue
-  case "$name" in \#*) continue ;; esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$name" "$(echo "$flist" | xargs)" "$(echo "$top" | xargs)" \
     "$(echo "$seed" | xargs)" "$(echo "$random" | xargs)" "$args" &
-done <"$list"
+done <"$ordered"
 wait
 cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
 
