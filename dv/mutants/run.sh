@@ -106,10 +106,10 @@ build_check() {
   (cd "$dir" && SIM_MODE=elab "$SIM_WRAPPER" "$flist" "$top" - - $args >"$dir/elab.log" 2>&1)
 }
 
-# Runs one test in DIR and prints PASS, FAIL, TIMEOUT or ERROR
+# Runs one test in DIR with its logs in LOG and prints PASS, FAIL, TIMEOUT or
+# ERROR
 run_test() {
-  local dir=$1 line=$2 name=$3 limit=$4
-  local log="$dir/mutant_log"
+  local dir=$1 line=$2 name=$3 limit=$4 log=$5
   rm -rf "$log"
   mkdir -p "$log"
   echo "$line" >"$log/list"
@@ -128,11 +128,19 @@ run_test() {
 # Clean runs
 # =============================================================================
 # Every test that the selected rows use must pass on an unchanged copy first,
-# and its time sets the wall-clock limit of its mutants.
+# and its time sets the wall-clock limit of its mutants. The clean runs share
+# the copy, each with a log folder of its own.
 clean="$out/clean"
 copy_tree "$clean"
-declare -A limit
-for name in $(cut -f9 "$rows_file" | sort -u); do
+clean_run() {
+  local name=$1 line=$2 start verdict
+  start=$(date +%s)
+  verdict=$(run_test "$clean" "$line" "$name" 600 "$clean/log_$name")
+  echo "$verdict $(($(date +%s) - start + 1))" >"$clean/verdict_$name"
+}
+
+names=$(cut -f9 "$rows_file" | sort -u)
+for name in $names; do
   line=$(test_line "$name")
   if [ -z "$line" ]; then
     echo "run.sh: test $name is not in dv/tests.list"
@@ -144,15 +152,23 @@ for name in $(cut -f9 "$rows_file" | sort -u); do
     echo "mutants: 0 passed, 1 failed"
     exit 1
   fi
-  start=$(date +%s)
-  verdict=$(run_test "$clean" "$line" "$name" 600)
-  seconds=$(($(date +%s) - start + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  clean_run "$name" "$line" &
+done
+wait
+
+declare -A limit clean_seconds
+for name in $names; do
+  verdict=ERROR
+  seconds=0
+  [ -f "$clean/verdict_$name" ] && read -r verdict seconds <"$clean/verdict_$name"
   if [ "$verdict" != PASS ]; then
-    echo "run.sh: $name fails on the unchanged tree, see $clean/mutant_log/$name.log"
+    echo "run.sh: $name fails on the unchanged tree, see $clean/log_$name/$name.log"
     echo "mutants: 0 passed, 1 failed"
     exit 1
   fi
-  cp "$clean/mutant_log/$name.log" "$clean/test_$name.log"
+  cp "$clean/log_$name/$name.log" "$clean/test_$name.log"
+  clean_seconds[$name]=$seconds
   limit[$name]=$((seconds * timeout_factor > timeout_floor ? seconds * timeout_factor : timeout_floor))
 done
 
@@ -202,7 +218,7 @@ run_mutant() {
     return
   fi
 
-  case $(run_test "$dir" "$line" "$name" "${limit[$name]}") in
+  case $(run_test "$dir" "$line" "$name" "${limit[$name]}" "$dir/mutant_log") in
     FAIL) printf '%s\tkilled\t%s:%s\n' "$id" "$file" "$found" >"$result" ;;
     PASS) printf '%s\tsurvived\t%s:%s\n' "$id" "$file" "$found" >"$result" ;;
     TIMEOUT) printf '%s\ttimeout\t%s:%s\n' "$id" "$file" "$found" >"$result" ;;
@@ -210,10 +226,15 @@ run_mutant() {
   esac
 }
 
+# Mutants of the longest tests start first, in table order among equals
+while IFS= read -r row; do
+  printf '%s\t%s\n' "${clean_seconds[$(cut -f9 <<<"$row")]}" "$row"
+done <"$rows_file" | sort -t "$(printf '\t')" -s -k1,1nr | cut -f 2- >"$out/order.tsv"
+
 while IFS=$'\t' read -r id file number old new _ _ _ name _ _; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_mutant "$id" "$file" "$number" "$old" "$new" "$name" &
-done <"$rows_file"
+done <"$out/order.tsv"
 wait
 
 # =============================================================================
