@@ -27,6 +27,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 cd "$root" || exit 2
+[ "$jobs" -ge 1 ] 2>/dev/null || { echo "run.sh: --jobs takes a number of 1 or more" >&2; exit 2; }
 [ ${#ids[@]} -gt 0 ] || { echo "run.sh: name mutant ids or all" >&2; exit 2; }
 [ -f "$table" ] || { echo "run.sh: no table $table" >&2; exit 2; }
 if [ -n "$units" ] && [ ! -f "$units" ]; then

@@ -9,6 +9,7 @@ set -u
 list=$1
 out=$2
 jobs=${3:-4}
+[ "$jobs" -ge 1 ] 2>/dev/null || { echo "run_tests.sh: JOBS takes a number of 1 or more" >&2; exit 2; }
 mkdir -p "$out"
 
 run_one() {
