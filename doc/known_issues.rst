@@ -221,4 +221,14 @@ own.
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
        ``top_stair_split`` then reached the 30-minute limit of the test
-       runner. Each passed when run again alone.
+       runner. Each passed when run again alone. The two staircase tests
+       reached the limit again after 339 and 278 processor seconds in
+       ``make test JOBS=8`` at a load average near 60. On one thread they
+       take about 400 processor seconds each. The simulator also records the
+       slow mode in its build cache, and for a while after that every test
+       of the same build starts in the slow mode and leaves the cached code
+       unused. In ``make test JOBS=3`` four builds were marked in the last
+       eight minutes of the run. Run alone through ``tools/sim.sh``,
+       ``top_rel_faults`` then took 21 processor seconds with the mark, and
+       17 and then 7.5 from a copy of the cache without it. The marks are
+       not cleared.
