@@ -99,26 +99,38 @@ own.
        entry per cycle. The labeling core logs every error as its own entry
        (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - Apart from the table's label recycling, every proof of the labeling
+     - Apart from the table's label recycling and link lookups, every proof of the labeling
        invariants is bounded, and none covers two whole frames. The
        equivalence table alone, driven by every sequence that the labeler's
-       interface rules allow, is proved unbounded only for recycling: a label
+       interface rules allow, is proved unbounded for recycling: a label
        is handed out only while free, and a merged label is released only
        while live and out of reach of every lookup (``make formal-eqt``,
-       tasks ``free`` and ``release``). The rank and one-step root
-       properties of its entries, lookups and flatten output have no helper
-       invariants for the link and root copies' write queues or the flatten
-       pipeline, so they are bounded: at depth 13 on the whole table, which
-       ends before the flatten's first root array write, at depth 9 with
-       the free lists cut away so that labels come back in any order (task
-       ``table``), and at depth 18 with one lane of each kind and no
-       completions (``make formal-eqt_narrow``), which takes in the first
-       root array write but not the first release. The table proofs take
-       two interface rules as given: a completion never frees a label that
+       tasks ``free`` and ``release``). It is also proved unbounded, by
+       k-induction at depth 3, that a link lookup of a label merged in the
+       current row returns a label of lower rank together with that label's
+       rank (task ``link``). The one-step root and rank properties of the root
+       lookups, the root array writes and the flatten output have no helper
+       invariants for the root copies' write queues or the flatten pipeline, so
+       they are bounded: at depth 13 on the whole table, which ends before the
+       flatten's first root array write, at depth 9 with the free lists cut
+       away so that labels come back in any order (task ``table``), and at
+       depth 18 with one lane of each kind and no completions
+       (``make formal-eqt_narrow``), which takes in the first root array write
+       but not the first release. A plain k-induction at depth 3 of the flatten output
+       and root array properties, with the recycling and merge-log invariants
+       taken as given, fails in its first step from an unreachable state, a
+       pair in the flatten's output queue that no flatten wrote, whose winner
+       is its own loser. The proof needs invariants that tie each entry of the
+       log being flattened, the flatten's word queue, read and resolve stages,
+       forwarded roots and output queue to the roots as of the swap, and the
+       root copies' words and queues to the flatten's writes. The table proofs
+       take two interface rules as given: a completion never frees a label that
        a merge of the same cycle names, and a row logs at most MAX_WIDTH
        merges. The ``top_twins_*`` tests check both rules and the table's
-       helper invariants in simulation, except the merge-log pending-source
-       and log-read invariants, because a full-size log holds 8,192 entries.
+       helper invariants in simulation, except the merge-log pending-source and
+       log-read invariants, because a full-size log holds 8,192 entries. The
+       link invariants are checked there at the labels that each merge and link
+       lookup names, not at every label in every cycle.
        The labeling proof and the feature-store proof meet at the feature
        operation stream. The labeling proof shows that the labeler and the
        table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
@@ -262,4 +274,14 @@ own.
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
        ``top_stair_split`` then reached the 30-minute limit of the test
-       runner. Each passed when run again alone.
+       runner. Each passed when run again alone. The two staircase tests
+       reached the limit again after 339 and 278 processor seconds in
+       ``make test JOBS=8`` at a load average near 60. On one thread they
+       take about 400 processor seconds each. The simulator also records the
+       slow mode in its build cache, and for a while after that every test
+       of the same build starts in the slow mode and leaves the cached code
+       unused. In ``make test JOBS=3`` four builds were marked in the last
+       eight minutes of the run. Run alone through ``tools/sim.sh``,
+       ``top_rel_faults`` then took 21 processor seconds with the mark, and
+       17 and then 7.5 from a copy of the cache without it. The marks are
+       not cleared.
