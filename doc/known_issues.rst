@@ -132,23 +132,62 @@ own.
        link invariants are checked there at the labels that each merge and link
        lookup names, not at every label in every cycle.
        The labeling proof and the feature-store proof meet at the feature
-       operation stream. The labeling proof shows that the labeler and the
-       table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
-       feature-store proof assumes exactly those rules, while the
-       completion's offer of closed labels is shown by the second proof and
-       assumed by the first. The labeling proof builds 16 pixels wide and
-       two rows high and is bounded at depth 18, which ends before the first
-       merge. Its cover task reaches the first log swap at step 16 and the
-       first frame end at step 23, and with a fixed frame of 4 x 2 pixels
-       the first merge at step 30. A frame of two rows with a merge takes
-       about 51 cycles in the labeler, so two whole frames with merges would
-       need a depth of about 111. The feature-store proof, with completion,
-       is bounded at depth 11, before its first component record at step 20,
-       so one record per component and the area sum are not proved. Both
-       engines stall at step 11 of the feature-store proof, and abc bmc3
-       slows down sharply past step 16 of the labeling proof. The FIFO, error log and
-       context proofs are unbounded, and the record DMA proof is bounded at
-       depth 14.
+       operation stream, whose rules ``formal/usk_feat_rules.sv`` holds once.
+       The labeling proof asserts them of the labeler and the table and assumes
+       that the completion offers only closed labels, and the feature-store
+       proof assumes the rules and asserts the offer. The ``top_twins_*`` tests
+       check the same rules in the simulator, except that no operation is
+       poisoned, because an injected uncorrectable error poisons operations by
+       design. The labeling proof (run encoder, labeler and table, 16 pixels
+       wide, two rows high, frames of any size back to back with any gaps) is
+       bounded at depth 18, which ends before the first merge (``make
+       formal-label``, 412 processor seconds, 104 of them in abc bmc3). Its
+       cover task reaches the first log swap at step 16, the first frame end
+       with foreground at step 23 and the first merge at step 30 (``make
+       formal-cover-label``, stopped during step 31 after 24 minutes). With
+       every frame fixed to 4 x 2 pixels, any foreground and a beat offered in
+       every cycle, the covers reach the first log swap at step 16, the first
+       merge at step 30, the first frame end with foreground at step 31, the
+       first close at step 35 and the first free at step 36 (``make
+       formal-cover-label-frame``, stopped at step 36 after 32 minutes, short
+       of its depth of 70). ``make formal-deep`` runs these frames to depth 116
+       outside CI, the earlier estimate of 111 cycles for two frames with
+       merges plus the feature operation register and a margin. The step at
+       which the second such frame ends was not measured, as the reach task
+       with one fixed frame (``make formal-reach-label``) was stopped during
+       step 41 after 27 minutes with no frame end reached. ``make formal-deep``
+       has not been completed. Its run on this release checked every step up to
+       31, which takes in the first merge and the first frame end but not the
+       first close, in 1,066 s of abc bmc3, and was stopped after step 32 had
+       run for 13 minutes. The feature-store proof (feature store and
+       completion, 16 labels, the area and border filters off) is bounded at
+       depth 11 (``make formal-feat``, task ``bmc``, 185 processor seconds). A
+       frame end with no component reaches the completion at step 11. In runs
+       on the completion before its skid change, the frame-end checks (every
+       closed component recorded before its frame end, the area sum, the queued
+       and filtered counts) kept abc bmc3 on step 11 for 15 minutes and yices
+       for 3 minutes, when the runs were stopped, and abc bmc3 had not finished
+       step 11 after 5 minutes in a trial with one lane of each kind and every
+       consumer ready. These checks are therefore never exercised, and one
+       record per component and the area sum are not proved. Without them (task
+       ``records``) the proof is bounded at depth 19 (186 processor seconds): a
+       record is written only for a closed component not yet recorded, and a
+       label is freed only after its record. This takes in the first component
+       dones, at steps 17 and 18, and abc bmc3 had not finished step 19, the
+       first free, after 7 minutes. The covers reach the first merge at step 2,
+       the second frame-end record, of two empty frames, at step 15, the first
+       free at step 19, the first component record at step 20 and a frame-end
+       record after two component records at step 22 (``make
+       formal-cover-feat``). That run was stopped after 21 minutes, during step
+       23, without reaching the end record of a second frame with a merge. The
+       record queue's RAM is replaced by a stand-in that keeps its first 32
+       words and reads any value above them. It is exact for every task,
+       because at most one record is pushed a cycle and no task of
+       ``formal/feat.sby`` is deeper than 32 steps. No helper invariants were
+       written for the store's pipeline, so neither property was tried with
+       induction. The processor seconds were measured at a load average of 13
+       to 30 on the eight-core machine. The FIFO, error log and context proofs
+       are unbounded, and the record DMA proof is bounded at depth 14.
    * - Coverage outside CI
      - CI runs ``make lint elab mutants test formal``, which took 37 minutes
        and 178 processor-minutes on an eight-core machine shared with other

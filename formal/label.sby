@@ -9,13 +9,17 @@
 # completion.
 #
 # Task bmc, the one that CI runs, is bounded at depth 18, which ends before
-# the first merge. The frame tasks fix every frame to 4 x 2 pixels with a
-# beat offered in every cycle and any foreground. Their cover task reaches
-# the first log swap at step 16, the first merge at step 30, the first frame
-# end with foreground at step 31 and the first close at step 35. Task deep
-# runs the same frames to depth 116, past the end of two whole frames with
-# merges, outside CI, and has not been completed. The reach task fixes the
-# stimulus to frames of 4 x 2 pixels with one merge each.
+# the first merge. Its cover task reaches the first log swap at step 16, the
+# first frame end with foreground at step 23 and the first merge at step 30.
+# The frame tasks fix every frame to 4 x 2 pixels with a beat offered in
+# every cycle and any foreground. Their cover task reaches the first log
+# swap at step 16, the first merge at step 30, the first frame end with
+# foreground at step 31, the first close at step 35 and the first free at
+# step 36. Task deep runs the same frames to depth 116, meant to reach past
+# the end of two whole frames with merges, outside CI. It has not been
+# completed, and its one run was stopped after checking steps 0 to 31. The
+# reach task fixes the stimulus to frames of 4 x 2 pixels with one merge
+# each.
 
 [tasks]
 bmc: default
