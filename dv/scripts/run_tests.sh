@@ -86,11 +86,14 @@ wait
 cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
 
 # A failing test named as ``test NAME`` in the known-issues list does not
-# fail the run, and is reported on its own line.
+# fail the run, and is reported on its own line. The list is read as one
+# line, so that a name wrapped onto the next line still counts.
 known=""
 unexpected=0
+listed=""
+[ -f "${KNOWN_ISSUES:-}" ] && listed=$(tr -s ' \n' '  ' <"$KNOWN_ISSUES")
 while read -r _ name _; do
-  if [ -f "${KNOWN_ISSUES:-}" ] && grep -q "test \`\`$name\`\`" "$KNOWN_ISSUES"; then
+  if [[ "$listed" == *"test \`\`$name\`\`"* ]]; then
     known="$known $name"
   else
     unexpected=$((unexpected + 1))
