@@ -158,7 +158,8 @@ def build_command(build, out, jobs):
     """Generate the model, then compile it once the generator has exited.
 
     The generator holds up to 2 GB until it ends, so the compile runs as a
-    separate step rather than under --build.
+    separate step rather than under --build. The runtime library is shared by
+    every build of the run and compiled by the first one that needs it.
     """
     folder = os.path.join(out, "builds", build.key)
     model = os.path.join(folder, "obj")
@@ -169,11 +170,13 @@ def build_command(build, out, jobs):
         "verilator", *BUILD_OPTIONS, *configs, *build.defines, "-f", build.flist,
         "--top-module", build.top, "-Mdir", model, "-o", "../sim",
     ]
-    compile_model = [
-        "make", "-C", model, "-f", f"V{build.top}.mk",
-        "-f", os.path.abspath("dv/verilator/build.mk"), "-j", str(jobs),
+    make = [
+        "make", "-C", model, "-f", f"V{build.top}.mk", "-f", os.path.abspath("dv/verilator/build.mk"),
+        f"RUNTIME_DIR={os.path.abspath(os.path.join(out, 'runtime'))}",
     ]
-    return ["sh", "-c", f"{shlex.join(generate)} && {shlex.join(compile_model)}"]
+    runtime = make + ["runtime"]
+    compile_model = make + ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=", "-j", str(jobs)]
+    return ["sh", "-c", " && ".join(shlex.join(step) for step in (generate, runtime, compile_model))]
 
 
 def test_command(test, out):
