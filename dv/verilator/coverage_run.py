@@ -90,6 +90,30 @@ def memory_free():
     return 1 << 40
 
 
+def memory_held_by(root):
+    """Resident bytes of a process and all its descendants."""
+    parents = {}
+    sizes = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                fields = handle.read().rpartition(")")[2].split()
+            parents[int(entry)] = int(fields[1])
+            sizes[int(entry)] = int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, IndexError, ValueError):
+            continue
+    total = 0
+    for pid, size in sizes.items():
+        ancestor = pid
+        while ancestor > 1 and ancestor != root:
+            ancestor = parents.get(ancestor, 0)
+        if ancestor == root:
+            total += size
+    return total
+
+
 def parse_folds(texts):
     """Fold rules FILE_LIST:DEFINES:ARGS, from words of the command line."""
     folds = []
@@ -314,6 +338,7 @@ def main():
     running = {}
     free = args.jobs
     start = time.time()
+    peak_memory = 0
 
     # Builds kept from an earlier run take no slot, so their tests start at once
     if args.reuse:
@@ -378,10 +403,12 @@ def main():
             if pending_builds and not ready_tests:
                 time.sleep(5)
             continue
-        # A build held back for memory is tried again every few seconds
-        pid, status, usage = os.wait4(-1, os.WNOHANG if pending_builds else 0)
+        # A build held back for memory is tried again every few seconds, and
+        # the memory of the whole run is sampled as often
+        pid, status, usage = os.wait4(-1, os.WNOHANG)
         if pid == 0:
-            time.sleep(5)
+            peak_memory = max(peak_memory, memory_held_by(os.getpid()))
+            time.sleep(2)
             continue
         if pid not in running:
             continue
@@ -457,7 +484,10 @@ def main():
         handle.write(f"wall time {elapsed:.0f} s on {args.jobs} slots, load average "
                      f"{os.getloadavg()[0]:.1f} at the end\n")
         handle.write(f"processor time: {len(builds)} builds {build_cpu:.0f} s, "
-                     f"{len(tests)} tests {test_cpu:.0f} s\n")
+                     f"{len(tests)} tests {test_cpu:.0f} s, total "
+                     f"{(build_cpu + test_cpu) / 60:.1f} minutes\n")
+        handle.write(f"peak memory of the run, sampled every 2 s: "
+                     f"{peak_memory / (1 << 30):.1f} GB\n")
         if left_out:
             handle.write(f"left out: {len(left_out)} tests, {len(repeats)} of them as repeats\n")
         handle.write("slowest tests (wall, processor):\n")
