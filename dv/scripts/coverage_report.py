@@ -9,6 +9,7 @@ is hit when any block that holds it ran in any instance of any test. Branches
 are the simulator's branch points, one per arm of every if and else and of every
 case item, and each is hit when that arm ran in any instance of any test. Cover
 points are every cover property and covergroup bin, summed over instances.
+The run's list of selected tests says which results must be there.
 """
 
 import argparse
@@ -90,7 +91,7 @@ def parse_exclusions(path):
     """Return the entries of the list, each matched against its file."""
     entries = []
     if not os.path.exists(path):
-        return entries
+        sys.exit(f"no exclusion list {path}")
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
@@ -218,19 +219,58 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def passing_tests(data):
-    """Coverage files of the tests whose result is PASS, and the others."""
+def known_failures(path):
+    """Tests that the known-issues list names as failing."""
+    with open(path, encoding="utf-8") as handle:
+        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+
+
+def selected_tests(data):
+    """Tests the run selected, and those it left out with the reason."""
+    path = os.path.join(data, "selection.txt")
+    if not os.path.exists(path):
+        return None, []
+    run = []
+    left_out = []
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            kind, _, rest = text.strip().partition(" ")
+            if kind == "run":
+                run.append(rest)
+            elif kind in ("skip", "repeat"):
+                left_out.append(f"{kind} {rest}")
+            elif kind:
+                sys.exit(f"{path}: unparsed line: {text.strip()!r}")
+    return run, left_out
+
+
+def test_results(data, selected, known):
+    """Coverage files of the passing tests, and every problem of the others.
+
+    A selected test without a result, a passing test without data, a test
+    not run because its build failed, and a failing test that the known
+    issues do not name are problems. A known failure is listed but merges
+    no data.
+    """
     inputs = []
-    others = []
-    for folder in sorted(glob.glob(os.path.join(data, "tests", "*"))):
+    known_failed = []
+    problems = []
+    for name in selected:
+        folder = os.path.join(data, "tests", name)
         result = os.path.join(folder, "result")
         status = open(result, encoding="utf-8").read().split() if os.path.exists(result) else []
         dat = os.path.join(folder, "coverage.dat")
-        if status and status[0] == "PASS" and os.path.exists(dat):
+        if not status:
+            problems.append(f"{name}: no result")
+        elif status[0] == "PASS" and os.path.exists(dat):
             inputs.append(dat)
+        elif status[0] == "PASS":
+            problems.append(f"{name}: passed but left no coverage data")
+        elif status[0] == "FAIL" and name in known:
+            known_failed.append(name)
         else:
-            others.append(" ".join(status[:2]) if status else f"NORESULT {os.path.basename(folder)}")
-    return inputs, others
+            problems.append(f"{name}: {' '.join(status)}")
+    return inputs, known_failed, problems
 
 
 def main():
@@ -242,12 +282,18 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=int, default=0, help="list up to N missed lines per file")
     parser.add_argument("--tests-shown", type=int, default=4, help="tests named per cover point")
+    parser.add_argument("--known", default="doc/known_issues.rst",
+                        help="known issues, whose failing tests are listed but do not fail the report")
     parser.add_argument("--plan", default="doc/test_plan.rst",
                         help="test plan whose cover table names the points that must be hit")
     args = parser.parse_args()
 
     # Merge
-    inputs, others = passing_tests(args.data)
+    selected, left_out = selected_tests(args.data)
+    if selected is None:
+        print(f"FAIL no list of selected tests in {args.data}")
+        return 1
+    inputs, known_failed, problems = test_results(args.data, selected, known_failures(args.known))
     if not inputs:
         print("FAIL no passing test left coverage data")
         return 1
@@ -397,16 +443,26 @@ def main():
     for text in unplanned:
         print(f"    MISSED {text}")
 
+    # ==========================================================================
+    # Tests
+    # ==========================================================================
     print()
-    print(f"tests merged: {len(inputs)}")
-    for other in others:
-        print(f"    not merged: {other}")
+    print(f"tests selected: {len(selected)}, merged: {len(inputs)}, "
+          f"known failures: {len(known_failed)}, problems: {len(problems)}")
+    for name in known_failed:
+        print(f"    known failure, not merged: {name}")
+    for text in problems:
+        print(f"    PROBLEM {text}")
+    print(f"tests left out: {len(left_out)}")
+    for text in left_out:
+        print(f"    {text}")
     passed = (line_percent >= args.minimum and branch_percent >= args.minimum and not unmeasured
-              and not stale and not never and not unplanned)
+              and not stale and not never and not unplanned and not problems)
     print(f"{'PASS' if passed else 'FAIL'} line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
           f"minimum {args.minimum:.0f}%, {len(unmeasured)} files with logic not measured, "
           f"{len(stale)} exclusions without a match, {len(never)} cover points never hit, "
-          f"{len(unplanned)} of the plan's {len(planned)} missed")
+          f"{len(unplanned)} of the plan's {len(planned)} missed, "
+          f"{len(problems)} tests without a result, failed or without data")
     return 0 if passed else 1
 
 

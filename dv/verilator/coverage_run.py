@@ -287,6 +287,10 @@ def main():
         print(f"left out as repeats: {len(repeats)} tests (name=repeated): {' '.join(repeats)}",
               flush=True)
     left_out = sorted(set(tests) - kept)
+    selection = [f"run {name}" for name in sorted(kept)]
+    selection += [f"skip {name} matches --skip '{args.skip}'" for name in left_out
+                  if args.skip and re.search(args.skip, name)]
+    selection += [f"repeat {text.replace('=', ' of ')}" for text in repeats]
     for name in list(tests):
         if name not in kept or (args.only and not re.search(args.only, name)):
             tests[name].build.tests.remove(tests[name])
@@ -312,6 +316,10 @@ def main():
     for name in os.listdir(os.path.join(args.out, "tests")):
         if name not in kept:
             subprocess.run(["rm", "-rf", os.path.join(args.out, "tests", name)], check=True)
+
+    # The report checks that every selected test left a result and its data
+    with open(os.path.join(args.out, "selection.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(selection) + "\n")
 
     # Slowest first: a build by its own time plus its longest test. Without
     # earlier times a build is taken to grow with its sources, up to about
