@@ -23,10 +23,12 @@ COVERAGE_BUILDS     ?= 1
 COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
                        dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0
 
-# Tests left out, as a regular expression over their names. The twins tests
-# repeat top-level tests of the same arguments with the formal twins bound,
-# which are not RTL. COVERAGE_SKIP= runs them as well.
-COVERAGE_SKIP       ?= ^top_twins_
+# Tests left out, as a regular expression over their names, with the reason
+# that the report gives. The twins tests repeat top-level tests of the same
+# arguments with the formal twins bound, which are not RTL. COVERAGE_SKIP=
+# runs them as well.
+COVERAGE_SKIP        ?= ^top_twins_
+COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with the formal twins bound
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
@@ -40,7 +42,7 @@ COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
-COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
+COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP):$(COVERAGE_SKIP_REASON)') \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \

@@ -236,7 +236,8 @@ def main():
                         help="free memory in GB below which no build starts")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
-    parser.add_argument("--skip", default="", help="leave out tests whose name matches")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="REGEX:REASON, leave out tests whose name matches, for REASON")
     parser.add_argument("--reuse", action="store_true", help="keep builds that exist")
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--fold", action="append", default=[],
@@ -263,11 +264,16 @@ def main():
             shortened.append(test.name)
     if shortened:
         print(f"shortened: {len(shortened)} tests: {' '.join(sorted(shortened))}", flush=True)
-    kept = {name for name in tests if not (args.skip and re.search(args.skip, name))}
-    left_out = sorted(set(tests) - kept)
-    if left_out:
-        print(f"left out by --skip '{args.skip}': {len(left_out)} tests: {' '.join(left_out)}",
-              flush=True)
+    skipped = {}
+    for rule in args.skip:
+        pattern, _, reason = rule.partition(":")
+        matched = [name for name in tests if re.search(pattern, name)]
+        if not matched or not reason.strip():
+            sys.exit(f"skip '{rule}': expected REGEX:REASON matching at least one test")
+        print(f"left out ({reason.strip()}): {' '.join(sorted(matched))}", flush=True)
+        for name in matched:
+            skipped.setdefault(name, reason.strip())
+    kept = set(tests) - set(skipped)
 
     # A test whose build, seed, start state and arguments equal those of
     # another, mostly after a fold, would only repeat it. Unfolded tests and
@@ -288,8 +294,7 @@ def main():
               flush=True)
     left_out = sorted(set(tests) - kept)
     selection = [f"run {name}" for name in sorted(kept)]
-    selection += [f"skip {name} matches --skip '{args.skip}'" for name in left_out
-                  if args.skip and re.search(args.skip, name)]
+    selection += [f"skip {name}: {skipped[name]}" for name in sorted(skipped)]
     selection += [f"repeat {text.replace('=', ' of ')}" for text in repeats]
     for name in list(tests):
         if name not in kept or (args.only and not re.search(args.only, name)):
