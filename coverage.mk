@@ -13,15 +13,29 @@ COVERAGE_TIMEOUT    ?= 1800
 # the machine is shared with layout and synthesis runs.
 COVERAGE_BUILDS     ?= 1
 
-# Builds folded into the default build, as FILE_LIST:DEFINES:ARGS. Every
-# option is a generate block of its own, so the builds "stages" and "stats"
-# hold no line or branch that the default and minimal builds lack. A stats
-# test runs in the default build with the label image off in every set
-# (+limg=0), which leaves its stimulus as it is. A stages test then repeats
-# the stats test of the same arguments, because the histogram only adds
-# records, and runs once. The two folds save two of the four top-level builds.
+# Builds folded into others, as FILE_LIST:DEFINES:ARGS. A test of FILE_LIST
+# whose defines hold DEFINES is built without them and run with ARGS added.
+#
+# Top level: every option is a generate block of its own, so the builds
+# "stages" and "stats" hold no line or branch that the default and minimal
+# builds lack. A stats test runs in the default build with the label image off
+# in every set (+limg=0), which leaves its stimulus as it is, because every
+# stats and stages test takes its label-image choice from +limg. A stages test
+# then repeats the stats test of the same arguments, because the histogram only
+# adds records, and runs once. The two folds save two of the four top-level
+# builds.
+#
+# RAM macros: USK_ASAP7_MACROS only selects the macro models inside the RAM
+# wrappers, which read and write as the behavioural arrays do. A macro test of
+# the feature store, the histogram or the label image therefore reaches the
+# same lines outside the wrappers in the build without it, and the wrappers'
+# macro blocks are measured by the primitive tests, which keep their macro
+# builds. These folds save three unit builds.
 COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
-                       dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0
+                       dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0 \
+                       dv/unit/feat/tb_feat.f:+define+USK_ASAP7_MACROS: \
+                       dv/unit/hist/usk_histogram_tb.f:+define+USK_ASAP7_MACROS: \
+                       dv/unit/limg/usk_label_image_tb.f:+define+USK_ASAP7_MACROS:
 
 # Tests left out, as a regular expression over their names, with the reason
 # that the report gives. The twins tests repeat top-level tests of the same
