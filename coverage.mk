@@ -53,6 +53,10 @@ COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with th
 COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
 
+# Builds compiled without optimisation, as a regular expression over their top
+# module.
+COVERAGE_UNOPTIMISED ?=
+
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
@@ -60,6 +64,7 @@ COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS)
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
+                       $(if $(COVERAGE_UNOPTIMISED),--unoptimised '$(COVERAGE_UNOPTIMISED)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 
 .PHONY: coverage coverage-run coverage-report

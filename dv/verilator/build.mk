@@ -3,8 +3,10 @@
 # =============================================================================
 
 # Generated code is compiled at -O1, which took less than half the compile time
-# of the default -Os on a file of the top level.
-OPT_FAST := -O1
+# of the default -Os on a file of the top level. A build whose tests run
+# briefly sets MODEL_OPT=-O0.
+MODEL_OPT ?= -O1
+OPT_FAST  := $(MODEL_OPT)
 
 # Test code is compiled like the slow-path files (no optimisation, with their
 # precompiled header). The test entries of the top-level testbench are

@@ -178,7 +178,7 @@ def known_failures(path):
         return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
 
 
-def build_command(build, out, jobs):
+def build_command(build, out, jobs, unoptimised=""):
     """Generate the model, then compile it once the generator has exited.
 
     The generator holds up to 2 GB until it ends, so the compile runs as a
@@ -200,6 +200,8 @@ def build_command(build, out, jobs):
     ]
     runtime = make + ["runtime"]
     compile_model = make + ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=", "-j", str(jobs)]
+    if unoptimised and re.search(unoptimised, build.top):
+        compile_model.append("MODEL_OPT=-O0")
     return ["sh", "-c", " && ".join(shlex.join(step) for step in (generate, runtime, compile_model))]
 
 
@@ -244,6 +246,8 @@ def main():
                         help="FILE_LIST:DEFINES:ARGS, run such tests without DEFINES, with ARGS")
     parser.add_argument("--shorten", action="append", default=[],
                         help="REGEX:ARGS, run matching tests with ARGS put first")
+    parser.add_argument("--unoptimised", default="",
+                        help="compile builds whose top module matches without optimisation")
     parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
     args = parser.parse_args()
 
@@ -305,7 +309,8 @@ def main():
         sys.exit("no test selected")
     if args.dry_run:
         for build in builds.values():
-            print(f"build {build.key} {build.flist} {' '.join(build.defines)}")
+            level = "-O0" if args.unoptimised and re.search(args.unoptimised, build.top) else "-O1"
+            print(f"build {build.key} {level} {build.flist} {' '.join(build.defines)}")
             for test in build.tests:
                 print(f"    {test.name} seed {test.seed} start {test.random} {' '.join(test.plusargs)}")
         print(f"{len(builds)} builds, {len(tests)} tests")
@@ -400,7 +405,7 @@ def main():
                 subprocess.run(["rm", "-rf", folder], check=True)
                 os.makedirs(folder)
                 build.state = "building"
-                launch(build, build_command(build, args.out, slots),
+                launch(build, build_command(build, args.out, slots, args.unoptimised),
                        os.path.join(folder, "build.log"), slots)
             elif ready_tests:
                 test = ready_tests.pop(0)
