@@ -379,15 +379,16 @@ def main():
     # ==========================================================================
     while pending_builds or ready_tests or running:
         # Longest remaining path first: a build counts with its longest test.
-        # A build of a large file list also waits for free memory, because the
-        # compiler was seen to be killed with several of them at once.
+        # A build of a large file list also waits for free memory while other
+        # work of the run holds some, because the compiler was seen to be
+        # killed with several of them at once. With nothing running it starts
+        # anyway, so that a small machine is slow rather than stuck.
         ready_tests.sort(key=test_cost, reverse=True)
         while free >= 1 and (pending_builds or ready_tests):
             build = pending_builds[0] if pending_builds else None
-            if build:
+            if build and running:
                 need = args.build_memory * (1 << 30) * build.size / largest
-                if memory_free() < args.memory_floor * (1 << 30) or \
-                        (running and memory_free() < need + memory_held()):
+                if memory_free() < max(args.memory_floor * (1 << 30), need + memory_held()):
                     build = None
             # Builds hold at most half the slots while tests wait, so a first
             # run without earlier times still runs tests as builds finish
