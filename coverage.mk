@@ -9,9 +9,9 @@ COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
 COVERAGE_TIMEOUT    ?= 1800
 
-# Builds at a time. A top-level build holds 2 GB while it is generated, and
-# the machine is shared with layout and synthesis runs.
-COVERAGE_BUILDS     ?= 1
+# Builds at a time, one per four slots. A top-level build holds 2 GB while it
+# is generated, so a build also waits while free memory is short.
+COVERAGE_BUILDS     ?= $(shell expr \( $(COVERAGE_JOBS) + 3 \) / 4)
 
 # Builds folded into others, as FILE_LIST:DEFINES:ARGS. A test of FILE_LIST
 # whose defines hold DEFINES is built without them and run with ARGS added.
