@@ -46,11 +46,15 @@ COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with th
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
-# chain 4,096 merges. A frame of 140 rows still holds a whole band of every
-# rate pattern (the nested U shapes need 128 rows and the chains 65), and a
-# staircase of 512 steps keeps its lookup and dense rows. The shorter frames run
-# the same checks, and the full forms still run in make test.
-COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+rate_height=140' \
+# chain 4,096 merges. The shorter frames run the same checks, and the full forms
+# still run in make test. Every RTL point that the comb of 256 rows reached was
+# also reached by its short form of 140 rows, compared test against test in the
+# minimal build. The nested U shapes of 140 rows missed five branches of the
+# equivalence table's free lists and of the labeler's window that 256 rows
+# reach, so they run in full. A staircase of 512 steps keeps its lookup and
+# dense rows. The other short forms were not compared with their full forms
+# (known issue).
+COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
 
 # Builds compiled without optimisation, as a regular expression over their top
