@@ -734,6 +734,37 @@ module tb_usk_regs;
     apb_write(REG_ECC_UNCORR, 0);
   endtask
 
+  // The ECC counts are loaded close to the top, because 2^32 events would take
+  // too long. Both sources in one cycle then step past the top, which must
+  // saturate rather than wrap.
+  task automatic test_ecc_saturation();
+    @(negedge clk);
+    force dut.u_ecc_corr.value = 32'hFFFF_FFFE;
+    force dut.u_ecc_uncorr.value = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release dut.u_ecc_corr.value;
+    release dut.u_ecc_uncorr.value;
+
+    fork
+      pulse(EV_ECC_CORR, 0, 0);
+      pulse(EV_ECC_CORR, 1, 0);
+      pulse(EV_ECC_UNCORR, 0, 0);
+      pulse(EV_ECC_UNCORR, 1, 0);
+    join
+    expect_read(REG_ECC_CORR, 32'hFFFF_FFFF, "ECC_CORR saturates on a step of two");
+    expect_read(REG_ECC_UNCORR, 32'hFFFF_FFFF, "ECC_UNCORR reaches the top exactly");
+    fork
+      pulse(EV_ECC_CORR, 1, 0);
+      pulse(EV_ECC_UNCORR, 0, 0);
+    join
+    expect_read(REG_ECC_CORR, 32'hFFFF_FFFF, "ECC_CORR stays saturated");
+    expect_read(REG_ECC_UNCORR, 32'hFFFF_FFFF, "ECC_UNCORR saturates");
+    apb_write(REG_ECC_CORR, 0);
+    apb_write(REG_ECC_UNCORR, 0);
+    expect_read(REG_ECC_CORR, 0, "ECC_CORR write clears the saturated count");
+    expect_read(REG_ECC_UNCORR, 0, "ECC_UNCORR write clears the saturated count");
+  endtask
+
   task automatic test_inject();
     apb_write(REG_INJECT_BITS, 32'h0045_0013);
     apb_write(REG_INJECT, 32'h17);
@@ -1120,6 +1151,7 @@ module tb_usk_regs;
     find_effect_cycle();
     test_cam_irq();
     test_counters();
+    test_ecc_saturation();
     test_inject();
     test_inject_range();
     test_error_log();
