@@ -201,6 +201,13 @@ function automatic bit limg_pick();
   return 1'($urandom_range(1, 0));
 endfunction
 
+// Label image on wherever it is built, unless +limg=0 turns it off
+function automatic bit limg_allowed();
+  int mode;
+  if ($value$plusargs("limg=%d", mode)) return LIMG_BUILT && mode != 0;
+  return LIMG_BUILT;
+endfunction
+
 // Fresh 64-byte aligned space for one area, at a random place in a 4 KB page
 function automatic longint unsigned limg_alloc(int c, longint unsigned bytes);
   longint unsigned base;

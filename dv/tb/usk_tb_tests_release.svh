@@ -1141,7 +1141,7 @@ task automatic test_rel_set_reset();
   usk_tb_frame job;
 
   ctx               = make_ctx(64, 12);
-  ctx.label_image   = LIMG_BUILT;
+  ctx.label_image   = limg_allowed();
   ctx.border_remove = 1;
   ctx.area_min      = 2;
   program_set(1, 3, ctx);
