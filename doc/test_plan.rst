@@ -100,8 +100,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
    * - Registers and error log
      - Reset values, ID 0x55530100, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
-       the lost count saturating at 65,535), queue losses counted with an
-       empty and a full log, access right after reset. INJECT at the top bit
+       the lost count saturating at 65,535), ECC_CORR and ECC_UNCORR
+       saturating when loaded close to the top, queue losses counted with
+       an empty and a full log, access right after reset. INJECT at the top bit
        of every memory taken, and at the codeword width, at bit 1023 and
        with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
        injection cancelled, and bits kept through an INJECT_BITS write
@@ -235,11 +236,15 @@ fails when a point of the table below is never hit or is missing from the
 data. The tests of the builds ``stages`` and ``stats`` run in the default
 build with the label image off in every set (``+limg=0``), which keeps their
 stimulus, and each stages test is then left out as a repeat of the stats test
-with the same arguments. The ``top_twins_*`` tests repeat top-level tests with
-the formal twins bound and are left out unless ``COVERAGE_SKIP`` is cleared.
-A covergroup bin is reported as ``group.coverpoint.bin`` and a cover property
-by its label. The table below gives each cover point, its case and tests that
-hit it.
+with the same arguments. The macro tests of the feature store, the histogram
+and the label image run in the builds of their testbench without
+``USK_ASAP7_MACROS``, because the define only selects the RAM models, and the
+primitive tests measure the RAM wrappers in both forms. The ``top_twins_*``
+tests repeat top-level tests with the formal twins bound and are left out
+unless ``COVERAGE_SKIP`` is cleared. ``coverage.mk`` gives the reason for each
+fold and for each test run on shorter frames. A covergroup bin is reported as
+``group.coverpoint.bin`` and a cover property by its label. The table below
+gives each cover point, its case and tests that hit it.
 
 .. list-table::
    :header-rows: 1
