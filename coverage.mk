@@ -58,8 +58,11 @@ COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_
                        '^top_stair_:+stair_steps=512'
 
 # Builds compiled without optimisation, as a regular expression over their top
-# module.
-COVERAGE_UNOPTIMISED ?=
+# module. The tests of the primitive and register builds took under a second
+# each at -O1. The labeling-core build compiled in 187 s of processor time
+# instead of 250 s without optimisation, but its tests ran two to four times as
+# long, so it and the larger builds keep -O1.
+COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_regs)$$
 
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
