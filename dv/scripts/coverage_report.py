@@ -222,7 +222,7 @@ def percent(hit, total):
 def known_failures(path):
     """Tests that the known-issues list names as failing."""
     with open(path, encoding="utf-8") as handle:
-        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+        return set(re.findall(r"test\s+``([A-Za-z0-9_]+)``", handle.read()))
 
 
 def selected_tests(data):

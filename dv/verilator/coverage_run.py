@@ -175,7 +175,7 @@ def known_failures(path):
     if not path or not os.path.exists(path):
         return set()
     with open(path, encoding="utf-8") as handle:
-        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+        return set(re.findall(r"test\s+``([A-Za-z0-9_]+)``", handle.read()))
 
 
 def build_command(build, out, jobs, unoptimised=""):
