@@ -149,59 +149,41 @@ own.
        slows down sharply past step 16 of the labeling proof. The FIFO, error log and
        context proofs are unbounded, and the record DMA proof is bounded at
        depth 14.
-   * - Coverage outside CI
-     - CI runs ``make lint elab mutants test formal``, which took 37 minutes
-       and 178 processor-minutes on an eight-core machine shared with other
-       jobs, so about 90 minutes are expected on two cores. ``make coverage``
-       needs 31 Verilator builds (29 when the folded stats and stages builds are not
-       counted twice). Measured builds took 177 to 277 s of processor time
-       for the labeler and labeling-core testbenches. The default top-level
-       build took 109 s of processor time and 2.0 GB to generate, then 655 s
-       to compile at two jobs with at most 0.8 GB per compiler, in 10 minutes
-       at a load average of about 28. The minimal top-level build took 739 s
-       and 1.8 GB. The 98 top-level tests took 3,132 s of processor time
-       (``make coverage COVERAGE_ONLY=^top_``). With about 42
-       processor-minutes for the unit and labeling-core builds and tests,
-       the whole run is estimated at 120 processor-minutes, over the 40 to
-       50 that CI can spare, so it stays outside CI.
-   * - Coverage not complete
-     - ``make coverage`` was not completed on this release. The top-level
-       tests were run on their own (``make coverage COVERAGE_ONLY=^top_``) on
-       commit e893e4c, with the exclusions of commit 26442e8. Of 98 tests, 75
-       passed and 23 failed under Verilator, 5 of them known failures listed
-       here. The other 18 pass in the simulator: ``top_stats_gray``,
-       ``top_stats_morph``, ``top_stats_morph_x``, ``top_stats_switch``,
-       ``top_stats_switch_wide``, ``top_stats_hist``,
-       ``top_default_switch``, ``top_default_cams``, ``top_cams``,
-       ``top_limg_switch_all``, ``top_rel_sizes``, ``top_rel_faults``,
-       ``top_stages_rel_faults``, ``top_stats_rel_ring_multi``,
-       ``top_default_rel_ring_multi``, ``top_default_rel_reset``,
-       ``top_default_rel_slow_bus`` and ``top_stats_rel_set_reset``. In most
-       of them a frame handed to a camera is never committed. Seventeen of
-       them failed because the camera model made two nonblocking writes to
-       TVALID in one time step at the end of a frame, and Verilator with
-       timing does not let the last one win as the language requires, so a
-       frame reached the design without its start-of-frame beat and was
-       dropped as specified. The model now drives its pins at the falling
-       edge from values set with blocking writes. The seventeen tests passed
-       under Verilator with that model and the coverage options, and every
-       top-level test passes or fails as before in the simulator, but the
-       coverage figures below were not measured again with it.
-       ``top_stats_rel_set_reset`` fails because the fold runs it in the
-       default build, where it sets the label image option directly, so it
-       repeats the default-build test of a set kept through reset, whose
-       expectation changed on this release, and the fold must leave it out.
-       A second pass on the same tree ran 15 of the 33 unit and
-       labeling-core builds and 67 of their tests before it was stopped
-       (``limg_random`` failed, on an end-row assertion of the label-image
-       checker that was corrected later on this release for late frame-end
-       entries). Over the 141 passing tests, 99.9% of lines and 99.0% of
-       branches are hit (``rtl/label`` 99.8% and 99.1%, ``rtl/regs`` 98.7%
-       and 96.8%, ``rtl/ingress`` 100.0% and 96.4%, every other folder 100%
-       of lines and at least 97.4% of branches), and all 51 cover points.
-       ``usk_ram_banked.sv``, ``usk_ram_sp.sv`` and the SECDED files are
-       measured only in unit tests that did not run, so they have no
-       figure and four exclusions of ``usk_ram_sp.sv`` match no point.
+   * - Coverage cost
+     - ``make coverage COVERAGE_JOBS=2 COVERAGE_BUILDS=1`` took 104.4
+       processor-minutes on this release (28 builds in 3,300 s, 186 tests in
+       2,963 s, at a load average of 10 to 30 on a shared eight-core machine)
+       and held at most 2.4 GB, against the 45 that CI can spare on two
+       cores. The two top-level builds took 1,338 s and the top-level tests
+       2,686 s, the other 26 builds 1,962 s and their tests 270 s. With
+       ``make test`` expected at 38 minutes on two cores, CI there will
+       likely pass its two-hour limit. The builds share one runtime library,
+       the stats, stages and RAM-macro builds are folded into others, and the
+       primitive and register builds are compiled without optimisation. Shorter frames were
+       tried for four more tests and each missed points that its longer form
+       reached, so none was taken: dashes of 32 rows instead of 128 missed 2
+       branches, the four-camera test with frames of 32 rows instead of 128
+       missed 6 points, a staircase of 128 steps instead of 512 missed 5, and
+       the two-sided comb of 72 rows instead of 140 missed 2.
+   * - Coverage of short forms and failing tests
+     - Under coverage the rate tests of the comb, two-sided comb,
+       checkerboard and chains run on 140 rows and the staircases on 512
+       steps. Only the comb was compared with its full form (256 rows), and
+       its short form reached every point the full form did. The two-sided
+       comb, checkerboard, chains and staircases were not compared, so a point
+       that only their full forms reach would go unseen. A test that fails
+       under Verilator is not merged, so the points that only
+       ``top_rate_chain``, ``top_default_rate_chain``,
+       ``top_default_rate_comb2`` and ``top_default_rate_gaps`` reach are not
+       counted. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
+       (``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 5, two in
+       ``usk_limg_pass.sv``, one each in ``usk_context.sv``,
+       ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
+       no exclusion (``make coverage``). The last full run ended with exit
+       status 1, because it did not read ``top_default_rate_comb2`` as a known
+       failure where its name is wrapped onto a new line. That is corrected,
+       and ``make coverage-report`` passes on the data of that run, but the
+       whole run was not repeated.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate, the default build
        by 7.2 ps (``make synth SYN_BUILD=default``). Two runs of the minimal
