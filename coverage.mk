@@ -9,41 +9,69 @@ COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
 COVERAGE_TIMEOUT    ?= 1800
 
-# Builds at a time. A top-level build holds 2 GB while it is generated, and
-# the machine is shared with layout and synthesis runs.
-COVERAGE_BUILDS     ?= 1
+# Builds at a time, one per four slots. A top-level build holds 2 GB while it
+# is generated, so a build also waits while free memory is short.
+COVERAGE_BUILDS     ?= $(shell expr \( $(COVERAGE_JOBS) + 3 \) / 4)
 
-# Builds folded into the default build, as FILE_LIST:DEFINES:ARGS. Every
-# option is a generate block of its own, so the builds "stages" and "stats"
-# hold no line or branch that the default and minimal builds lack. A stats
-# test runs in the default build with the label image off in every set
-# (+limg=0), which leaves its stimulus as it is. A stages test then repeats
-# the stats test of the same arguments, because the histogram only adds
-# records, and runs once. The two folds save two of the four top-level builds.
+# Builds folded into others, as FILE_LIST:DEFINES:ARGS. A test of FILE_LIST
+# whose defines hold DEFINES is built without them and run with ARGS added.
+#
+# Top level: every option is a generate block of its own, so the builds
+# "stages" and "stats" hold no line or branch that the default and minimal
+# builds lack. A stats test runs in the default build with the label image off
+# in every set (+limg=0), which leaves its stimulus as it is, because every
+# stats and stages test takes its label-image choice from +limg. A stages test
+# then repeats the stats test of the same arguments, because the histogram only
+# adds records, and runs once. The two folds save two of the four top-level
+# builds.
+#
+# RAM macros: USK_ASAP7_MACROS only selects the macro models inside the RAM
+# wrappers, which read and write as the behavioural arrays do. A macro test of
+# the feature store, the histogram or the label image therefore reaches the
+# same lines outside the wrappers in the build without it, and the wrappers'
+# macro blocks are measured by the primitive tests, which keep their macro
+# builds. These folds save three unit builds.
 COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
-                       dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0
+                       dv/tests.f:+define+USK_GRAY_STATS=0+USK_LABEL_IMAGE=0:+limg=0 \
+                       dv/unit/feat/tb_feat.f:+define+USK_ASAP7_MACROS: \
+                       dv/unit/hist/usk_histogram_tb.f:+define+USK_ASAP7_MACROS: \
+                       dv/unit/limg/usk_label_image_tb.f:+define+USK_ASAP7_MACROS:
 
-# Tests left out, as a regular expression over their names. The twins tests
-# repeat top-level tests of the same arguments with the formal twins bound,
-# which are not RTL. COVERAGE_SKIP= runs them as well.
-COVERAGE_SKIP       ?= ^top_twins_
+# Tests left out, as a regular expression over their names, with the reason
+# that the report gives. The twins tests repeat top-level tests of the same
+# arguments with the formal twins bound, which are not RTL. COVERAGE_SKIP=
+# runs them as well.
+COVERAGE_SKIP        ?= ^top_twins_
+COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with the formal twins bound
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
-# chain 4,096 merges. A frame of 140 rows still holds a whole band of every
-# rate pattern (the nested U shapes need 128 rows and the chains 65), and a
-# staircase of 512 steps keeps its lookup and dense rows. The shorter frames run
-# the same checks, and the full forms still run in make test.
-COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|nest|chain)$$:+rate_height=140' \
+# chain 4,096 merges. The shorter frames run the same checks, and the full forms
+# still run in make test. Every RTL point that the comb of 256 rows reached was
+# also reached by its short form of 140 rows, compared test against test in the
+# minimal build. The nested U shapes of 140 rows missed five branches of the
+# equivalence table's free lists and of the labeler's window that 256 rows
+# reach, so they run in full. A staircase of 512 steps keeps its lookup and
+# dense rows. The other short forms were not compared with their full forms
+# (known issue).
+COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
+
+# Builds compiled without optimisation, as a regular expression over their top
+# module. The tests of the primitive and register builds took under a second
+# each at -O1. The labeling-core build compiled in 187 s of processor time
+# instead of 250 s without optimisation, but its tests ran two to four times as
+# long, so it and the larger builds keep -O1.
+COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_regs)$$
 
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
-COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP)') \
+COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP):$(COVERAGE_SKIP_REASON)') \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
+                       $(if $(COVERAGE_UNOPTIMISED),--unoptimised '$(COVERAGE_UNOPTIMISED)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 
 .PHONY: coverage coverage-run coverage-report

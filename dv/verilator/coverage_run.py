@@ -90,6 +90,30 @@ def memory_free():
     return 1 << 40
 
 
+def memory_held_by(root):
+    """Resident bytes of a process and all its descendants."""
+    parents = {}
+    sizes = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                fields = handle.read().rpartition(")")[2].split()
+            parents[int(entry)] = int(fields[1])
+            sizes[int(entry)] = int(fields[21]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, IndexError, ValueError):
+            continue
+    total = 0
+    for pid, size in sizes.items():
+        ancestor = pid
+        while ancestor > 1 and ancestor != root:
+            ancestor = parents.get(ancestor, 0)
+        if ancestor == root:
+            total += size
+    return total
+
+
 def parse_folds(texts):
     """Fold rules FILE_LIST:DEFINES:ARGS, from words of the command line."""
     folds = []
@@ -151,14 +175,15 @@ def known_failures(path):
     if not path or not os.path.exists(path):
         return set()
     with open(path, encoding="utf-8") as handle:
-        return set(re.findall(r"test ``([A-Za-z0-9_]+)``", handle.read()))
+        return set(re.findall(r"test\s+``([A-Za-z0-9_]+)``", handle.read()))
 
 
-def build_command(build, out, jobs):
+def build_command(build, out, jobs, unoptimised=""):
     """Generate the model, then compile it once the generator has exited.
 
     The generator holds up to 2 GB until it ends, so the compile runs as a
-    separate step rather than under --build.
+    separate step rather than under --build. The runtime library is shared by
+    every build of the run and compiled by the first one that needs it.
     """
     folder = os.path.join(out, "builds", build.key)
     model = os.path.join(folder, "obj")
@@ -169,11 +194,15 @@ def build_command(build, out, jobs):
         "verilator", *BUILD_OPTIONS, *configs, *build.defines, "-f", build.flist,
         "--top-module", build.top, "-Mdir", model, "-o", "../sim",
     ]
-    compile_model = [
-        "make", "-C", model, "-f", f"V{build.top}.mk",
-        "-f", os.path.abspath("dv/verilator/build.mk"), "-j", str(jobs),
+    make = [
+        "make", "-C", model, "-f", f"V{build.top}.mk", "-f", os.path.abspath("dv/verilator/build.mk"),
+        f"RUNTIME_DIR={os.path.abspath(os.path.join(out, 'runtime'))}",
     ]
-    return ["sh", "-c", f"{shlex.join(generate)} && {shlex.join(compile_model)}"]
+    runtime = make + ["runtime"]
+    compile_model = make + ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=", "-j", str(jobs)]
+    if unoptimised and re.search(unoptimised, build.top):
+        compile_model.append("MODEL_OPT=-O0")
+    return ["sh", "-c", " && ".join(shlex.join(step) for step in (generate, runtime, compile_model))]
 
 
 def test_command(test, out):
@@ -209,13 +238,16 @@ def main():
                         help="free memory in GB below which no build starts")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="run only tests whose name matches")
-    parser.add_argument("--skip", default="", help="leave out tests whose name matches")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="REGEX:REASON, leave out tests whose name matches, for REASON")
     parser.add_argument("--reuse", action="store_true", help="keep builds that exist")
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--fold", action="append", default=[],
                         help="FILE_LIST:DEFINES:ARGS, run such tests without DEFINES, with ARGS")
     parser.add_argument("--shorten", action="append", default=[],
                         help="REGEX:ARGS, run matching tests with ARGS put first")
+    parser.add_argument("--unoptimised", default="",
+                        help="compile builds whose top module matches without optimisation")
     parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
     args = parser.parse_args()
 
@@ -236,11 +268,16 @@ def main():
             shortened.append(test.name)
     if shortened:
         print(f"shortened: {len(shortened)} tests: {' '.join(sorted(shortened))}", flush=True)
-    kept = {name for name in tests if not (args.skip and re.search(args.skip, name))}
-    left_out = sorted(set(tests) - kept)
-    if left_out:
-        print(f"left out by --skip '{args.skip}': {len(left_out)} tests: {' '.join(left_out)}",
-              flush=True)
+    skipped = {}
+    for rule in args.skip:
+        pattern, _, reason = rule.partition(":")
+        matched = [name for name in tests if re.search(pattern, name)]
+        if not matched or not reason.strip():
+            sys.exit(f"skip '{rule}': expected REGEX:REASON matching at least one test")
+        print(f"left out ({reason.strip()}): {' '.join(sorted(matched))}", flush=True)
+        for name in matched:
+            skipped.setdefault(name, reason.strip())
+    kept = set(tests) - set(skipped)
 
     # A test whose build, seed, start state and arguments equal those of
     # another, mostly after a fold, would only repeat it. Unfolded tests and
@@ -260,6 +297,9 @@ def main():
         print(f"left out as repeats: {len(repeats)} tests (name=repeated): {' '.join(repeats)}",
               flush=True)
     left_out = sorted(set(tests) - kept)
+    selection = [f"run {name}" for name in sorted(kept)]
+    selection += [f"skip {name}: {skipped[name]}" for name in sorted(skipped)]
+    selection += [f"repeat {text.replace('=', ' of ')}" for text in repeats]
     for name in list(tests):
         if name not in kept or (args.only and not re.search(args.only, name)):
             tests[name].build.tests.remove(tests[name])
@@ -269,7 +309,8 @@ def main():
         sys.exit("no test selected")
     if args.dry_run:
         for build in builds.values():
-            print(f"build {build.key} {build.flist} {' '.join(build.defines)}")
+            level = "-O0" if args.unoptimised and re.search(args.unoptimised, build.top) else "-O1"
+            print(f"build {build.key} {level} {build.flist} {' '.join(build.defines)}")
             for test in build.tests:
                 print(f"    {test.name} seed {test.seed} start {test.random} {' '.join(test.plusargs)}")
         print(f"{len(builds)} builds, {len(tests)} tests")
@@ -285,6 +326,10 @@ def main():
     for name in os.listdir(os.path.join(args.out, "tests")):
         if name not in kept:
             subprocess.run(["rm", "-rf", os.path.join(args.out, "tests", name)], check=True)
+
+    # The report checks that every selected test left a result and its data
+    with open(os.path.join(args.out, "selection.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(selection) + "\n")
 
     # Slowest first: a build by its own time plus its longest test. Without
     # earlier times a build is taken to grow with its sources, up to about
@@ -311,6 +356,7 @@ def main():
     running = {}
     free = args.jobs
     start = time.time()
+    peak_memory = 0
 
     # Builds kept from an earlier run take no slot, so their tests start at once
     if args.reuse:
@@ -333,15 +379,16 @@ def main():
     # ==========================================================================
     while pending_builds or ready_tests or running:
         # Longest remaining path first: a build counts with its longest test.
-        # A build of a large file list also waits for free memory, because the
-        # compiler was seen to be killed with several of them at once.
+        # A build of a large file list also waits for free memory while other
+        # work of the run holds some, because the compiler was seen to be
+        # killed with several of them at once. With nothing running it starts
+        # anyway, so that a small machine is slow rather than stuck.
         ready_tests.sort(key=test_cost, reverse=True)
         while free >= 1 and (pending_builds or ready_tests):
             build = pending_builds[0] if pending_builds else None
-            if build:
+            if build and running:
                 need = args.build_memory * (1 << 30) * build.size / largest
-                if memory_free() < args.memory_floor * (1 << 30) or \
-                        (running and memory_free() < need + memory_held()):
+                if memory_free() < max(args.memory_floor * (1 << 30), need + memory_held()):
                     build = None
             # Builds hold at most half the slots while tests wait, so a first
             # run without earlier times still runs tests as builds finish
@@ -359,7 +406,7 @@ def main():
                 subprocess.run(["rm", "-rf", folder], check=True)
                 os.makedirs(folder)
                 build.state = "building"
-                launch(build, build_command(build, args.out, slots),
+                launch(build, build_command(build, args.out, slots, args.unoptimised),
                        os.path.join(folder, "build.log"), slots)
             elif ready_tests:
                 test = ready_tests.pop(0)
@@ -375,10 +422,12 @@ def main():
             if pending_builds and not ready_tests:
                 time.sleep(5)
             continue
-        # A build held back for memory is tried again every few seconds
-        pid, status, usage = os.wait4(-1, os.WNOHANG if pending_builds else 0)
+        # A build held back for memory is tried again every few seconds, and
+        # the memory of the whole run is sampled as often
+        pid, status, usage = os.wait4(-1, os.WNOHANG)
         if pid == 0:
-            time.sleep(5)
+            peak_memory = max(peak_memory, memory_held_by(os.getpid()))
+            time.sleep(2)
             continue
         if pid not in running:
             continue
@@ -454,7 +503,10 @@ def main():
         handle.write(f"wall time {elapsed:.0f} s on {args.jobs} slots, load average "
                      f"{os.getloadavg()[0]:.1f} at the end\n")
         handle.write(f"processor time: {len(builds)} builds {build_cpu:.0f} s, "
-                     f"{len(tests)} tests {test_cpu:.0f} s\n")
+                     f"{len(tests)} tests {test_cpu:.0f} s, total "
+                     f"{(build_cpu + test_cpu) / 60:.1f} minutes\n")
+        handle.write(f"peak memory of the run, sampled every 2 s: "
+                     f"{peak_memory / (1 << 30):.1f} GB\n")
         if left_out:
             handle.write(f"left out: {len(left_out)} tests, {len(repeats)} of them as repeats\n")
         handle.write("slowest tests (wall, processor):\n")
