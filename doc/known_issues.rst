@@ -191,33 +191,42 @@ own.
        measured only in unit tests that did not run, so they have no
        figure and four exclusions of ``usk_ram_sp.sv`` match no point.
    * - Timing margin of full-size synthesis
-     - Both builds meet 575 MHz in the synthesis estimate, the default build
-       by 7.2 ps (``make synth SYN_BUILD=default``). Two runs of the minimal
-       build whose RTL differed only in the completion's corner-count add,
-       which was on neither run's worst path, gave +10.9 ps and +43.5 ps
-       (``make synth``), so a margin of a few picoseconds can become a miss
-       after an unrelated change. The worst path of the default build, from
-       a link port's forwarding register in the equivalence table to its
-       root answer cache, was also the worst of the first minimal run.
+     - Both builds meet 575 MHz in the synthesis estimate, the minimal build
+       by 22.4 ps (``make synth``) and the default build by 5.7 ps
+       (``make synth SYN_BUILD=default``). The worst path of the default
+       build runs in the feature store, from a slot's label-image flag to
+       the scheduler's bank ready flags, and that of the minimal build in the
+       labeler's sweep. Earlier runs of the minimal build whose RTL differed
+       only in the completion's corner-count add, which was on neither run's
+       worst path, gave +10.9 ps and +43.5 ps, and the default build gave
+       +7.2 ps before the labeler's feature operation outputs were moved
+       onto registers, with its worst path then in the equivalence table. A
+       margin of a few picoseconds can therefore become a miss after an
+       unrelated change.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
        Every block routes with no DRC violation and no unrouted net, and 13
        of the 14 meet setup and hold at both corners. The labeling core
-       misses on its feature operation outputs alone: setup at the slow
-       corner by 0.3 ps (``featop.data[746]`` and ``[773]``, total -0.5 ps)
-       and hold at the fast corner by 93.8 ps (``featop.data[231]`` and
-       ``[481]``, total -1,851.6 ps). Each such path runs from an entry of
-       the labeler's feature operation queue (``u_ops.fo_mem``) through the
-       queue's read multiplexer to the port. Hold needs about 95 ps more
-       delay at the fast corner, and the slow corner has no setup slack left
-       for it, which is the port timing item below. Its paths between
-       registers meet, with 32.4 ps of setup slack at the slow corner and
-       9.0 ps of hold slack at the fast one. The table's link copies and
-       error flags, on which earlier layouts missed, now meet, and setup
-       repair was enabled on this block again. Completion and the label
-       image, which missed before, drive their ready and bus outputs from
-       registers (``make pnr-block BLOCK=label_core``, ``make pnr-report``).
+       misses setup at the slow corner by 178.8 ps, with a total of
+       -49,884.1 ps, and meets hold at both corners, by 7.7 ps at the fast
+       one (``make pnr-block BLOCK=label_core PNR_CORES=2``,
+       ``make pnr-report``). It was laid out again after its feature
+       operation outputs were moved onto registers, which removed the hold
+       miss of 93.8 ps on ``featop.data``. The worst path now runs between
+       registers, from the labeler's upper-run stage (``u_upper.stage_run``)
+       to a forwarding register of the table's root copies, and the next
+       ones end in the table's free lists and root answer cache. The estimate of the layout-size synthesis met
+       every path of the block by 23.7 ps or more, and the layout before the
+       change met its paths between registers by 32.4 ps. The outputs miss
+       as well, ``runs.ready`` by 61.3 ps, on a path that holds about 400 ps
+       of the buffers that hold repair added, and ``featop.data``, which now
+       leaves its register with no logic behind it, by up to 33.7 ps. Both
+       fall under the port timing item below. The path to ``featop.data``
+       was not reported in full, so its hold buffers were not read. This was
+       the second attempt at the block's output timing, and the block was
+       left as it is. Completion and the label image, which missed before,
+       drive their ready and bus outputs from registers.
    * - Port timing in layout
      - Ports are timed against a virtual clock that the router gives one
        latency for both corners, taken from the slow corner's tree, with the
@@ -227,14 +236,22 @@ own.
        loses the spread between the two values (242 ps in the label image)
        from the 260 ps that the port budgets leave it. The label image's hold
        misses came from this, not from short paths, so such paths are cut by
-       registers. Latencies for each corner were not set up.
+       registers. In the labeling core the virtual clock reaches the ports
+       338 ps after the edge at the slow corner, while the register behind
+       ``runs.ready`` is clocked 611 ps after it, and the delay that hold
+       repair adds for the fast corner then takes the rest of the slow
+       corner's output budget (place and route item). Latencies for each
+       corner were not set up.
    * - Equivalence of the routed blocks
      - The routed netlist of every laid-out block was proved equal to its
        layout-size netlist. The proof of the RTL against that netlist passed
        for the error log, registers, context, histogram, classifier, record
        DMA, morphology and completion, and gave no answer within 900 s for
        ingress, run encoder, gray stage, label image, the feature store and
-       the labeling core (``make pnr-eq``). On ingress, tried by hand on the
+       the labeling core (``make pnr-eq``). After its first stage was built
+       on the skid buffer primitive, the proof of completion gave no answer
+       on one thread (``make pnr-eq BLOCK=completion PNR_CORES=1``) and
+       passed within 900 s on two (``PNR_CORES=2``). On ingress, tried by hand on the
        same job, a run of 1,500 s, registers paired by name, a search of
        moved registers only, registers without reset started from a value
        chosen after reset, and a netlist synthesized with no power-up value
