@@ -34,12 +34,20 @@
 #    only narrow its inputs. Its induction step took under two minutes
 #    with bitwuzla. An earlier form, which compared whole words and bounded
 #    every bank, had not finished after 15 minutes with yices.
+#  - The copy task proves, by k-induction at depth 3, that each root copy,
+#    its write queues included, holds at the watched label the last root
+#    that the flatten wrote there, and that a granted read of the label on
+#    either port returns the word as it stood in the read cycle
+#    (p_copy_read_watch). It assumes no other property. Besides the cuts of
+#    the link task it cuts the log words that the flatten reads, so the
+#    flatten pipeline carries any entries and writes any roots. Its
+#    induction took under four processor-minutes with bitwuzla.
 #  - The table task cuts the free list's outputs as the release task does
 #    and is bounded. The root lookup, flatten and root array properties
 #    (p_root_step, p_root_unmerged, p_root_rank, p_flat_rank,
 #    p_table_step) are proved only by the bounded bmc and table tasks,
-#    because the root copies and the flatten pipeline have no helper
-#    invariants.
+#    because the flatten pipeline and the merge log have no proved helper
+#    invariants that tie their entries to the roots as of the swap.
 
 [tasks]
 bmc: default
@@ -48,6 +56,7 @@ free: default
 release: default
 table: default
 link: default
+copy: default
 
 [options]
 bmc: mode bmc
@@ -62,6 +71,8 @@ table: mode bmc
 table: depth 9
 link: mode prove
 link: depth 3
+copy: mode prove
+copy: depth 3
 
 [engines]
 bmc: abc bmc3
@@ -70,28 +81,29 @@ free: smtbmc bitwuzla
 release: smtbmc yices
 table: abc bmc3
 link: smtbmc bitwuzla
+copy: smtbmc bitwuzla
 
 [script]
 read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_copy_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
 
-bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch
-cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch
+bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch
+cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch
 
 free: cutpoint w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.merge_hold w:u_table.swap w:eqt.row_ready
 free: chformal -assert2assume c:*p_release_live c:*p_release_pair c:p_release_room
 free: chformal -assume -remove c:*a_merge_* c:*a_lookup_* c:*a_free_root c:*a_free_lookup
-free: chformal -assert -remove c:*h_log* c:*h_link* c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+free: chformal -assert -remove c:*h_log* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
 free: chformal -cover -remove
 
 release: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
 release: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-release: chformal -assert -remove c:*h_free* c:*h_link* c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+release: chformal -assert -remove c:*h_free* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
 release: chformal -cover -remove
 
 table: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
 table: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
+table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
 table: chformal -cover -remove
 
 link: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.lookup_hold w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
@@ -99,6 +111,11 @@ link: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_release_live 
 link: chformal -assume -remove c:*a_lookup_* c:*a_free_lookup
 link: chformal -assert -remove c:* c:*h_link* c:*p_link_rank_watch %u %d
 link: chformal -cover -remove
+
+copy: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:u_table.u_flatten.stage1_valid w:u_table.u_flatten.stage1_live w:u_table.u_flatten.stage1_word w:u_table.u_flatten.flat_entry w:u_table.u_flatten.flat_lost
+copy: chformal -assume -remove c:*a_lookup_* c:*a_free_lookup
+copy: chformal -assert -remove c:* c:*h_copy* c:*p_copy_read_watch %u %d
+copy: chformal -cover -remove
 
 memory_map
 opt -fast

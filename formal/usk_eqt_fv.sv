@@ -876,6 +876,103 @@ module usk_eqt_fv
   end
 
   // ===========================================================================
+  // Root copies
+  // ===========================================================================
+  // Each root copy, its write queues included, holds at the watched label
+  // the last root that the flatten wrote there, and a granted read of the
+  // label returns the word as it stood in the read cycle. The flatten stops
+  // at the hold, and the writes already in its read, resolve and write
+  // stages still arrive, so an over bank keeps room for them.
+  localparam int unsigned ROOT_BANKS = 4;
+  localparam int unsigned ROOT_ROW_W = LABEL_W - 2;
+
+  logic [LABELS-1:0]                  root_written;
+  logic [LABELS-1:0][COPY_WORD_W-1:0] root_word;
+  logic [       5:0]                  root_budget;
+
+  usk_eqt_copy_track #(
+      .WIDTH(COPY_WORD_W),
+      .DEPTH(LABELS)
+  ) u_root_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we     (u_table.root_write),
+      .waddr  (u_table.root_waddr),
+      .wdata  (u_table.root_wword),
+      .written(root_written),
+      .word   (root_word)
+  );
+
+  assign root_budget = 6'd2 * (6'(u_table.u_flatten.u_replay.stage2_valid) +
+                               6'(u_table.u_flatten.u_replay.stage3_valid) +
+                               6'(u_table.u_flatten.u_replay.write_valid != '0));
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_root_copy
+    logic [ROOT_BANKS-1:0][ENTRY_DATA_W-1:0] bank_word;
+    logic [ROOT_BANKS-1:0]                   bank_over;
+    logic [ROOT_ROW_W-1:0]                   row;
+
+    assign row = watch[LABEL_W-1:2];
+
+    for (genvar bank = 0; bank < ROOT_BANKS; bank++) begin : g_bank
+      logic [5:0] count;
+
+      assign count           = 6'(u_table.u_root.g_copy[copy].u_root.queue_count[bank]);
+      assign bank_over[bank] = count > 6'(COPY_HOLD_AT);
+
+      // Newest queued write first, then the RAM word
+      always_comb begin
+        bank_word[bank] =
+            u_table.u_root.g_copy[copy].u_root.g_bank[bank].u_ram.mem[row][ENTRY_DATA_W-1:0];
+        for (int index = 0; index < COPY_QUEUE; index++) begin
+          if (6'(index) < count &&
+              u_table.u_root.g_copy[copy].u_root.g_bank[bank].queue[index].row == row) begin
+            bank_word[bank] =
+                u_table.u_root.g_copy[copy].u_root.g_bank[bank].queue[index].data[ENTRY_DATA_W-1:0];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && watch[1:0] == 2'(bank)) begin
+          h_copy_queue :
+          assert (count <= 6'(COPY_QUEUE) &&
+                  (!bank_over[bank] || count + root_budget <= 6'(COPY_QUEUE)));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        h_copy_hold : assert (u_table.u_root.g_copy[copy].u_root.hold == |bank_over);
+        h_copy_word :
+        assert (!root_written[watch] ||
+                bank_word[watch[1:0]] == root_word[watch][ENTRY_DATA_W-1:0]);
+      end
+    end
+
+    // Port 0 serves the flatten and port 1 the root lookups
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      logic                    read_q;
+      logic [ENTRY_DATA_W-1:0] expect_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= rst_n && u_table.u_root.g_copy[copy].u_root.re[port] &&
+            u_table.u_root.g_copy[copy].u_root.grant[port] &&
+            u_table.u_root.g_copy[copy].u_root.raddr[port] == watch && root_written[watch];
+        expect_q <= root_word[watch][ENTRY_DATA_W-1:0];
+      end
+
+      always_comb begin
+        if (rst_n && read_q) begin
+          p_copy_read_watch :
+          assert (u_table.u_root.g_copy[copy].u_root.rdata[port][ENTRY_DATA_W-1:0] == expect_q);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   usk_eqt_prop u_prop (
