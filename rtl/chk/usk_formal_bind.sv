@@ -222,3 +222,23 @@ bind usk_top usk_eqt_link_formal_chk u_eqt_link_formal_chk (
     .stage_label  (u_equiv_table.u_link.stage_label),
     .copy_rdata   (u_equiv_table.u_link.copy_rdata)
 );
+
+// Root copies of the table proof
+bind usk_equiv_table usk_eqt_root_formal_chk u_eqt_root_formal_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .root_write  (root_write),
+    .root_waddr  (root_waddr),
+    .root_wword  (root_wword),
+    .stage2_valid(u_flatten.u_replay.stage2_valid),
+    .stage3_valid(u_flatten.u_replay.stage3_valid),
+    .write_valid (u_flatten.u_replay.write_valid),
+    .queue_count0(u_root.g_copy[0].u_root.queue_count),
+    .queue_count1(u_root.g_copy[1].u_root.queue_count),
+    .copy_hold0  (u_root.g_copy[0].u_root.hold),
+    .copy_hold1  (u_root.g_copy[1].u_root.hold),
+    .copy_re     ({u_root.g_copy[1].u_root.re, u_root.g_copy[0].u_root.re}),
+    .copy_grant  ({u_root.g_copy[1].u_root.grant, u_root.g_copy[0].u_root.grant}),
+    .copy_raddr  ({u_root.g_copy[1].u_root.raddr, u_root.g_copy[0].u_root.raddr}),
+    .copy_rdata  ({u_root.g_copy[1].u_root.rdata, u_root.g_copy[0].u_root.rdata})
+);
