@@ -42,12 +42,39 @@
 #    the link task it cuts the log words that the flatten reads, so the
 #    flatten pipeline carries any entries and writes any roots. Its
 #    induction took under four processor-minutes with bitwuzla.
+#  - The forest task proves, for the watched label, that its merged bit in
+#    the current row, and during the flatten in the flattened row, stands
+#    for a pending entry of that row's log, that a live label's root is
+#    live, is its own root and ranks below the label, and that during the
+#    flatten a label of the flattened row and its root as of the swap stay
+#    live, with the root of lower rank (p_flat_live_watch). It cuts what the
+#    release task cuts and assumes the allocation and release properties and
+#    the merge-log invariants (h_log_*) that the release task proves.
+#  - The word task proves that an entry of the watched label that the
+#    flatten reads from the log names a source merged in the flattened row,
+#    a target of the same root as of the swap that is that root or was
+#    merged in the row, and the target's rank (p_flat_word_watch). It cuts
+#    what the forest task cuts and assumes what that task assumes, the
+#    forest invariants, p_flat_live (p_flat_live_watch for every label) and
+#    the link task's invariant that a live root was a root at the last swap
+#    or was born since (h_link_root).
+#  - The flat task proves the flatten output and root array properties
+#    (p_flat_rank, p_table_step) by k-induction at depth 3. Its helper
+#    invariants cover every slot of the flatten's word queue, read and
+#    resolve stages, forwarded roots and output queue, and the root array
+#    entry of every label written in the flatten. It cuts the root copies'
+#    read data and hold and assumes the allocation properties, p_copy_read
+#    (p_copy_read_watch for every label), p_flat_word (p_flat_word_watch for
+#    every label) and p_flat_live.
+#  - The tasks are proved in the order free and release, then link, copy
+#    and forest, then word, then flat, and none assumes a property of a
+#    later task, so the assumptions form no cycle.
 #  - The table task cuts the free list's outputs as the release task does
-#    and is bounded. The root lookup, flatten and root array properties
-#    (p_root_step, p_root_unmerged, p_root_rank, p_flat_rank,
-#    p_table_step) are proved only by the bounded bmc and table tasks,
-#    because the flatten pipeline and the merge log have no proved helper
-#    invariants that tie their entries to the roots as of the swap.
+#    and is bounded. The root lookup properties (p_root_step,
+#    p_root_unmerged, p_root_rank) are proved only by the bounded bmc and
+#    table tasks, because the link copies' words of the flattened row, the
+#    root array after the flatten and the answer cache have no helper
+#    invariants.
 
 [tasks]
 bmc: default
@@ -57,6 +84,9 @@ release: default
 table: default
 link: default
 copy: default
+forest: default
+word: default
+flat: default
 
 [options]
 bmc: mode bmc
@@ -73,6 +103,12 @@ link: mode prove
 link: depth 3
 copy: mode prove
 copy: depth 3
+forest: mode prove
+forest: depth 3
+word: mode prove
+word: depth 3
+flat: mode prove
+flat: depth 3
 
 [engines]
 bmc: abc bmc3
@@ -82,28 +118,31 @@ release: smtbmc yices
 table: abc bmc3
 link: smtbmc bitwuzla
 copy: smtbmc bitwuzla
+forest: smtbmc bitwuzla
+word: smtbmc bitwuzla
+flat: smtbmc bitwuzla
 
 [script]
 read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_copy_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
 
-bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch
-cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch
+bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
+cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
 
 free: cutpoint w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.merge_hold w:u_table.swap w:eqt.row_ready
 free: chformal -assert2assume c:*p_release_live c:*p_release_pair c:p_release_room
 free: chformal -assume -remove c:*a_merge_* c:*a_lookup_* c:*a_free_root c:*a_free_lookup
-free: chformal -assert -remove c:*h_log* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+free: chformal -assert -remove c:*h_log* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch
 free: chformal -cover -remove
 
 release: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
 release: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-release: chformal -assert -remove c:*h_free* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step
+release: chformal -assert -remove c:*h_free* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch
 release: chformal -cover -remove
 
 table: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
 table: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room
+table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
 table: chformal -cover -remove
 
 link: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.lookup_hold w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
@@ -116,6 +155,21 @@ copy: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.u_free.merged_valid w:u_
 copy: chformal -assume -remove c:*a_lookup_* c:*a_free_lookup
 copy: chformal -assert -remove c:* c:*h_copy* c:*p_copy_read_watch %u %d
 copy: chformal -cover -remove
+
+forest: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
+forest: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_release_live c:*p_release_pair c:*p_release_unused c:*p_release_old c:p_release_room c:*h_log*
+forest: chformal -assert -remove c:* c:*h_forest* c:*p_flat_live_watch %u %d
+forest: chformal -cover -remove
+
+word: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
+word: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_release_live c:*p_release_pair c:*p_release_unused c:*p_release_old c:p_release_room c:*h_log* c:*h_forest* c:*h_link_root c:*p_flat_live
+word: chformal -assert -remove c:* c:*h_word* c:*p_flat_word_watch %u %d
+word: chformal -cover -remove
+
+flat: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:u_table.u_root.rdata w:u_table.root_hold
+flat: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_flat_word c:*p_flat_live c:*p_copy_read
+flat: chformal -assert -remove c:* c:*h_flat* c:*p_flat_rank c:*p_table_step %u %u %d
+flat: chformal -cover -remove
 
 memory_map
 opt -fast

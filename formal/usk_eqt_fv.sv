@@ -725,6 +725,50 @@ module usk_eqt_fv
   end
 
   // ===========================================================================
+  // Flattened forest
+  // ===========================================================================
+  // A merged bit set in the current row or, during the flatten, in the row
+  // before stands for a pending source of that row. The watched label's
+  // root is live, is its own root and ranks below it. The flattened row's
+  // labels and their roots as of the swap stay live until the flatten ends.
+  logic watch_cur;
+  logic watch_prev;
+
+  always_comb begin
+    watch_cur  = 1'b0;
+    watch_prev = 1'b0;
+    for (int pend = 0; pend < PEND_PREV; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch) watch_cur = 1'b1;
+    end
+    for (int pend = PEND_PREV; pend < PEND_PASS; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch) watch_prev = 1'b1;
+    end
+  end
+
+  logic [LABEL_W-1:0] root_watch;
+  logic [LABEL_W-1:0] snap_watch;
+
+  assign root_watch = root_of[watch];
+  assign snap_watch = snap_root[watch];
+
+  always_comb begin
+    if (rst_n) begin
+      h_forest_merged :
+      assert (u_table.merged_cur[watch] == watch_cur && (!watch_prev || u_table.merged_prev[watch]) &&
+              (!u_table.u_flatten.busy || !u_table.merged_prev[watch] || watch_prev));
+      h_forest_tree :
+      assert (!live[watch] || (live[root_watch] && root_of[root_watch] == root_watch &&
+                               (root_watch == watch || rank[root_watch] < rank[watch])));
+    end
+    if (rst_n && u_table.u_flatten.busy && u_table.merged_prev[watch]) begin
+      h_forest_snap :
+      assert (snap_root[snap_watch] == snap_watch && root_of[snap_watch] == root_watch);
+      p_flat_live_watch :
+      assert (live[watch] && live[snap_watch] && rank[snap_watch] < rank[watch]);
+    end
+  end
+
+  // ===========================================================================
   // Link copies
   // ===========================================================================
   // Each link copy, its write queues included, holds at the watched label
@@ -968,6 +1012,343 @@ module usk_eqt_fv
           p_copy_read_watch :
           assert (u_table.u_root.g_copy[copy].u_root.rdata[port][ENTRY_DATA_W-1:0] == expect_q);
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Flatten pipeline
+  // ===========================================================================
+  // Every entry on its way through the flatten names a source merged in the
+  // flattened row, and every root it resolved is the source's root as of
+  // the swap
+  typedef usk_label_pkg::usk_eqt_log_t log_entry_t;
+
+  localparam int unsigned GROUP_W = (LABEL_W > 6) ? 4 : 2;
+
+  logic              flat_busy;
+  logic [LABELS-1:0] merged_prev;
+  logic [LABELS-1:0] merged_prev_q;
+  logic [LABELS-1:0] flat_written_q;
+
+  assign flat_busy   = u_table.u_flatten.busy;
+  assign merged_prev = u_table.merged_prev;
+
+  always_ff @(posedge clk) begin
+    merged_prev_q  <= merged_prev;
+    flat_written_q <= u_table.flat_written;
+  end
+
+  function automatic logic entry_sound(input log_entry_t entry);
+    return merged_prev[entry.source] && snap_root[entry.source] == snap_root[entry.target] &&
+        (merged_prev[entry.target] || snap_root[entry.target] == entry.target) &&
+        entry.rank == rank[entry.target];
+  endfunction
+
+  function automatic logic root_sound(input logic [LABEL_W-1:0] label,
+                                      input logic [LABEL_W-1:0] root,
+                                      input logic [RANK_W-1:0] root_rank);
+    return merged_prev[label] && root == snap_root[label] && root_rank == rank[root];
+  endfunction
+
+  // Flatten reads of the root copies, one per half on port 0
+  logic [1:0]                  flat_read_q;
+  logic [1:0]                  flat_known_q;
+  logic [1:0][    LABEL_W-1:0] flat_label_q;
+  logic [1:0][COPY_WORD_W-1:0] flat_word_q;
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      flat_read_q[half]  <= rst_n && u_table.flat_re[half];
+      flat_known_q[half] <= root_written[u_table.flat_raddr[half]];
+      flat_label_q[half] <= u_table.flat_raddr[half];
+      flat_word_q[half]  <= root_word[u_table.flat_raddr[half]];
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_read
+    always_comb begin
+      if (rst_n && flat_read_q[half] && flat_known_q[half]) begin
+        p_copy_read :
+        assert (u_table.u_root.rdata[4+half][ENTRY_DATA_W-1:0] ==
+                flat_word_q[half][ENTRY_DATA_W-1:0]);
+      end
+    end
+  end
+
+  // Log words as the flatten reads them, and the flattened row's forest
+  for (genvar half = 0; half < 2; half++) begin : g_flat_word
+    always_comb begin
+      if (rst_n && flat_busy && u_table.u_flatten.stage1_live[half] &&
+          !u_table.u_flatten.flat_lost[half]) begin
+        p_flat_word : assert (entry_sound(u_table.u_flatten.flat_entry[half]));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LABELS; l++) begin : g_flat_live
+    always_comb begin
+      if (rst_n && flat_busy && merged_prev[l]) begin
+        p_flat_live : assert (live[l] && live[snap_root[l]] && rank[snap_root[l]] < rank[l]);
+      end
+    end
+  end
+
+  // Pipeline state outside a flatten
+  always_comb begin
+    if (rst_n) begin
+      h_flat_idle :
+      assert (flat_busy || (u_table.u_flatten.u_replay.queue_count == '0 &&
+                            !u_table.u_flatten.stage1_valid &&
+                            !u_table.u_flatten.u_replay.stage2_valid &&
+                            !u_table.u_flatten.u_replay.stage3_valid &&
+                            u_table.u_flatten.u_replay.write_valid == '0 &&
+                            u_table.u_flatten.u_replay.out_count == '0));
+      h_flat_fill :
+      assert (u_table.u_flatten.u_replay.queue_count + 3'(u_table.u_flatten.stage1_valid) <= 3'd4 &&
+              5'(u_table.u_flatten.u_replay.out_count) +
+              5'(u_table.u_flatten.u_replay.queue_count) + 5'(u_table.u_flatten.stage1_valid) +
+              5'(u_table.u_flatten.u_replay.stage2_valid) +
+              5'(u_table.u_flatten.u_replay.stage3_valid) <= 5'd8 &&
+              u_table.u_flatten.u_replay.out_tail == 3'(u_table.u_flatten.u_replay.out_head +
+                                                      u_table.u_flatten.u_replay.out_count));
+      h_flat_head :
+      assert (!u_table.u_flatten.u_replay.head_ready ||
+              (u_table.u_flatten.u_replay.queue_count != '0 && merged_prev_q == merged_prev));
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_write
+    always_comb begin
+      if (rst_n) begin
+        h_flat_write :
+        assert (u_table.u_flatten.u_replay.write_valid[half] ==
+                (u_table.u_flatten.u_replay.forward[0][half].valid &&
+                 !u_table.u_flatten.u_replay.forward[0][half].dropped));
+      end
+    end
+  end
+
+  for (genvar age = 0; age < 2; age++) begin : g_flat_stale
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      always_comb begin
+        if (rst_n && !flat_busy) begin
+          h_flat_stale :
+          assert (!u_table.u_flatten.u_replay.forward[age][half].valid ||
+                  u_table.u_flatten.u_replay.forward[age][half].dropped);
+        end
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_half
+    log_entry_t               head_entry;
+    log_entry_t               stage2_entry;
+    log_entry_t               stage3_entry;
+    logic       [GROUP_W-1:0] head_low;
+
+    assign head_entry   = u_table.u_flatten.u_replay.queue[0].entry[half];
+    assign stage2_entry = u_table.u_flatten.u_replay.stage2_entry[half];
+    assign stage3_entry = u_table.u_flatten.u_replay.stage3_entry[half];
+    assign head_low     = head_entry.target[GROUP_W-1:0];
+
+    // Queued words
+    for (genvar index = 0; index < 4; index++) begin : g_queue
+      always_comb begin
+        if (rst_n && 3'(index) < u_table.u_flatten.u_replay.queue_count &&
+            u_table.u_flatten.u_replay.queue[index].live[half] &&
+            !u_table.u_flatten.u_replay.queue[index].lost[half]) begin
+          h_flat_queue : assert (entry_sound(u_table.u_flatten.u_replay.queue[index].entry[half]));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && u_table.u_flatten.u_replay.head_ready) begin
+        h_flat_bits :
+        assert (u_table.u_flatten.u_replay.merged_held[half][head_low] ==
+                merged_prev_q[head_entry.target] &&
+                u_table.u_flatten.u_replay.written_held[half][head_low] ==
+                flat_written_q[head_entry.target]);
+      end
+    end
+
+    // Read and resolve stages
+    logic stage2_check;
+    logic stage2_merged;
+    logic stage2_inner;
+    logic stage2_read;
+    logic stage2_pair;
+    logic stage3_check;
+    logic stage3_merged;
+    logic stage3_inner;
+    logic stage3_read;
+    logic stage3_pair;
+
+    assign stage2_check = u_table.u_flatten.u_replay.stage2_valid &&
+        u_table.u_flatten.u_replay.stage2_live[half] && !u_table.u_flatten.u_replay.stage2_lost[half];
+    assign stage2_merged = u_table.u_flatten.u_replay.stage2_merged[half];
+    assign stage2_inner = u_table.u_flatten.u_replay.stage2_inner[half];
+    assign stage2_read = u_table.u_flatten.u_replay.stage2_read[half];
+    assign stage2_pair = half == 0 && u_table.u_flatten.u_replay.stage2_live[1] &&
+        stage2_entry.target == u_table.u_flatten.u_replay.stage2_entry[1].source;
+    assign stage3_check = u_table.u_flatten.u_replay.stage3_valid &&
+        u_table.u_flatten.u_replay.stage3_live[half] && !u_table.u_flatten.u_replay.stage3_lost[half];
+    assign stage3_merged = u_table.u_flatten.u_replay.stage3_merged[half];
+    assign stage3_inner = u_table.u_flatten.u_replay.stage3_inner[half];
+    assign stage3_read = u_table.u_flatten.u_replay.stage3_read[half] &&
+        !u_table.u_flatten.u_replay.stage3_table_lost[half];
+    assign stage3_pair = half == 0 && u_table.u_flatten.u_replay.stage3_live[1] &&
+        stage3_entry.target == u_table.u_flatten.u_replay.stage3_entry[1].source;
+
+    always_comb begin
+      if (rst_n && stage2_check) begin
+        h_flat_stage2 :
+        assert (flat_busy && entry_sound(
+            stage2_entry
+        ) && stage2_merged == merged_prev[stage2_entry.target] && (!stage2_inner || stage2_pair) &&
+            (!stage2_read || (flat_read_q[half] && flat_known_q[half] &&
+                              flat_label_q[half] == stage2_entry.target && root_sound(
+            stage2_entry.target, word_parent(flat_word_q[half]), word_rank(flat_word_q[half])
+        ))));
+      end
+      if (rst_n && stage3_check) begin
+        h_flat_stage3 :
+        assert (flat_busy && entry_sound(
+            stage3_entry
+        ) && stage3_merged == merged_prev[stage3_entry.target] && (!stage3_inner || stage3_pair) &&
+            (!stage3_read || root_sound(
+            stage3_entry.target,
+            u_table.u_flatten.u_replay.stage3_parent[half],
+            u_table.u_flatten.u_replay.stage3_rank[half]
+        )));
+      end
+    end
+
+    // Forwarded roots
+    for (genvar age = 0; age < 3; age++) begin : g_forward
+      always_comb begin
+        if (rst_n && flat_busy && u_table.u_flatten.u_replay.forward[age][half].valid &&
+            !u_table.u_flatten.u_replay.forward[age][half].dropped) begin
+          h_flat_forward :
+          assert (root_sound(
+              u_table.u_flatten.u_replay.forward[age][half].source,
+              u_table.u_flatten.u_replay.forward[age][half].root,
+              u_table.u_flatten.u_replay.forward[age][half].rank
+          ));
+        end
+      end
+    end
+
+    // Output queue
+    for (genvar index = 0; index < 8; index++) begin : g_out
+      logic [2:0] slot;
+
+      assign slot = 3'(u_table.u_flatten.u_replay.out_head + 3'(index));
+
+      always_comb begin
+        if (rst_n && 4'(index) < u_table.u_flatten.u_replay.out_count &&
+            u_table.u_flatten.u_replay.out_data[slot].valid[half]) begin
+          h_flat_out :
+          assert (flat_busy && merged_prev[u_table.u_flatten.u_replay.out_data[slot].loser[half]] &&
+                  u_table.u_flatten.u_replay.out_data[slot].winner[half] ==
+                  snap_root[u_table.u_flatten.u_replay.out_data[slot].loser[half]]);
+        end
+      end
+    end
+  end
+
+  // Roots in the root array
+  for (genvar l = 0; l < LABELS; l++) begin : g_flat_root
+    always_comb begin
+      if (rst_n && flat_busy && u_table.flat_written[l]) begin
+        h_flat_root :
+        assert (root_written[l] && root_sound(
+            LABEL_W'(l), word_parent(root_word[l]), word_rank(root_word[l])
+        ));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Log entries of the watched label
+  // ===========================================================================
+  // A pending entry of the watched label names a target in its tree with
+  // that target's rank. In the current row the target is a root or was
+  // merged since, and in the flattened row it is the root as of the swap or
+  // one of that row's merged labels.
+  logic [PEND_PASS-1:0][LABEL_W-1:0] pend_target;
+  logic [PEND_PASS-1:0][ RANK_W-1:0] pend_rank;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_target_append
+    assign pend_target[lane] = u_table.append_target[lane];
+    assign pend_rank[lane]   = u_table.append_rank[lane];
+  end
+
+  assign pend_target[PEND_HOLD] = u_table.u_flatten.hold_entry.target;
+  assign pend_rank[PEND_HOLD]   = u_table.u_flatten.hold_entry.rank;
+
+  for (genvar index = 0; index < LOG_DEPTH; index++) begin : g_target_log
+    assign pend_target[PEND_CUR+index]  = log_entry[bank_cur][index].target;
+    assign pend_rank[PEND_CUR+index]    = log_entry[bank_cur][index].rank;
+    assign pend_target[PEND_PREV+index] = log_entry[bank_prev][index].target;
+    assign pend_rank[PEND_PREV+index]   = log_entry[bank_prev][index].rank;
+  end
+
+  logic target_ok;
+
+  always_comb begin
+    target_ok = 1'b1;
+    for (int pend = 0; pend < PEND_PREV; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch &&
+          !(pend_rank[pend] == rank[pend_target[pend]] && rank[pend_target[pend]] < rank[watch] &&
+            root_of[pend_target[pend]] == root_watch && kept[pend_target[pend]] &&
+            (u_table.merged_cur[pend_target[pend]] || root_of[pend_target[pend]] == pend_target[pend]))) begin
+        target_ok = 1'b0;
+      end
+    end
+    for (int pend = PEND_PREV; pend < PEND_PASS; pend++) begin
+      if (u_table.u_flatten.busy && pend_valid[pend] && pend_label[pend] == watch &&
+          !(pend_rank[pend] == rank[pend_target[pend]] &&
+            snap_root[pend_target[pend]] == snap_watch &&
+            (u_table.merged_prev[pend_target[pend]] || snap_root[pend_target[pend]] == pend_target[pend]))) begin
+        target_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_word_target : assert (target_ok);
+      h_word_issue :
+      assert (!u_table.u_flatten.busy || (u_table.u_flatten.flat_left <=
+                                           ((u_table.u_flatten.flat_count + 5'd1) >> 1)));
+      h_word_stage :
+      assert (!u_table.u_flatten.stage1_valid ||
+              (u_table.u_flatten.busy && 4'(u_table.u_flatten.stage1_word) == u_table.u_flatten.flat_left &&
+               (u_table.u_flatten.stage1_high ?
+                    5'({u_table.u_flatten.stage1_word, 1'b1}) < u_table.u_flatten.flat_count :
+                    5'({u_table.u_flatten.stage1_word, 1'b0}) < u_table.u_flatten.flat_count)));
+    end
+  end
+
+  // A flatten read returns the word that the log holds
+  for (genvar bank = 0; bank < LOGS; bank++) begin : g_word_read
+    always_comb begin
+      if (rst_n && u_table.u_flatten.stage1_valid && u_table.u_flatten.flat_bank == 2'(bank)) begin
+        h_word_read :
+        assert (u_table.u_flatten.g_log[bank].u_log.rdata ==
+                u_table.u_flatten.g_log[bank].u_log.mem[u_table.u_flatten.stage1_word]);
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_word_watch
+    always_comb begin
+      if (rst_n && flat_busy && u_table.u_flatten.stage1_live[half] &&
+          !u_table.u_flatten.flat_lost[half] &&
+          u_table.u_flatten.flat_entry[half].source == watch) begin
+        p_flat_word_watch : assert (entry_sound(u_table.u_flatten.flat_entry[half]));
       end
     end
   end
