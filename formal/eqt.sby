@@ -38,10 +38,10 @@
 #    its write queues included, holds at the watched label the last root
 #    that the flatten wrote there, and that a granted read of the label on
 #    either port returns the word as it stood in the read cycle
-#    (p_copy_read_watch). It assumes no other property. Besides the cuts of
-#    the link task it cuts the log words that the flatten reads, so the
-#    flatten pipeline carries any entries and writes any roots. Its
-#    induction took under four processor-minutes with bitwuzla.
+#    (p_copy_read_watch). It assumes no other property. It cuts swap,
+#    row_ready, the releases and the free list's outputs as the link task
+#    does, and the log words that the flatten reads, so the flatten
+#    pipeline carries any entries and writes any roots.
 #  - The forest task proves, for the watched label, that its merged bit in
 #    the current row, and during the flatten in the flattened row, stands
 #    for a pending entry of that row's log, that a live label's root is
@@ -66,14 +66,26 @@
 #    read data and hold and assumes the allocation properties, p_copy_read
 #    (p_copy_read_watch for every label), p_flat_word (p_flat_word_watch for
 #    every label) and p_flat_live.
+#  - The root task proves the root lookup properties (p_root_step,
+#    p_root_unmerged, p_root_rank) in their form for the watched label
+#    (p_root_watch) by k-induction at depth 3. Its helper invariants state
+#    that a stored label of the row before keeps, until its lookups close,
+#    a root as of the swap that is live, its own root and of lower rank,
+#    the link that its merge wrote and the root array entry that the
+#    flatten wrote, that the lookups' own link copies hold the label's last
+#    link, and that the answer cache and the read stage hold sound answers.
+#    It cuts the root copies' read data and hold and assumes the allocation
+#    and release properties, p_copy_read, p_flat_live, the flatten
+#    invariants (h_flat_*), the link invariants h_link_merged and
+#    h_link_root, and the forest and merge-log invariants.
 #  - The tasks are proved in the order free and release, then link, copy
-#    and forest, then word, then flat, and none assumes a property of a
-#    later task, so the assumptions form no cycle.
+#    and forest, then word, then flat, then root, and none assumes a
+#    property of a later task, so the assumptions form no cycle. With
+#    bitwuzla the copy, forest, word, flat and root tasks took 205, 128,
+#    193, 229 and 423 processor-seconds.
 #  - The table task cuts the free list's outputs as the release task does
-#    and is bounded. The root lookup properties (p_root_step,
-#    p_root_unmerged, p_root_rank) are proved only by the bounded bmc and
-#    table tasks, because the link copies' words of the flattened row, the
-#    root array after the flatten and the answer cache have no helper
+#    and is bounded. With the bmc task it checks every property of the
+#    table, the root lookups' included, on the whole table without helper
 #    invariants.
 
 [tasks]
@@ -87,6 +99,7 @@ copy: default
 forest: default
 word: default
 flat: default
+root: default
 
 [options]
 bmc: mode bmc
@@ -109,6 +122,8 @@ word: mode prove
 word: depth 3
 flat: mode prove
 flat: depth 3
+root: mode prove
+root: depth 3
 
 [engines]
 bmc: abc bmc3
@@ -121,28 +136,29 @@ copy: smtbmc bitwuzla
 forest: smtbmc bitwuzla
 word: smtbmc bitwuzla
 flat: smtbmc bitwuzla
+root: smtbmc bitwuzla
 
 [script]
 read_slang --top usk_eqt_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_copy_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
 
-bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
-cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
+bmc: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*h_lookup*
+cover: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*h_lookup*
 
 free: cutpoint w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.merge_hold w:u_table.swap w:eqt.row_ready
 free: chformal -assert2assume c:*p_release_live c:*p_release_pair c:p_release_room
 free: chformal -assume -remove c:*a_merge_* c:*a_lookup_* c:*a_free_root c:*a_free_lookup
-free: chformal -assert -remove c:*h_log* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch
+free: chformal -assert -remove c:*h_log* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_release_*_watch c:*p_release_unused c:*p_alloc_free c:*p_alloc_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch c:*h_lookup* c:*p_root_watch
 free: chformal -cover -remove
 
 release: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:eqt.merge_hold w:u_table.u_flatten.replay_room w:u_table.u_flatten.replay_idle w:u_table.u_flatten.drop_now w:u_table.u_flatten.drop_index_high w:u_table.u_flatten.drop_index_low
 release: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-release: chformal -assert -remove c:*h_free* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch
+release: chformal -assert -remove c:*h_free* c:*h_link* c:*h_copy* c:*p_copy_read_watch c:*p_link_rank_watch c:*p_release_old c:*p_alloc_*_watch c:*p_release_unused c:*p_release_live c:*p_release_pair c:*p_flat_rank c:*p_link_rank c:*p_root_rank c:*p_root_step c:*p_root_unmerged c:*p_table_step c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*p_flat_live_watch c:*p_flat_word_watch c:*h_lookup* c:*p_root_watch
 release: chformal -cover -remove
 
 table: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
 table: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair
-table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read
+table: chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*p_release_unused c:*p_release_pair c:p_release_room c:*h_forest* c:*h_word* c:*h_flat* c:*p_flat_live c:*p_flat_word c:*p_copy_read c:*h_lookup*
 table: chformal -cover -remove
 
 link: cutpoint w:u_table.swap w:eqt.row_ready w:u_table.lookup_hold w:u_table.u_free.merged_valid w:u_table.u_free.merged_label w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room
@@ -170,6 +186,11 @@ flat: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free
 flat: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_flat_word c:*p_flat_live c:*p_copy_read
 flat: chformal -assert -remove c:* c:*h_flat* c:*p_flat_rank c:*p_table_step %u %u %d
 flat: chformal -cover -remove
+
+root: cutpoint w:eqt.alloc_count w:eqt.alloc_label w:free.ready w:u_table.u_free.merged_room w:u_table.u_root.root_copy_hold w:u_table.u_root.g_copy?0?.u_root.rdata w:u_table.u_root.g_copy?1?.u_root.rdata
+root: chformal -assert2assume c:*p_alloc_free c:*p_alloc_pair c:*p_release_live c:*p_release_pair c:*p_release_unused c:*p_release_old c:*p_copy_read c:*p_flat_live c:*h_flat* c:*h_link_merged c:*h_link_root c:*h_forest* c:*h_log*
+root: chformal -assert -remove c:* c:*h_lookup* c:*p_root_watch %u %d
+root: chformal -cover -remove
 
 memory_map
 opt -fast

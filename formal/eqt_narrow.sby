@@ -23,7 +23,7 @@ cover: smtbmc yices
 # helper invariants are left to eqt.sby.
 read_slang --top usk_eqt_fv -G NARROW=1 -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=4 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_eqt_if.sv usk_free_if.sv usk_ram_sp.sv usk_ram_1r1w.sv usk_ram_banked.sv usk_secded_enc.sv usk_secded_dec.sv usk_lfsr.sv usk_label_pkg.sv usk_eqt_free.sv usk_eqt_pick.sv usk_eqt_link.sv usk_eqt_root.sv usk_eqt_replay.sv usk_eqt_flatten.sv usk_equiv_table.sv usk_label_track.sv usk_eqt_copy_track.sv usk_eqt_prop.sv usk_eqt_fv.sv
 prep -top usk_eqt_fv
-chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch
+chformal -assert -remove c:*h_free* c:*h_log* c:*h_link* c:*h_copy* c:*p_release_old c:*_watch c:*h_forest* c:*h_word* c:*h_flat* c:*h_lookup* c:*p_flat_live c:*p_flat_word c:*p_copy_read
 memory_map
 opt -fast
 techmap

@@ -1354,6 +1354,193 @@ module usk_eqt_fv
   end
 
   // ===========================================================================
+  // Root lookups
+  // ===========================================================================
+  // A stored label of the row before keeps, until its lookups close, the
+  // link that its merge wrote and the root array entry that the flatten
+  // wrote, and the root lookups' own link copies and answer cache hold the
+  // watched label's link and answers.
+  logic lookups_open;
+  logic watch_stored;
+
+  assign lookups_open = u_track.lookups_open;
+  assign watch_stored = lookups_open && live[watch] && u_track.stored_prev[watch];
+
+  function automatic logic answer_sound(
+      input logic answer_merged, input logic [LABEL_W-1:0] answer_parent,
+      input logic [RANK_W-1:0] answer_rank, input logic answer_poison);
+    return answer_merged == merged_prev[watch] && (answer_merged || snap_watch == watch) &&
+        (!answer_merged || answer_poison ||
+         (answer_parent == snap_watch && answer_rank == rank[answer_parent] &&
+          rank[answer_parent] < rank[watch]));
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      h_lookup_start :
+      assert (!live[watch] || !(u_track.born_cur[watch] || u_track.root_at_start[watch]) ||
+              u_table.merged_cur[watch] || root_watch == watch);
+      h_lookup_cur :
+      assert (!u_table.merged_cur[watch] || u_table.merged_cur[link_parent_watch] ||
+              root_of[link_parent_watch] == link_parent_watch);
+    end
+    if (rst_n && watch_stored && !merged_prev[watch]) begin
+      h_lookup_unmerged : assert (snap_watch == watch);
+    end
+    if (rst_n && watch_stored && merged_prev[watch]) begin
+      h_lookup_snap :
+      assert (snap_root[snap_watch] == snap_watch && root_of[snap_watch] == root_watch &&
+              live[snap_watch] && rank[snap_watch] < rank[watch] && snap_watch != watch &&
+              root_watch != watch);
+      h_lookup_link :
+      assert (link_written[watch] && snap_root[link_parent_watch] == snap_watch &&
+              (merged_prev[link_parent_watch] ||
+               (link_parent_watch == snap_watch && link_rank_watch == rank[snap_watch])));
+    end
+    if (rst_n && watch_stored && u_table.flat_written[watch]) begin
+      h_lookup_root :
+      assert (root_written[watch] && root_sound(
+          watch, word_parent(root_word[watch]), word_rank(root_word[watch])
+      ));
+    end
+  end
+
+  // Lookup link copies, written by the merges as the link lookups' copies
+  for (genvar copy = 0; copy < 2; copy++) begin : g_lookup_copy
+    logic [  LINK_BANKS-1:0][ENTRY_DATA_W-1:0] bank_word;
+    logic [  LINK_BANKS-1:0]                   bank_over;
+    logic [  LINK_ROW_W-1:0]                   row;
+    logic                                      read_q;
+    logic [ENTRY_DATA_W-1:0]                   expect_q;
+
+    assign row = watch[LABEL_W-1:3];
+
+    for (genvar bank = 0; bank < LINK_BANKS; bank++) begin : g_bank
+      logic [5:0] count;
+
+      assign count           = 6'(u_table.u_root.g_copy[copy].u_link.queue_count[bank]);
+      assign bank_over[bank] = count > 6'(COPY_HOLD_AT);
+
+      // Newest queued write first, then the RAM word
+      always_comb begin
+        bank_word[bank] =
+            u_table.u_root.g_copy[copy].u_link.g_bank[bank].u_ram.mem[row][ENTRY_DATA_W-1:0];
+        for (int index = 0; index < COPY_QUEUE; index++) begin
+          if (6'(index) < count &&
+              u_table.u_root.g_copy[copy].u_link.g_bank[bank].queue[index].row == row) begin
+            bank_word[bank] =
+                u_table.u_root.g_copy[copy].u_link.g_bank[bank].queue[index].data[ENTRY_DATA_W-1:0];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && watch[2:0] == 3'(bank)) begin
+          h_lookup_queue :
+          assert (count <= 6'(COPY_QUEUE) &&
+                  (!bank_over[bank] || count + merge_budget <= 6'(COPY_QUEUE)));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_q <= rst_n && u_table.u_root.g_copy[copy].u_link.re[0] &&
+          u_table.u_root.g_copy[copy].u_link.raddr[0] == watch && link_written[watch];
+      expect_q <= link_word[watch][ENTRY_DATA_W-1:0];
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        h_lookup_hold : assert (u_table.u_root.g_copy[copy].u_link.hold == |bank_over);
+        h_lookup_word :
+        assert (!link_written[watch] ||
+                bank_word[watch[2:0]] == link_word[watch][ENTRY_DATA_W-1:0]);
+      end
+      if (rst_n && read_q) begin
+        h_lookup_read :
+        assert (u_table.u_root.g_copy[copy].u_link.rdata[0][ENTRY_DATA_W-1:0] == expect_q);
+      end
+    end
+  end
+
+  // Root copy reads of the lookups, on port 1
+  logic [1:0]                  lookup_read_q;
+  logic [1:0]                  lookup_known_q;
+  logic [1:0][COPY_WORD_W-1:0] lookup_word_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lookup_read_q[lane] <= rst_n && u_table.u_root.root_read[lane] &&
+          u_table.u_root.root_grant[lane][1];
+      lookup_known_q[lane] <= root_written[root_label[lane]];
+      lookup_word_q[lane] <= root_word[root_label[lane]];
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup_lane
+    always_comb begin
+      if (rst_n && lookup_read_q[lane] && lookup_known_q[lane]) begin
+        p_copy_read :
+        assert (u_table.u_root.rdata[2+lane][ENTRY_DATA_W-1:0] ==
+                lookup_word_q[lane][ENTRY_DATA_W-1:0]);
+      end
+    end
+
+    // Answer cache and read stage
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      always_comb begin
+        if (rst_n && watch_stored && u_table.u_root.cache[way].valid &&
+            u_table.u_root.cache[way].label == watch) begin
+          h_lookup_cache :
+          assert (answer_sound(
+              u_table.u_root.cache[way].merged,
+              u_table.u_root.cache[way].parent,
+              u_table.u_root.cache[way].rank,
+              u_table.u_root.cache[way].poison
+          ));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && live[watch] && u_track.stored_prev[watch] && u_table.u_root.stage_valid[lane] &&
+          u_table.u_root.stage_label[lane] == watch) begin
+        h_lookup_stage :
+        assert (u_track.root_stage[lane] && u_track.root_stage_label[lane] == watch &&
+                u_track.root_stage_root[lane] == snap_watch &&
+                u_table.u_root.stage_merged[lane] == merged_prev[watch] &&
+                (merged_prev[watch] || snap_watch == watch) &&
+                (!u_table.u_root.stage_written[lane] || u_table.flat_written[watch]) &&
+                (!u_table.u_root.stage_link[lane] || !merged_prev[watch] ||
+                 g_lookup_copy[lane].read_q) &&
+                (!u_table.u_root.stage_granted[lane] || !u_table.u_root.stage_written[lane] ||
+                 (lookup_read_q[lane] && lookup_known_q[lane] &&
+                  root_sound(
+            watch, word_parent(lookup_word_q[lane]), word_rank(lookup_word_q[lane])
+        ))) && (!u_table.u_root.stage_hit[lane] || answer_sound(
+            u_table.u_root.stage_cached[lane].merged,
+            u_table.u_root.stage_cached[lane].parent,
+            u_table.u_root.stage_cached[lane].rank,
+            u_table.u_root.stage_cached[lane].poison
+        )));
+      end
+    end
+
+    // Root lookups as the properties state them, for the watched label
+    always_comb begin
+      if (rst_n && root_asked[lane] && root_asked_label[lane] == watch && !eqt.root_wait[lane] &&
+          !eqt.root_poison[lane]) begin
+        p_root_watch :
+        assert ((eqt.root_merged[lane] || root_asked_root[lane] == watch) &&
+                (!eqt.root_merged[lane] ||
+                 (eqt.root_parent[lane] == root_asked_root[lane] &&
+                  eqt.root_rank[lane] == rank[eqt.root_parent[lane]] &&
+                  rank[eqt.root_parent[lane]] < rank[watch])));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   usk_eqt_prop u_prop (
