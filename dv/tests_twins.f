@@ -19,6 +19,7 @@ formal/usk_eqt_copy_track.sv
 formal/usk_eqt_link_formal_chk.sv
 formal/usk_eqt_root_formal_chk.sv
 formal/usk_eqt_flat_formal_chk.sv
+formal/usk_eqt_lookup_formal_chk.sv
 rtl/chk/usk_formal_bind.sv
 -f dv/tb/tb.f
 dv/tb/usk_tb_encoder_probe.sv

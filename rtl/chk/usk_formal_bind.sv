@@ -297,3 +297,42 @@ bind usk_top usk_eqt_flat_formal_chk u_eqt_flat_formal_chk (
     .out_tail         (u_equiv_table.u_flatten.u_replay.out_tail),
     .out_count        (u_equiv_table.u_flatten.u_replay.out_count)
 );
+
+// The root lookup twin reads the reference state of the link and root twins
+bind usk_top usk_eqt_lookup_formal_chk u_eqt_lookup_formal_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .live         (u_eqt_link_formal_chk.live),
+    .rank         (u_eqt_link_formal_chk.rank),
+    .snap_root    (u_eqt_link_formal_chk.snap_root),
+    .root_of      (u_eqt_link_formal_chk.root_of),
+    .stored_prev  (u_eqt_link_formal_chk.u_track.stored_prev),
+    .born_cur     (u_eqt_link_formal_chk.u_track.born_cur),
+    .root_at_start(u_eqt_link_formal_chk.u_track.root_at_start),
+    .lookups_open (u_eqt_link_formal_chk.u_track.lookups_open),
+    .link_written (u_eqt_link_formal_chk.link_written),
+    .link_word    (u_eqt_link_formal_chk.link_word),
+    .root_written (u_equiv_table.u_eqt_root_formal_chk.root_written),
+    .root_word    (u_equiv_table.u_eqt_root_formal_chk.root_word),
+    .merge_valid  (eqt.merge_valid),
+    .merge_source (eqt.merge_source),
+    .merge_target (eqt.merge_target),
+    .merge_hold   (eqt.merge_hold),
+    .merged_cur   (u_equiv_table.merged_cur),
+    .merged_prev  (u_equiv_table.merged_prev),
+    .flat_written (u_equiv_table.flat_written),
+    .root_req     (eqt.root_req),
+    .root_label   (eqt.root_label),
+    .queue_count0 (u_equiv_table.u_root.g_copy[0].u_link.queue_count),
+    .queue_count1 (u_equiv_table.u_root.g_copy[1].u_link.queue_count),
+    .copy_hold    (u_equiv_table.u_root.link_copy_hold),
+    .copy_re      (u_equiv_table.u_root.link_read),
+    .copy_raddr   (eqt.root_label),
+    .copy_rdata   ({u_equiv_table.u_root.rdata[1], u_equiv_table.u_root.rdata[0]}),
+    .cache_valid  ({u_equiv_table.u_root.cache[1].valid, u_equiv_table.u_root.cache[0].valid}),
+    .cache_label  ({u_equiv_table.u_root.cache[1].label, u_equiv_table.u_root.cache[0].label}),
+    .cache_merged ({u_equiv_table.u_root.cache[1].merged, u_equiv_table.u_root.cache[0].merged}),
+    .cache_parent ({u_equiv_table.u_root.cache[1].parent, u_equiv_table.u_root.cache[0].parent}),
+    .cache_rank   ({u_equiv_table.u_root.cache[1].rank, u_equiv_table.u_root.cache[0].rank}),
+    .cache_poison ({u_equiv_table.u_root.cache[1].poison, u_equiv_table.u_root.cache[0].poison})
+);
