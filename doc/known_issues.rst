@@ -99,7 +99,7 @@ own.
        entry per cycle. The labeling core logs every error as its own entry
        (``core_ecc_queue``).
    * - Formal proofs of the labeling invariants
-     - Apart from the table's label recycling and link lookups, every proof of the labeling
+     - Apart from the equivalence table alone, every proof of the labeling
        invariants is bounded, and none covers two whole frames. The
        equivalence table alone, driven by every sequence that the labeler's
        interface rules allow, is proved unbounded for recycling: a label
@@ -108,29 +108,36 @@ own.
        tasks ``free`` and ``release``). It is also proved unbounded, by
        k-induction at depth 3, that a link lookup of a label merged in the
        current row returns a label of lower rank together with that label's
-       rank (task ``link``). The one-step root and rank properties of the root
-       lookups, the root array writes and the flatten output have no helper
-       invariants for the root copies' write queues or the flatten pipeline, so
-       they are bounded: at depth 13 on the whole table, which ends before the
-       flatten's first root array write, at depth 9 with the free lists cut
-       away so that labels come back in any order (task ``table``), and at
-       depth 18 with one lane of each kind and no completions
-       (``make formal-eqt_narrow``), which takes in the first root array write
-       but not the first release. A plain k-induction at depth 3 of the flatten output
-       and root array properties, with the recycling and merge-log invariants
-       taken as given, fails in its first step from an unreachable state, a
-       pair in the flatten's output queue that no flatten wrote, whose winner
-       is its own loser. The proof needs invariants that tie each entry of the
-       log being flattened, the flatten's word queue, read and resolve stages,
-       forwarded roots and output queue to the roots as of the swap, and the
-       root copies' words and queues to the flatten's writes. The table proofs
+       rank (task ``link``), that a granted read of a root copy returns the
+       root that the flatten last wrote for the label (task ``copy``), that
+       every flatten output pair names two live labels with the winner of
+       lower rank and every root array write gives the label's root as of
+       the swap with that root's lower rank (tasks ``forest``, ``word`` and
+       ``flat``), and that a root lookup that neither waits nor is poisoned
+       gives the label itself when it was not merged, and otherwise its root
+       as of the swap in one step with that root's lower rank (task
+       ``root``). The bounded tasks check the same properties without helper
+       invariants at depth 13 on the whole table, at depth 9 with the free
+       lists cut away so that labels come back in any order (task
+       ``table``), and at depth 18 with one lane of each kind and no
+       completions (``make formal-eqt_narrow``). The table proofs take
+       SECDED stand-ins that report no error, so they do not cover the
+       error paths, and the lookup properties exclude an answer that waits
+       or is poisoned. The table proofs
        take two interface rules as given: a completion never frees a label that
        a merge of the same cycle names, and a row logs at most MAX_WIDTH
        merges. The ``top_twins_*`` tests check both rules and the table's
        helper invariants in simulation, except the merge-log pending-source and
-       log-read invariants, because a full-size log holds 8,192 entries. The
-       link invariants are checked there at the labels that each merge and link
-       lookup names, not at every label in every cycle.
+       log-read invariants (``h_log_*``, ``h_forest_merged``,
+       ``h_word_target``, ``h_word_read``), because a full-size log holds
+       8,192 entries. The link, forest and lookup invariants are checked
+       there at the labels that each merge, lookup and flatten log read
+       names, the answer cache in every cycle, and the copies' words, the
+       root array entries and the lookup read stage through the reads and
+       answers, not at every label in every cycle. The eight unbounded table tasks of ``make formal-eqt``
+       took 25 processor-minutes together, of which the copy, forest, word,
+       flat and root tasks added 20, above the 15 that were planned for
+       them.
        The labeling proof and the feature-store proof meet at the feature
        operation stream. The labeling proof shows that the labeler and the
        table keep the stream rules of ``formal/usk_feat_rules.sv``, and the
