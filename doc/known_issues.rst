@@ -135,8 +135,8 @@ own.
        names, the answer cache in every cycle, and the copies' words, the
        root array entries and the lookup read stage through the reads and
        answers, not at every label in every cycle. The eight unbounded table tasks of ``make formal-eqt``
-       took 25 processor-minutes together, of which the copy, forest, word,
-       flat and root tasks added 20, above the 15 that were planned for
+       took 24 processor-minutes together, of which the copy, forest, word,
+       flat and root tasks added 19, above the 15 that were planned for
        them.
        The labeling proof and the feature-store proof meet at the feature
        operation stream. The labeling proof shows that the labeler and the

@@ -82,7 +82,7 @@
 #    and forest, then word, then flat, then root, and none assumes a
 #    property of a later task, so the assumptions form no cycle. With
 #    bitwuzla the copy, forest, word, flat and root tasks took 205, 128,
-#    193, 229 and 423 processor-seconds.
+#    193, 228 and 392 processor-seconds.
 #  - The table task cuts the free list's outputs as the release task does
 #    and is bounded. With the bmc task it checks every property of the
 #    table, the root lookups' included, on the whole table without helper
