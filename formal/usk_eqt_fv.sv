@@ -725,6 +725,50 @@ module usk_eqt_fv
   end
 
   // ===========================================================================
+  // Flattened forest
+  // ===========================================================================
+  // A merged bit set in the current row or, during the flatten, in the row
+  // before stands for a pending source of that row. The watched label's
+  // root is live, is its own root and ranks below it. The flattened row's
+  // labels and their roots as of the swap stay live until the flatten ends.
+  logic watch_cur;
+  logic watch_prev;
+
+  always_comb begin
+    watch_cur  = 1'b0;
+    watch_prev = 1'b0;
+    for (int pend = 0; pend < PEND_PREV; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch) watch_cur = 1'b1;
+    end
+    for (int pend = PEND_PREV; pend < PEND_PASS; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch) watch_prev = 1'b1;
+    end
+  end
+
+  logic [LABEL_W-1:0] root_watch;
+  logic [LABEL_W-1:0] snap_watch;
+
+  assign root_watch = root_of[watch];
+  assign snap_watch = snap_root[watch];
+
+  always_comb begin
+    if (rst_n) begin
+      h_forest_merged :
+      assert (u_table.merged_cur[watch] == watch_cur && (!watch_prev || u_table.merged_prev[watch]) &&
+              (!u_table.u_flatten.busy || !u_table.merged_prev[watch] || watch_prev));
+      h_forest_tree :
+      assert (!live[watch] || (live[root_watch] && root_of[root_watch] == root_watch &&
+                               (root_watch == watch || rank[root_watch] < rank[watch])));
+    end
+    if (rst_n && u_table.u_flatten.busy && u_table.merged_prev[watch]) begin
+      h_forest_snap :
+      assert (snap_root[snap_watch] == snap_watch && root_of[snap_watch] == root_watch);
+      p_flat_live_watch :
+      assert (live[watch] && live[snap_watch] && rank[snap_watch] < rank[watch]);
+    end
+  end
+
+  // ===========================================================================
   // Link copies
   // ===========================================================================
   // Each link copy, its write queues included, holds at the watched label
@@ -871,6 +915,627 @@ module usk_eqt_fv
         p_link_rank_watch :
         assert (eqt.link_rank[lane] == rank[eqt.link_parent[lane]] &&
                 rank[eqt.link_parent[lane]] < rank[watch]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Root copies
+  // ===========================================================================
+  // Each root copy, its write queues included, holds at the watched label
+  // the last root that the flatten wrote there, and a granted read of the
+  // label returns the word as it stood in the read cycle. The flatten stops
+  // at the hold, and the writes already in its read, resolve and write
+  // stages still arrive, so an over bank keeps room for them.
+  localparam int unsigned ROOT_BANKS = 4;
+  localparam int unsigned ROOT_ROW_W = LABEL_W - 2;
+
+  logic [LABELS-1:0]                  root_written;
+  logic [LABELS-1:0][COPY_WORD_W-1:0] root_word;
+  logic [       5:0]                  root_budget;
+
+  usk_eqt_copy_track #(
+      .WIDTH(COPY_WORD_W),
+      .DEPTH(LABELS)
+  ) u_root_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we     (u_table.root_write),
+      .waddr  (u_table.root_waddr),
+      .wdata  (u_table.root_wword),
+      .written(root_written),
+      .word   (root_word)
+  );
+
+  assign root_budget = 6'd2 * (6'(u_table.u_flatten.u_replay.stage2_valid) +
+                               6'(u_table.u_flatten.u_replay.stage3_valid) +
+                               6'(u_table.u_flatten.u_replay.write_valid != '0));
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_root_copy
+    logic [ROOT_BANKS-1:0][ENTRY_DATA_W-1:0] bank_word;
+    logic [ROOT_BANKS-1:0]                   bank_over;
+    logic [ROOT_ROW_W-1:0]                   row;
+
+    assign row = watch[LABEL_W-1:2];
+
+    for (genvar bank = 0; bank < ROOT_BANKS; bank++) begin : g_bank
+      logic [5:0] count;
+
+      assign count           = 6'(u_table.u_root.g_copy[copy].u_root.queue_count[bank]);
+      assign bank_over[bank] = count > 6'(COPY_HOLD_AT);
+
+      // Newest queued write first, then the RAM word
+      always_comb begin
+        bank_word[bank] =
+            u_table.u_root.g_copy[copy].u_root.g_bank[bank].u_ram.mem[row][ENTRY_DATA_W-1:0];
+        for (int index = 0; index < COPY_QUEUE; index++) begin
+          if (6'(index) < count &&
+              u_table.u_root.g_copy[copy].u_root.g_bank[bank].queue[index].row == row) begin
+            bank_word[bank] =
+                u_table.u_root.g_copy[copy].u_root.g_bank[bank].queue[index].data[ENTRY_DATA_W-1:0];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && watch[1:0] == 2'(bank)) begin
+          h_copy_queue :
+          assert (count <= 6'(COPY_QUEUE) &&
+                  (!bank_over[bank] || count + root_budget <= 6'(COPY_QUEUE)));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        h_copy_hold : assert (u_table.u_root.g_copy[copy].u_root.hold == |bank_over);
+        h_copy_word :
+        assert (!root_written[watch] ||
+                bank_word[watch[1:0]] == root_word[watch][ENTRY_DATA_W-1:0]);
+      end
+    end
+
+    // Port 0 serves the flatten and port 1 the root lookups
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      logic                    read_q;
+      logic [ENTRY_DATA_W-1:0] expect_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= rst_n && u_table.u_root.g_copy[copy].u_root.re[port] &&
+            u_table.u_root.g_copy[copy].u_root.grant[port] &&
+            u_table.u_root.g_copy[copy].u_root.raddr[port] == watch && root_written[watch];
+        expect_q <= root_word[watch][ENTRY_DATA_W-1:0];
+      end
+
+      always_comb begin
+        if (rst_n && read_q) begin
+          p_copy_read_watch :
+          assert (u_table.u_root.g_copy[copy].u_root.rdata[port][ENTRY_DATA_W-1:0] == expect_q);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Flatten pipeline
+  // ===========================================================================
+  // Every entry on its way through the flatten names a source merged in the
+  // flattened row, and every root it resolved is the source's root as of
+  // the swap
+  typedef usk_label_pkg::usk_eqt_log_t log_entry_t;
+
+  localparam int unsigned GROUP_W = (LABEL_W > 6) ? 4 : 2;
+
+  logic              flat_busy;
+  logic [LABELS-1:0] merged_prev;
+  logic [LABELS-1:0] merged_prev_q;
+  logic [LABELS-1:0] flat_written_q;
+
+  assign flat_busy   = u_table.u_flatten.busy;
+  assign merged_prev = u_table.merged_prev;
+
+  always_ff @(posedge clk) begin
+    merged_prev_q  <= merged_prev;
+    flat_written_q <= u_table.flat_written;
+  end
+
+  function automatic logic entry_sound(input log_entry_t entry);
+    return merged_prev[entry.source] && snap_root[entry.source] == snap_root[entry.target] &&
+        (merged_prev[entry.target] || snap_root[entry.target] == entry.target) &&
+        entry.rank == rank[entry.target];
+  endfunction
+
+  function automatic logic root_sound(input logic [LABEL_W-1:0] label,
+                                      input logic [LABEL_W-1:0] root,
+                                      input logic [RANK_W-1:0] root_rank);
+    return merged_prev[label] && root == snap_root[label] && root_rank == rank[root];
+  endfunction
+
+  // Flatten reads of the root copies, one per half on port 0
+  logic [1:0]                  flat_read_q;
+  logic [1:0]                  flat_known_q;
+  logic [1:0][    LABEL_W-1:0] flat_label_q;
+  logic [1:0][COPY_WORD_W-1:0] flat_word_q;
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      flat_read_q[half]  <= rst_n && u_table.flat_re[half];
+      flat_known_q[half] <= root_written[u_table.flat_raddr[half]];
+      flat_label_q[half] <= u_table.flat_raddr[half];
+      flat_word_q[half]  <= root_word[u_table.flat_raddr[half]];
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_read
+    always_comb begin
+      if (rst_n && flat_read_q[half] && flat_known_q[half]) begin
+        p_copy_read :
+        assert (u_table.u_root.rdata[4+half][ENTRY_DATA_W-1:0] ==
+                flat_word_q[half][ENTRY_DATA_W-1:0]);
+      end
+    end
+  end
+
+  // Log words as the flatten reads them, and the flattened row's forest
+  for (genvar half = 0; half < 2; half++) begin : g_flat_word
+    always_comb begin
+      if (rst_n && flat_busy && u_table.u_flatten.stage1_live[half] &&
+          !u_table.u_flatten.flat_lost[half]) begin
+        p_flat_word : assert (entry_sound(u_table.u_flatten.flat_entry[half]));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LABELS; l++) begin : g_flat_live
+    always_comb begin
+      if (rst_n && flat_busy && merged_prev[l]) begin
+        p_flat_live : assert (live[l] && live[snap_root[l]] && rank[snap_root[l]] < rank[l]);
+      end
+    end
+  end
+
+  // Pipeline state outside a flatten
+  always_comb begin
+    if (rst_n) begin
+      h_flat_idle :
+      assert (flat_busy || (u_table.u_flatten.u_replay.queue_count == '0 &&
+                            !u_table.u_flatten.stage1_valid &&
+                            !u_table.u_flatten.u_replay.stage2_valid &&
+                            !u_table.u_flatten.u_replay.stage3_valid &&
+                            u_table.u_flatten.u_replay.write_valid == '0 &&
+                            u_table.u_flatten.u_replay.out_count == '0));
+      h_flat_fill :
+      assert (u_table.u_flatten.u_replay.queue_count + 3'(u_table.u_flatten.stage1_valid) <= 3'd4 &&
+              5'(u_table.u_flatten.u_replay.out_count) +
+              5'(u_table.u_flatten.u_replay.queue_count) + 5'(u_table.u_flatten.stage1_valid) +
+              5'(u_table.u_flatten.u_replay.stage2_valid) +
+              5'(u_table.u_flatten.u_replay.stage3_valid) <= 5'd8 &&
+              u_table.u_flatten.u_replay.out_tail == 3'(u_table.u_flatten.u_replay.out_head +
+                                                      u_table.u_flatten.u_replay.out_count));
+      h_flat_head :
+      assert (!u_table.u_flatten.u_replay.head_ready ||
+              (u_table.u_flatten.u_replay.queue_count != '0 && merged_prev_q == merged_prev));
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_write
+    always_comb begin
+      if (rst_n) begin
+        h_flat_write :
+        assert (u_table.u_flatten.u_replay.write_valid[half] ==
+                (u_table.u_flatten.u_replay.forward[0][half].valid &&
+                 !u_table.u_flatten.u_replay.forward[0][half].dropped));
+      end
+    end
+  end
+
+  for (genvar age = 0; age < 2; age++) begin : g_flat_stale
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      always_comb begin
+        if (rst_n && !flat_busy) begin
+          h_flat_stale :
+          assert (!u_table.u_flatten.u_replay.forward[age][half].valid ||
+                  u_table.u_flatten.u_replay.forward[age][half].dropped);
+        end
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_flat_half
+    log_entry_t               head_entry;
+    log_entry_t               stage2_entry;
+    log_entry_t               stage3_entry;
+    logic       [GROUP_W-1:0] head_low;
+
+    assign head_entry   = u_table.u_flatten.u_replay.queue[0].entry[half];
+    assign stage2_entry = u_table.u_flatten.u_replay.stage2_entry[half];
+    assign stage3_entry = u_table.u_flatten.u_replay.stage3_entry[half];
+    assign head_low     = head_entry.target[GROUP_W-1:0];
+
+    // Queued words
+    for (genvar index = 0; index < 4; index++) begin : g_queue
+      always_comb begin
+        if (rst_n && 3'(index) < u_table.u_flatten.u_replay.queue_count &&
+            u_table.u_flatten.u_replay.queue[index].live[half] &&
+            !u_table.u_flatten.u_replay.queue[index].lost[half]) begin
+          h_flat_queue : assert (entry_sound(u_table.u_flatten.u_replay.queue[index].entry[half]));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && u_table.u_flatten.u_replay.head_ready) begin
+        h_flat_bits :
+        assert (u_table.u_flatten.u_replay.merged_held[half][head_low] ==
+                merged_prev_q[head_entry.target] &&
+                u_table.u_flatten.u_replay.written_held[half][head_low] ==
+                flat_written_q[head_entry.target]);
+      end
+    end
+
+    // Read and resolve stages
+    logic stage2_check;
+    logic stage2_merged;
+    logic stage2_inner;
+    logic stage2_read;
+    logic stage2_pair;
+    logic stage3_check;
+    logic stage3_merged;
+    logic stage3_inner;
+    logic stage3_read;
+    logic stage3_pair;
+
+    assign stage2_check = u_table.u_flatten.u_replay.stage2_valid &&
+        u_table.u_flatten.u_replay.stage2_live[half] && !u_table.u_flatten.u_replay.stage2_lost[half];
+    assign stage2_merged = u_table.u_flatten.u_replay.stage2_merged[half];
+    assign stage2_inner = u_table.u_flatten.u_replay.stage2_inner[half];
+    assign stage2_read = u_table.u_flatten.u_replay.stage2_read[half];
+    assign stage2_pair = half == 0 && u_table.u_flatten.u_replay.stage2_live[1] &&
+        stage2_entry.target == u_table.u_flatten.u_replay.stage2_entry[1].source;
+    assign stage3_check = u_table.u_flatten.u_replay.stage3_valid &&
+        u_table.u_flatten.u_replay.stage3_live[half] && !u_table.u_flatten.u_replay.stage3_lost[half];
+    assign stage3_merged = u_table.u_flatten.u_replay.stage3_merged[half];
+    assign stage3_inner = u_table.u_flatten.u_replay.stage3_inner[half];
+    assign stage3_read = u_table.u_flatten.u_replay.stage3_read[half] &&
+        !u_table.u_flatten.u_replay.stage3_table_lost[half];
+    assign stage3_pair = half == 0 && u_table.u_flatten.u_replay.stage3_live[1] &&
+        stage3_entry.target == u_table.u_flatten.u_replay.stage3_entry[1].source;
+
+    always_comb begin
+      if (rst_n && stage2_check) begin
+        h_flat_stage2 :
+        assert (flat_busy && entry_sound(
+            stage2_entry
+        ) && stage2_merged == merged_prev[stage2_entry.target] && (!stage2_inner || stage2_pair) &&
+            (!stage2_read || (flat_read_q[half] && flat_known_q[half] &&
+                              flat_label_q[half] == stage2_entry.target && root_sound(
+            stage2_entry.target, word_parent(flat_word_q[half]), word_rank(flat_word_q[half])
+        ))));
+      end
+      if (rst_n && stage3_check) begin
+        h_flat_stage3 :
+        assert (flat_busy && entry_sound(
+            stage3_entry
+        ) && stage3_merged == merged_prev[stage3_entry.target] && (!stage3_inner || stage3_pair) &&
+            (!stage3_read || root_sound(
+            stage3_entry.target,
+            u_table.u_flatten.u_replay.stage3_parent[half],
+            u_table.u_flatten.u_replay.stage3_rank[half]
+        )));
+      end
+    end
+
+    // Forwarded roots
+    for (genvar age = 0; age < 3; age++) begin : g_forward
+      always_comb begin
+        if (rst_n && flat_busy && u_table.u_flatten.u_replay.forward[age][half].valid &&
+            !u_table.u_flatten.u_replay.forward[age][half].dropped) begin
+          h_flat_forward :
+          assert (root_sound(
+              u_table.u_flatten.u_replay.forward[age][half].source,
+              u_table.u_flatten.u_replay.forward[age][half].root,
+              u_table.u_flatten.u_replay.forward[age][half].rank
+          ));
+        end
+      end
+    end
+
+    // Output queue
+    for (genvar index = 0; index < 8; index++) begin : g_out
+      logic [2:0] slot;
+
+      assign slot = 3'(u_table.u_flatten.u_replay.out_head + 3'(index));
+
+      always_comb begin
+        if (rst_n && 4'(index) < u_table.u_flatten.u_replay.out_count &&
+            u_table.u_flatten.u_replay.out_data[slot].valid[half]) begin
+          h_flat_out :
+          assert (flat_busy && merged_prev[u_table.u_flatten.u_replay.out_data[slot].loser[half]] &&
+                  u_table.u_flatten.u_replay.out_data[slot].winner[half] ==
+                  snap_root[u_table.u_flatten.u_replay.out_data[slot].loser[half]]);
+        end
+      end
+    end
+  end
+
+  // Roots in the root array
+  for (genvar l = 0; l < LABELS; l++) begin : g_flat_root
+    always_comb begin
+      if (rst_n && flat_busy && u_table.flat_written[l]) begin
+        h_flat_root :
+        assert (root_written[l] && root_sound(
+            LABEL_W'(l), word_parent(root_word[l]), word_rank(root_word[l])
+        ));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Log entries of the watched label
+  // ===========================================================================
+  // A pending entry of the watched label names a target in its tree with
+  // that target's rank. In the current row the target is a root or was
+  // merged since, and in the flattened row it is the root as of the swap or
+  // one of that row's merged labels.
+  logic [PEND_PASS-1:0][LABEL_W-1:0] pend_target;
+  logic [PEND_PASS-1:0][ RANK_W-1:0] pend_rank;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_target_append
+    assign pend_target[lane] = u_table.append_target[lane];
+    assign pend_rank[lane]   = u_table.append_rank[lane];
+  end
+
+  assign pend_target[PEND_HOLD] = u_table.u_flatten.hold_entry.target;
+  assign pend_rank[PEND_HOLD]   = u_table.u_flatten.hold_entry.rank;
+
+  for (genvar index = 0; index < LOG_DEPTH; index++) begin : g_target_log
+    assign pend_target[PEND_CUR+index]  = log_entry[bank_cur][index].target;
+    assign pend_rank[PEND_CUR+index]    = log_entry[bank_cur][index].rank;
+    assign pend_target[PEND_PREV+index] = log_entry[bank_prev][index].target;
+    assign pend_rank[PEND_PREV+index]   = log_entry[bank_prev][index].rank;
+  end
+
+  logic target_ok;
+
+  always_comb begin
+    target_ok = 1'b1;
+    for (int pend = 0; pend < PEND_PREV; pend++) begin
+      if (pend_valid[pend] && pend_label[pend] == watch &&
+          !(pend_rank[pend] == rank[pend_target[pend]] && rank[pend_target[pend]] < rank[watch] &&
+            root_of[pend_target[pend]] == root_watch && kept[pend_target[pend]] &&
+            (u_table.merged_cur[pend_target[pend]] || root_of[pend_target[pend]] == pend_target[pend]))) begin
+        target_ok = 1'b0;
+      end
+    end
+    for (int pend = PEND_PREV; pend < PEND_PASS; pend++) begin
+      if (u_table.u_flatten.busy && pend_valid[pend] && pend_label[pend] == watch &&
+          !(pend_rank[pend] == rank[pend_target[pend]] &&
+            snap_root[pend_target[pend]] == snap_watch &&
+            (u_table.merged_prev[pend_target[pend]] || snap_root[pend_target[pend]] == pend_target[pend]))) begin
+        target_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_word_target : assert (target_ok);
+      h_word_issue :
+      assert (!u_table.u_flatten.busy || (u_table.u_flatten.flat_left <=
+                                           ((u_table.u_flatten.flat_count + 5'd1) >> 1)));
+      h_word_stage :
+      assert (!u_table.u_flatten.stage1_valid ||
+              (u_table.u_flatten.busy && 4'(u_table.u_flatten.stage1_word) == u_table.u_flatten.flat_left &&
+               (u_table.u_flatten.stage1_high ?
+                    5'({u_table.u_flatten.stage1_word, 1'b1}) < u_table.u_flatten.flat_count :
+                    5'({u_table.u_flatten.stage1_word, 1'b0}) < u_table.u_flatten.flat_count)));
+    end
+  end
+
+  // A flatten read returns the word that the log holds
+  for (genvar bank = 0; bank < LOGS; bank++) begin : g_word_read
+    always_comb begin
+      if (rst_n && u_table.u_flatten.stage1_valid && u_table.u_flatten.flat_bank == 2'(bank)) begin
+        h_word_read :
+        assert (u_table.u_flatten.g_log[bank].u_log.rdata ==
+                u_table.u_flatten.g_log[bank].u_log.mem[u_table.u_flatten.stage1_word]);
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_word_watch
+    always_comb begin
+      if (rst_n && flat_busy && u_table.u_flatten.stage1_live[half] &&
+          !u_table.u_flatten.flat_lost[half] &&
+          u_table.u_flatten.flat_entry[half].source == watch) begin
+        p_flat_word_watch : assert (entry_sound(u_table.u_flatten.flat_entry[half]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Root lookups
+  // ===========================================================================
+  // A stored label of the row before keeps, until its lookups close, the
+  // link that its merge wrote and the root array entry that the flatten
+  // wrote, and the root lookups' own link copies and answer cache hold the
+  // watched label's link and answers.
+  logic lookups_open;
+  logic watch_stored;
+
+  assign lookups_open = u_track.lookups_open;
+  assign watch_stored = lookups_open && live[watch] && u_track.stored_prev[watch];
+
+  function automatic logic answer_sound(
+      input logic answer_merged, input logic [LABEL_W-1:0] answer_parent,
+      input logic [RANK_W-1:0] answer_rank, input logic answer_poison);
+    return answer_merged == merged_prev[watch] && (answer_merged || snap_watch == watch) &&
+        (!answer_merged || answer_poison ||
+         (answer_parent == snap_watch && answer_rank == rank[answer_parent] &&
+          rank[answer_parent] < rank[watch]));
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      h_lookup_start :
+      assert (!live[watch] || !(u_track.born_cur[watch] || u_track.root_at_start[watch]) ||
+              u_table.merged_cur[watch] || root_watch == watch);
+      h_lookup_cur :
+      assert (!u_table.merged_cur[watch] || u_table.merged_cur[link_parent_watch] ||
+              root_of[link_parent_watch] == link_parent_watch);
+    end
+    if (rst_n && watch_stored && !merged_prev[watch]) begin
+      h_lookup_unmerged : assert (snap_watch == watch);
+    end
+    if (rst_n && watch_stored && merged_prev[watch]) begin
+      h_lookup_snap :
+      assert (snap_root[snap_watch] == snap_watch && root_of[snap_watch] == root_watch &&
+              live[snap_watch] && rank[snap_watch] < rank[watch] && snap_watch != watch &&
+              root_watch != watch);
+      h_lookup_link :
+      assert (link_written[watch] && snap_root[link_parent_watch] == snap_watch &&
+              (merged_prev[link_parent_watch] ||
+               (link_parent_watch == snap_watch && link_rank_watch == rank[snap_watch])));
+    end
+    if (rst_n && watch_stored && u_table.flat_written[watch]) begin
+      h_lookup_root :
+      assert (root_written[watch] && root_sound(
+          watch, word_parent(root_word[watch]), word_rank(root_word[watch])
+      ));
+    end
+  end
+
+  // Lookup link copies, written by the merges as the link lookups' copies
+  for (genvar copy = 0; copy < 2; copy++) begin : g_lookup_copy
+    logic [  LINK_BANKS-1:0][ENTRY_DATA_W-1:0] bank_word;
+    logic [  LINK_BANKS-1:0]                   bank_over;
+    logic [  LINK_ROW_W-1:0]                   row;
+    logic                                      read_q;
+    logic [ENTRY_DATA_W-1:0]                   expect_q;
+
+    assign row = watch[LABEL_W-1:3];
+
+    for (genvar bank = 0; bank < LINK_BANKS; bank++) begin : g_bank
+      logic [5:0] count;
+
+      assign count           = 6'(u_table.u_root.g_copy[copy].u_link.queue_count[bank]);
+      assign bank_over[bank] = count > 6'(COPY_HOLD_AT);
+
+      // Newest queued write first, then the RAM word
+      always_comb begin
+        bank_word[bank] =
+            u_table.u_root.g_copy[copy].u_link.g_bank[bank].u_ram.mem[row][ENTRY_DATA_W-1:0];
+        for (int index = 0; index < COPY_QUEUE; index++) begin
+          if (6'(index) < count &&
+              u_table.u_root.g_copy[copy].u_link.g_bank[bank].queue[index].row == row) begin
+            bank_word[bank] =
+                u_table.u_root.g_copy[copy].u_link.g_bank[bank].queue[index].data[ENTRY_DATA_W-1:0];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n && watch[2:0] == 3'(bank)) begin
+          h_lookup_queue :
+          assert (count <= 6'(COPY_QUEUE) &&
+                  (!bank_over[bank] || count + merge_budget <= 6'(COPY_QUEUE)));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      read_q <= rst_n && u_table.u_root.g_copy[copy].u_link.re[0] &&
+          u_table.u_root.g_copy[copy].u_link.raddr[0] == watch && link_written[watch];
+      expect_q <= link_word[watch][ENTRY_DATA_W-1:0];
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        h_lookup_hold : assert (u_table.u_root.g_copy[copy].u_link.hold == |bank_over);
+        h_lookup_word :
+        assert (!link_written[watch] ||
+                bank_word[watch[2:0]] == link_word[watch][ENTRY_DATA_W-1:0]);
+      end
+      if (rst_n && read_q) begin
+        h_lookup_read :
+        assert (u_table.u_root.g_copy[copy].u_link.rdata[0][ENTRY_DATA_W-1:0] == expect_q);
+      end
+    end
+  end
+
+  // Root copy reads of the lookups, on port 1
+  logic [1:0]                  lookup_read_q;
+  logic [1:0]                  lookup_known_q;
+  logic [1:0][COPY_WORD_W-1:0] lookup_word_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lookup_read_q[lane] <= rst_n && u_table.u_root.root_read[lane] &&
+          u_table.u_root.root_grant[lane][1];
+      lookup_known_q[lane] <= root_written[root_label[lane]];
+      lookup_word_q[lane] <= root_word[root_label[lane]];
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup_lane
+    always_comb begin
+      if (rst_n && lookup_read_q[lane] && lookup_known_q[lane]) begin
+        p_copy_read :
+        assert (u_table.u_root.rdata[2+lane][ENTRY_DATA_W-1:0] ==
+                lookup_word_q[lane][ENTRY_DATA_W-1:0]);
+      end
+    end
+
+    // Answer cache and read stage
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      always_comb begin
+        if (rst_n && watch_stored && u_table.u_root.cache[way].valid &&
+            u_table.u_root.cache[way].label == watch) begin
+          h_lookup_cache :
+          assert (answer_sound(
+              u_table.u_root.cache[way].merged,
+              u_table.u_root.cache[way].parent,
+              u_table.u_root.cache[way].rank,
+              u_table.u_root.cache[way].poison
+          ));
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && live[watch] && u_track.stored_prev[watch] && u_table.u_root.stage_valid[lane] &&
+          u_table.u_root.stage_label[lane] == watch) begin
+        h_lookup_stage :
+        assert (u_track.root_stage[lane] && u_track.root_stage_label[lane] == watch &&
+                u_track.root_stage_root[lane] == snap_watch &&
+                u_table.u_root.stage_merged[lane] == merged_prev[watch] &&
+                (merged_prev[watch] || snap_watch == watch) &&
+                (!u_table.u_root.stage_written[lane] || u_table.flat_written[watch]) &&
+                (!u_table.u_root.stage_link[lane] || !merged_prev[watch] ||
+                 g_lookup_copy[lane].read_q) &&
+                (!u_table.u_root.stage_granted[lane] || !u_table.u_root.stage_written[lane] ||
+                 (lookup_read_q[lane] && lookup_known_q[lane] &&
+                  root_sound(
+            watch, word_parent(lookup_word_q[lane]), word_rank(lookup_word_q[lane])
+        ))) && (!u_table.u_root.stage_hit[lane] || answer_sound(
+            u_table.u_root.stage_cached[lane].merged,
+            u_table.u_root.stage_cached[lane].parent,
+            u_table.u_root.stage_cached[lane].rank,
+            u_table.u_root.stage_cached[lane].poison
+        )));
+      end
+    end
+
+    // Root lookups as the properties state them, for the watched label
+    always_comb begin
+      if (rst_n && root_asked[lane] && root_asked_label[lane] == watch && !eqt.root_wait[lane] &&
+          !eqt.root_poison[lane]) begin
+        p_root_watch :
+        assert ((eqt.root_merged[lane] || root_asked_root[lane] == watch) &&
+                (!eqt.root_merged[lane] ||
+                 (eqt.root_parent[lane] == root_asked_root[lane] &&
+                  eqt.root_rank[lane] == rank[eqt.root_parent[lane]] &&
+                  rank[eqt.root_parent[lane]] < rank[watch])));
       end
     end
   end
