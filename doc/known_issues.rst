@@ -202,22 +202,29 @@ own.
        induction. The processor seconds were measured at a load average of 13
        to 30 on the eight-core machine. The FIFO, error log and context proofs
        are unbounded, and the record DMA proof is bounded at depth 14.
-   * - Coverage cost
-     - ``make coverage COVERAGE_JOBS=2 COVERAGE_BUILDS=1`` took 104.4
-       processor-minutes on this release (28 builds in 3,300 s, 186 tests in
-       2,963 s, at a load average of 10 to 30 on a shared eight-core machine)
-       and held at most 2.4 GB, against the 45 that CI can spare on two
-       cores. The two top-level builds took 1,338 s and the top-level tests
-       2,686 s, the other 26 builds 1,962 s and their tests 270 s. With
-       ``make test`` expected at 38 minutes on two cores, CI there will
-       likely pass its two-hour limit. The builds share one runtime library,
-       the stats, stages and RAM-macro builds are folded into others, and the
-       primitive and register builds are compiled without optimisation. Shorter frames were
+   * - CI time
+     - CI runs ``make lint elab mutants test coverage formal``. On a clean
+       clone with an empty HOME it passed in 37.0 minutes on an eight-core
+       machine with little else running, over the half hour it aims at, and
+       took 228.7 processor-minutes (``.ci/run``). A two-core machine would
+       therefore need about 115 minutes or more, close to the two-hour limit
+       rather than well inside it. Of that, ``make coverage`` took 99.7
+       processor-minutes (28 builds in 3,068 s, 186 tests in 2,917 s) and at
+       most 1.9 GB a build. The two top-level builds took 1,291 s and the
+       other builds, mostly the labeler, labeling-core and feature-store
+       testbenches, most of the rest, while the unit tests themselves run
+       briefly. ``make test`` takes about 75 processor-minutes after the
+       simulator was set to one thread a test with a compile cache. The
+       coverage builds share one runtime library, the stats, stages and
+       RAM-macro builds are folded into others, and the primitive and
+       register builds are compiled without optimisation. Shorter frames were
        tried for four more tests and each missed points that its longer form
        reached, so none was taken: dashes of 32 rows instead of 128 missed 2
        branches, the four-camera test with frames of 32 rows instead of 128
        missed 6 points, a staircase of 128 steps instead of 512 missed 5, and
-       the two-sided comb of 72 rows instead of 140 missed 2.
+       the two-sided comb of 72 rows instead of 140 missed 2. Those points
+       were compared with each test's own full form only, not with the union
+       of the suite.
    * - Coverage of short forms and failing tests
      - Under coverage the rate tests of the comb, two-sided comb,
        checkerboard and chains run on 140 rows and the staircases on 512
@@ -232,11 +239,7 @@ own.
        (``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 5, two in
        ``usk_limg_pass.sv``, one each in ``usk_context.sv``,
        ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
-       no exclusion (``make coverage``). The last full run ended with exit
-       status 1, because it did not read ``top_default_rate_comb2`` as a known
-       failure where its name is wrapped onto a new line. That is corrected,
-       and ``make coverage-report`` passes on the data of that run, but the
-       whole run was not repeated.
+       no exclusion (``make coverage``, run in ``.ci/run``).
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate, the minimal build
        by 22.4 ps (``make synth``) and the default build by 5.7 ps
