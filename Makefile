@@ -48,7 +48,7 @@ test:
 	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
 
 test-times:
-	dv/scripts/test_times.sh $(BUILD_DIR)/test/results.txt >dv/tests.times.new
+	dv/scripts/test_times.sh $(BUILD_DIR)/test/times.txt >dv/tests.times.new
 	mv dv/tests.times.new dv/tests.times
 
 # =============================================================================

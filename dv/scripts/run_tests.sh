@@ -19,13 +19,14 @@ run_one() {
   # cycle watchdog catches a hung design. The longest tests take many
   # minutes on a loaded two-core machine.
   # The processor seconds of each test, children included, go on its result
-  # line, so that the cost of the list can be read from results.txt.
+  # line and into NAME.time, which times.txt gathers for the run order.
   local TIMEFORMAT=%U+%S timing rc cpu
   # shellcheck disable=SC2086
   timing=$( { time { timeout "${TEST_TIMEOUT:-1800}" "$SIM_WRAPPER" "$flist" "$top" "$seed" "$random" \
                        $args >"$log" 2>&1; echo "rc $?"; }; } 2>&1 )
   rc=$(echo "$timing" | awk '$1 == "rc" { print $2 }')
   cpu=$(echo "$timing" | tail -n 1 | awk -F+ '{ printf "%.0f", $1 + $2 }')
+  echo "$name $cpu" >"$out/$name.time"
   if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     echo "PASS $name ${cpu} s" >"$out/$name.result"
   else
@@ -46,9 +47,7 @@ run_one() {
 # equal weights keep the list order.
 ordered="$out/order.list"
 {
-  cat "$out"/*.result 2>/dev/null | awk '
-    $1 == "PASS" && $4 == "s" { print $2, $3 }
-    $1 == "FAIL" { for (i = 3; i < NF; i++) if ($(i + 1) == "s,") { print $2, $i; break } }'
+  cat "$out"/*.time 2>/dev/null
   echo "|"
   [ -f "${TEST_TIMES:-}" ] && grep -v '^#' "$TEST_TIMES"
   echo "|"
@@ -75,7 +74,7 @@ mv "$ordered.new" "$ordered"
 # =============================================================================
 # Runs
 # =============================================================================
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/*.time
 while IFS='|' read -r name flist top seed random args; do
   name=$(echo "$name" | xargs)
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
@@ -84,6 +83,7 @@ while IFS='|' read -r name flist top seed random args; do
 done <"$ordered"
 wait
 cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
+cat "$out"/*.time 2>/dev/null | LC_ALL=C sort >"$out/times.txt"
 
 # A failing test named as ``test NAME`` in the known-issues list does not
 # fail the run, and is reported on its own line. The list is read as one

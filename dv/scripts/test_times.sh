@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # =============================================================================
-# test_times.sh : processor seconds of each test from a results file
+# test_times.sh : processor seconds of each test from a run
 # =============================================================================
-# Usage: test_times.sh RESULTS >dv/tests.times
+# Usage: test_times.sh TIMES >dv/tests.times
+# TIMES is the times.txt that run_tests.sh writes, one "name seconds" a line.
 set -u
-results=$1
-[ -s "$results" ] || { echo "test_times.sh: no results in $results" >&2; exit 1; }
+times=$1
+[ -s "$times" ] || { echo "test_times.sh: no times in $times" >&2; exit 1; }
 
 cat <<'HEADER'
 # =============================================================================
@@ -16,14 +17,9 @@ cat <<'HEADER'
 # earlier run.
 HEADER
 
-# Every result line must carry its seconds
+# Every line must hold a name and its seconds
 awk '
-  /^    / { next }
-  $1 == "PASS" && $4 == "s" { printf "%-32s %d\n", $2, $3; next }
-  $1 == "FAIL" {
-    for (i = 3; i < NF; i++)
-      if ($(i + 1) == "s,") { printf "%-32s %d\n", $2, $i; next }
-  }
+  NF == 2 && $2 ~ /^[0-9]+$/ { printf "%-32s %d\n", $1, $2; next }
   { print "test_times.sh: no seconds in: " $0 > "/dev/stderr"; bad = 1 }
-  END { exit bad }' "$results" | LC_ALL=C sort -k1,1
+  END { exit bad }' "$times" | LC_ALL=C sort -k1,1
 exit "${PIPESTATUS[0]}"
