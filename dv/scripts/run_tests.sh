@@ -53,6 +53,7 @@ ordered="$out/order.list"
   echo "|"
   cat "$list"
 } | awk -F'|' '
+  BEGIN { part = 0 }
   part == 0 && $0 == "|" { part = 1; next }
   part == 1 && $0 == "|" { part = 2; next }
   part < 2 {
