@@ -9,9 +9,11 @@ COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
 COVERAGE_TIMEOUT    ?= 1800
 
-# Builds at a time, one per four slots. A top-level build holds 2 GB while it
-# is generated, so a build also waits while free memory is short.
-COVERAGE_BUILDS     ?= $(shell expr \( $(COVERAGE_JOBS) + 3 \) / 4)
+# Builds at a time, about one per two slots and two or more. The generator of a
+# build runs on one thread for minutes, so a single build left the other slots
+# idle until its tests were ready. A top-level build holds 2 GB while it is
+# generated, so a build also waits while free memory is short.
+COVERAGE_BUILDS     ?= $(shell expr \( $(COVERAGE_JOBS) + 3 \) / 2)
 
 # Builds folded into others, as FILE_LIST:DEFINES:ARGS. A test of FILE_LIST
 # whose defines hold DEFINES is built without them and run with ARGS added.
@@ -36,6 +38,11 @@ COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
                        dv/unit/feat/tb_feat.f:+define+USK_ASAP7_MACROS: \
                        dv/unit/hist/usk_histogram_tb.f:+define+USK_ASAP7_MACROS: \
                        dv/unit/limg/usk_label_image_tb.f:+define+USK_ASAP7_MACROS:
+
+# Tests left out by name, each with its reason. make coverage-survey writes
+# the list from a run of the whole suite, and a test that it does not name
+# runs under coverage.
+COVERAGE_SKIP_FILE  ?= dv/coverage_skip.txt
 
 # Tests left out, as a regular expression over their names, with the reason
 # that the report gives. The twins tests repeat top-level tests of the same
@@ -68,26 +75,46 @@ COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_r
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
 COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP):$(COVERAGE_SKIP_REASON)') \
+                       $(if $(COVERAGE_SKIP_FILE),--skip-file $(COVERAGE_SKIP_FILE)) \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
-                       $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule)) \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
                        $(if $(COVERAGE_UNOPTIMISED),--unoptimised '$(COVERAGE_UNOPTIMISED)') \
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
+COVERAGE_SHORT_FLAGS = $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule))
 
-.PHONY: coverage coverage-run coverage-report
+.PHONY: coverage coverage-run coverage-report coverage-survey
 
 # The report is written even when a test fails, and either failure fails
 coverage:
-	@python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) \
+	@python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) $(COVERAGE_SHORT_FLAGS) \
 	  $(COVERAGE_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS); run=$$?; \
 	  $(MAKE) --no-print-directory coverage-report; report=$$?; \
 	  cat $(COVERAGE_DIR)/timing.txt; exit $$((run | report))
 
 coverage-run:
-	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) \
+	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) $(COVERAGE_SHORT_FLAGS) \
 	  $(COVERAGE_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS)
 
 coverage-report:
 	@python3 dv/scripts/coverage_report.py --data $(COVERAGE_DIR) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) --missed 12 \
 	  >$(COVERAGE_DIR)/report.txt; status=$$?; cat $(COVERAGE_DIR)/report.txt; exit $$status
+
+# =============================================================================
+# Survey
+# =============================================================================
+# Every test in full with each short form beside it, then the choice of the
+# tests that reach the same union and the new skip list. Run after tests or
+# RTL change much, and commit the list with the run's figures.
+# The nested U shapes are tried on 140 rows as well.
+SURVEY_DIR          ?= $(BUILD_DIR)/coverage-survey
+SURVEY_SHORTEN      ?= $(COVERAGE_SHORTEN) '^top_(default_)?rate_nest$$:+rate_height=140'
+
+coverage-survey:
+	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) --survey \
+	  $(foreach rule,$(SURVEY_SHORTEN),--shorten $(rule)) \
+	  $(SURVEY_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS) | tee $(SURVEY_DIR).log; \
+	  $(MAKE) --no-print-directory coverage-report COVERAGE_DIR=$(SURVEY_DIR) || true
+	python3 dv/scripts/coverage_select.py --data $(SURVEY_DIR) --log $(SURVEY_DIR).log \
+	  --lists $(COVERAGE_LISTS) $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --output $(COVERAGE_SKIP_FILE)

@@ -236,16 +236,7 @@ clear in the third, and the pin must stay high through the collision.
 ``make coverage`` runs the tests under Verilator, lists each cover point with
 its hit count over the passing tests and the first tests that hit it, and
 fails when a point of the table below is never hit or is missing from the
-data. The tests of the builds ``stages`` and ``stats`` run in the default
-build with the label image off in every set (``+limg=0``), which keeps their
-stimulus, and each stages test is then left out as a repeat of the stats test
-with the same arguments. The macro tests of the feature store, the histogram
-and the label image run in the builds of their testbench without
-``USK_ASAP7_MACROS``, because the define only selects the RAM models, and the
-primitive tests measure the RAM wrappers in both forms. The ``top_twins_*``
-tests repeat top-level tests with the formal twins bound and are left out
-unless ``COVERAGE_SKIP`` is cleared. ``coverage.mk`` gives the reason for each
-fold and for each test run on shorter frames. A covergroup bin is reported as
+data. Section 4 says which tests it runs. A covergroup bin is reported as
 ``group.coverpoint.bin`` and a cover property by its label. The table below
 gives each cover point, its case and tests that hit it.
 
@@ -351,3 +342,47 @@ gives each cover point, its case and tests that hit it.
        effect in the cycle hardware sets a bit, seen as the interrupt high
        in the write's first access cycle and the next
      - ``top_w1c``, ``top_default_w1c``
+
+4 Coverage Test List
+====================
+
+``make coverage`` runs the tests of ``dv/tests.list`` under Verilator, less
+the tests named in ``dv/coverage_skip.txt`` and the rules of ``coverage.mk``.
+A test that the skip list does not name is run, so a new test is covered
+from its first run. The skip list is written by ``make coverage-survey``,
+which runs every test in full with each short form of ``COVERAGE_SHORTEN``
+beside it, and then keeps tests in order of new points per processor
+second, a build counted with its first test, until the kept tests reach
+every line, branch and cover point that the whole suite reaches. A short
+form takes the place of its full form only where each point of the full
+form is reached by the short form or by another test. Every other test is
+named in the list with its reason. The survey is repeated when tests or RTL
+change much, because a test left out may become the only one to reach a
+point after an RTL change, and the report then shows the loss.
+
+Tests are also left out by rule, as the table below gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Tests and reason
+   * - Skip pattern
+     - ``top_twins_*`` repeat top-level tests of the same arguments with the
+       formal twins bound, which are not RTL
+   * - Fold
+     - Tests of the ``stages`` and ``stats`` builds run in the default build
+       with the label image off in every set (``+limg=0``), which keeps their
+       stimulus. The macro tests of the feature store, the histogram and the
+       label image run without ``USK_ASAP7_MACROS``, because the define only
+       selects the RAM models, and the primitive tests measure the RAM
+       wrappers in both forms
+   * - Repeat
+     - A test whose build, seed, start state and arguments equal another's
+       after a fold runs once, so each stages test is left out as a repeat of
+       the stats test with the same arguments
+   * - Short form
+     - ``COVERAGE_SHORTEN`` gives shorter frames for the long rate and
+       staircase tests, which run the same checks. ``make test`` runs the
+       full forms

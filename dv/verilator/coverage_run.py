@@ -244,8 +244,12 @@ def main():
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--fold", action="append", default=[],
                         help="FILE_LIST:DEFINES:ARGS, run such tests without DEFINES, with ARGS")
+    parser.add_argument("--skip-file", default="",
+                        help="file of NAME | REASON lines, tests left out for REASON")
     parser.add_argument("--shorten", action="append", default=[],
                         help="REGEX:ARGS, run matching tests with ARGS put first")
+    parser.add_argument("--survey", action="store_true",
+                        help="run every test in full, and each short form beside it as NAME__short")
     parser.add_argument("--unoptimised", default="",
                         help="compile builds whose top module matches without optimisation")
     parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
@@ -264,7 +268,14 @@ def main():
         if not matched or not words:
             sys.exit(f"shorten '{rule}': expected REGEX:ARGS matching at least one test")
         for test in matched:
-            test.plusargs = shlex.split(words) + test.plusargs
+            if args.survey:
+                short = Test(test.name + "__short", test.build, test.seed, test.random,
+                             shlex.split(words) + test.plusargs)
+                short.fold = test.fold
+                tests[short.name] = short
+                test.build.tests.append(short)
+            else:
+                test.plusargs = shlex.split(words) + test.plusargs
             shortened.append(test.name)
     if shortened:
         print(f"shortened: {len(shortened)} tests: {' '.join(sorted(shortened))}", flush=True)
@@ -277,6 +288,22 @@ def main():
         print(f"left out ({reason.strip()}): {' '.join(sorted(matched))}", flush=True)
         for name in matched:
             skipped.setdefault(name, reason.strip())
+    if args.skip_file and not args.survey:
+        if not os.path.exists(args.skip_file):
+            sys.exit(f"no skip list {args.skip_file}")
+        listed = 0
+        with open(args.skip_file, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                if not text.strip() or text.startswith("#"):
+                    continue
+                name, _, reason = (field.strip() for field in text.partition("|"))
+                if not name or not reason:
+                    sys.exit(f"{args.skip_file}:{number}: expected 'NAME | REASON'")
+                if name not in tests:
+                    sys.exit(f"{args.skip_file}:{number}: no test {name} in the lists")
+                skipped.setdefault(name, reason)
+                listed += 1
+        print(f"left out by {args.skip_file}: {listed} tests", flush=True)
     kept = set(tests) - set(skipped)
 
     # A test whose build, seed, start state and arguments equal those of
