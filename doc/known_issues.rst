@@ -203,35 +203,40 @@ own.
        to 30 on the eight-core machine. The FIFO, error log and context proofs
        are unbounded, and the record DMA proof is bounded at depth 14.
    * - CI time
-     - CI runs ``make lint elab mutants test coverage formal``. On a clean
-       clone with an empty HOME it passed in 37.0 minutes on an eight-core
-       machine with little else running, over the half hour it aims at, and
-       took 228.7 processor-minutes (``.ci/run``). A two-core machine would
-       therefore need about 115 minutes or more, close to the two-hour limit
-       rather than well inside it. Of that, ``make coverage`` took 99.7
-       processor-minutes (28 builds in 3,068 s, 186 tests in 2,917 s) and at
-       most 1.9 GB a build. The two top-level builds took 1,291 s and the
-       other builds, mostly the labeler, labeling-core and feature-store
-       testbenches, most of the rest, while the unit tests themselves run
-       briefly. ``make test`` takes about 75 processor-minutes after the
-       simulator was set to one thread a test with a compile cache. The
-       coverage builds share one runtime library, the stats, stages and
-       RAM-macro builds are folded into others, and the primitive and
-       register builds are compiled without optimisation. Shorter frames were
-       tried for four more tests and each missed points that its longer form
-       reached, so none was taken: dashes of 32 rows instead of 128 missed 2
-       branches, the four-camera test with frames of 32 rows instead of 128
-       missed 6 points, a staircase of 128 steps instead of 512 missed 5, and
-       the two-sided comb of 72 rows instead of 140 missed 2. Those points
-       were compared with each test's own full form only, not with the union
-       of the suite.
+     - CI runs ``make lint elab mutants test coverage formal`` and must take
+       at most 100 processor-minutes, which it does not. On a clean clone
+       with an empty HOME it passed in 37.0 minutes on an eight-core machine
+       with little else running and took 228.7 processor-minutes
+       (``.ci/run``), of which ``make coverage`` took 99.7 (28 builds in
+       3,068 s, 186 tests in 2,917 s), ``make test`` about 75 to 80 (the sum
+       of ``dv/tests.times`` is 79.6), ``make formal`` 25 to 35 and ``make
+       mutants`` 3.4 to 3.9. A two-core machine would need about 115
+       minutes. The two top-level coverage builds took 1,291 s and at most
+       1.9 GB each. ``make lint`` took 2.2 and ``make elab`` 0.2
+       processor-minutes on the eight-core machine at a load average of 17
+       to 30.
+       ``make test`` alone is over the share of 75 processor-minutes left
+       after the proofs, and no simulator setting was found that cuts it
+       without weakening a check (see the slow-mode item). ``make coverage``
+       can leave out the tests that ``make coverage-survey`` finds to add no
+       point to the union of the whole suite, but the survey has not been
+       run, so ``dv/coverage_skip.txt`` is empty and coverage still runs
+       every test. ``.ci/run`` now prints the processor and wall minutes of
+       each target.
    * - Coverage of short forms and failing tests
      - Under coverage the rate tests of the comb, two-sided comb,
        checkerboard and chains run on 140 rows and the staircases on 512
        steps. Only the comb was compared with its full form (256 rows), and
        its short form reached every point the full form did. The two-sided
        comb, checkerboard, chains and staircases were not compared, so a point
-       that only their full forms reach would go unseen. A test that fails
+       that only their full forms reach would go unseen. ``make
+       coverage-survey`` runs each short form beside its full form and
+       compares it with the union of the whole suite, the nested U shapes on
+       140 rows among them, but it has not been run. Shorter frames tried
+       earlier for four more tests each missed points of the longer form
+       (dashes of 32 rows, the four-camera test on frames of 32 rows, a
+       staircase of 128 steps and the two-sided comb on 72 rows), so none
+       was taken. A test that fails
        under Verilator is not merged, so the points that only
        ``top_rate_chain``, ``top_default_rate_chain``,
        ``top_default_rate_comb2`` and ``top_default_rate_gaps`` reach are not
@@ -339,4 +344,17 @@ own.
        eight minutes of the run. Run alone through ``tools/sim.sh``,
        ``top_rel_faults`` then took 21 processor seconds with the mark, and
        17 and then 7.5 from a copy of the cache without it. The marks are
-       not cleared.
+       not cleared. The simulator compiles the code that a run needs on a
+       second thread while the run goes on, and keeps it in the build cache
+       for the next run of the same build. ``core_tp_stair`` took 60
+       processor seconds with an empty cache (28 of them on that thread),
+       22 seconds when run again, and 27 after ``core_tp_comb`` had rewritten
+       the entry. A third run in a row on a loaded machine replaced the
+       compiled code with a slow mark and took 48 seconds. Running the
+       quickest test of each build first, so that the long ones find its
+       code, saved nothing: ``top_rate_comb`` took 116 processor seconds
+       after ``top_smoke`` against 117 from an empty cache, and
+       ``top_throughput`` 88 against 80. Turning off the simulator's own
+       check of its compiled code against a plain run cut 11 to 17 percent
+       but was not taken, because it is a check. These figures were taken
+       at a load average of 25 to 50 on the eight-core machine.
