@@ -66,10 +66,13 @@ COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_
 
 # Builds compiled without optimisation, as a regular expression over their top
 # module. The tests of the primitive and register builds took under a second
-# each at -O1. The labeling-core build compiled in 187 s of processor time
-# instead of 250 s without optimisation, but its tests ran two to four times as
-# long, so it and the larger builds keep -O1.
-COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_regs)$$
+# each at -O1. The run-encoder build and its two tests took 73 s of processor
+# time instead of 92 s without optimisation, and the record-DMA build 48 s
+# instead of 63 s, so the unit builds whose tests take a second or less in the
+# simulator are left unoptimised too. The labeling-core build compiled in
+# 187 s instead of 250 s, but its tests ran two to four times as long, so it,
+# the label-image, ingress and larger builds keep -O1.
+COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_regs|usk_(classifier|record_dma|gray_stage|histogram|morph|run_encoder)_tb)$$
 
 # COVERAGE_REUSE=1 keeps the builds of an earlier run. COVERAGE_ONLY runs just
 # the tests it matches and keeps the results of the others, to complete a run.
