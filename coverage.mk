@@ -114,6 +114,7 @@ SURVEY_DIR          ?= $(BUILD_DIR)/coverage-survey
 SURVEY_SHORTEN      ?= $(COVERAGE_SHORTEN) '^top_(default_)?rate_nest$$:+rate_height=140'
 
 coverage-survey:
+	@mkdir -p $(SURVEY_DIR)
 	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) --survey \
 	  $(foreach rule,$(SURVEY_SHORTEN),--shorten $(rule)) \
 	  $(SURVEY_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS) | tee $(SURVEY_DIR).log; \
