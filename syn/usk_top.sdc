@@ -12,9 +12,11 @@ set clk_period 1739.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port delays refer to a virtual twin of clk. The router gives it the latency
-# of this block's own tree, because the neighbors are clocked from the same
-# balanced tree, so a port path is not charged the insertion delay twice.
+# Port delays refer to a virtual twin of clk. The router gives it, at each
+# corner, the latency of this block's own tree at that corner, because the
+# neighbors are clocked from the same balanced tree. A port path is therefore
+# not charged the insertion delay twice, and the fast corner's hold checks at
+# the ports are not measured against the slow corner's tree.
 create_clock -name clk_io -period $clk_period
 
 # Setup keeps 5% of the period for PLL jitter and for the skew that clock tree

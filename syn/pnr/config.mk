@@ -19,9 +19,10 @@ export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
 # =============================================================================
 # Corners
 # =============================================================================
-# The macros have a single Liberty view, so it serves at both corners.
+# The macros have a single Liberty view, so it serves at both corners. The
+# flow reads the slow libraries alone, and modes.tcl adds the fast corner as a
+# timing mode of its own after each step has loaded the design.
 export CORNER              = WC
-export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

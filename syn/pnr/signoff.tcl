@@ -11,14 +11,23 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set results $::env(RESULTS_DIR)
 if {[file exists $results/6_final.spef]} {
   load_design 6_final.odb 6_final.sdc
-  set_propagated_clock [all_clocks]
-  read_spef $results/6_final.spef
   set parasitics extracted
 } else {
   load_design 5_route.odb 5_route.sdc
-  set_propagated_clock [all_clocks]
-  estimate_parasitics -placement
   set parasitics estimated
+}
+
+# Corner modes and port clocks, as in the layout steps
+source_step_tcl PRE SIGNOFF
+foreach mode [get_modes] {
+  set_mode [get_name $mode]
+  set_propagated_clock [get_clocks clk]
+}
+set_mode slow
+if {$parasitics eq "extracted"} {
+  read_spef $results/6_final.spef
+} else {
+  estimate_parasitics -placement
 }
 
 set block [ord::get_db_block]
@@ -92,7 +101,7 @@ puts $summary [format "%-16s %d" signal_nets $signal_nets]
 puts $summary [format "%-16s %d" unrouted_nets $unrouted]
 puts $summary [format "%-16s %d" route_drc $violations]
 puts $summary [format "%-16s %s" parasitics $parasitics]
-foreach corner $::env(CORNERS) {
+foreach corner {WC BC} {
   foreach {name min_max} {setup -max hold -min} {
     set slack [worst_slack $min_max -corner $corner]
     set total [total_negative_slack $min_max -corner $corner]
@@ -102,7 +111,7 @@ foreach corner $::env(CORNERS) {
 }
 close $summary
 
-foreach corner $::env(CORNERS) {
+foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -format end -group_path_count 5 \
     > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -format end -group_path_count 5 \
