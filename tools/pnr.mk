@@ -33,8 +33,8 @@ PNR_BLOCKS   ?= label_core feature_store completion ingress gray_stage morph his
 # times the design.
 PNR_OPTIONS  ?= PNR_EFFORT=$(or $(PNR_EFFORT_$(1)),normal)
 PNR_HOOK     := $(abspath tools/pnr_hooks.tcl)
-PNR_HOOKS    := POST_FLOORPLAN PRE_GLOBAL_PLACE PRE_CTS PRE_GLOBAL_ROUTE PRE_DETAIL_ROUTE \
-                PRE_FINAL_REPORT
+PNR_HOOKS    := PRE_FLOORPLAN PRE_GLOBAL_PLACE PRE_RESIZE PRE_CTS PRE_GLOBAL_ROUTE \
+                PRE_DETAIL_ROUTE PRE_FINAL_REPORT PRE_SIGNOFF
 
 # Completion is laid out at high effort. This was set for a ready path from
 # an input to an output that is now cut by a register, and is kept so that
