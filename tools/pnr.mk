@@ -41,6 +41,16 @@ PNR_HOOKS    := PRE_FLOORPLAN PRE_GLOBAL_PLACE PRE_RESIZE PRE_CTS PRE_GLOBAL_ROU
 # the figures of the README are those that this file reproduces.
 PNR_EFFORT_completion := high
 
+# Blocks whose RTL proof gave no answer flat are proved module by module.
+# Their layout-size netlist keeps these modules with the ports of their text,
+# each module is proved against its own RTL, and the block's top against its
+# RTL with the kept modules as black boxes on both sides.
+PNR_KEEP_ingress       := usk_ingress_port usk_ingress_frame usk_ingress_inject usk_ingress_errq
+PNR_KEEP_run_encoder   := usk_run_window usk_run_feature usk_run_accum
+PNR_KEEP_gray_stage    := usk_gray_window usk_gray_filter usk_gray_extreme
+PNR_KEEP_label_image   := usk_limg_writer usk_limg_banks usk_limg_pass usk_limg_port
+PNR_KEEP_feature_store := usk_feat_delta usk_feat_sched usk_feat_banks usk_feat_apply usk_feat_acc
+
 pnr_design  = $(if $(filter top,$(1)),usk_top,$(call syn_top,$(1)))
 pnr_sources = $(if $(filter top,$(1)),-f rtl/usk.f,$(call syn_sources,$(1)))
 pnr_home    = $(PNR_DIR)/$(call pnr_design,$(1))
@@ -81,12 +91,14 @@ pnr-eq: pnr-eq-$(BLOCK)
 # =============================================================================
 pnr-synth-% pnr-eq-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(PNR_BUILD)) $(PNR_DEFS)
 
+pnr_keep    = $(PNR_KEEP_$(1))
+
 # A netlist is kept while its defines are the same and no source, wrapper or
 # constraint is newer. The defines and the time taken lie beside it.
 pnr_netlist = $(call pnr_home,$(1))/synth/$(call pnr_design,$(1)).v
 pnr_stamp   = $(call pnr_home,$(1))/synth/defines.txt
 pnr_fresh   = test -f $(call pnr_netlist,$(1)) -a -f $(call pnr_stamp,$(1)) && \
-              test "$$(cat $(call pnr_stamp,$(1)))" = "$(SYN_DEFS)" && \
+              test "$$(cat $(call pnr_stamp,$(1)))" = "$(SYN_DEFS) $(call pnr_keep,$(1))" && \
               test -z "$$(find rtl syn/wrappers $(SYN_SDC) $(SYN_SCRIPT) -type f \
                 -newer $(call pnr_netlist,$(1)) | head -n 1)"
 
@@ -100,13 +112,13 @@ pnr-synth-%:
 	  $(MAKE) --no-print-directory pnr-synth-run-$* && \
 	  echo "synth $$(( $$(date +%s) - $$(cat $(call pnr_home,$*)/synth_start.txt) )) s" \
 	    > $(call pnr_home,$*)/synth_time.txt && \
-	  echo "$(SYN_DEFS)" > $(call pnr_stamp,$*); \
+	  echo "$(SYN_DEFS) $(call pnr_keep,$*)" > $(call pnr_stamp,$*); \
 	fi
 
 pnr-synth-run-%: SYN_DEFS = USK_ASAP7_MACROS $(DEFS_$(PNR_BUILD)) $(PNR_DEFS)
 
 pnr-synth-run-%:
-	$(call syn_run,$(call pnr_design,$*),$(call pnr_home,$*)/synth,$(call pnr_sources,$*),-stages)
+	$(call syn_run,$(call pnr_design,$*),$(call pnr_home,$*)/synth,$(call pnr_sources,$*),-stages $(addprefix -keep ,$(call pnr_keep,$*)))
 
 # =============================================================================
 # Flow from the netlist to GDS
@@ -136,43 +148,63 @@ endif
 # =============================================================================
 # The proof has two parts, each run by eqcheck in its own folder with the
 # inputs one folder below. eq/rtl/ proves the layout-size netlist against the
-# RTL from reset, guided by the stages of that synthesis. eq/route/ proves the
-# routed netlist against that netlist register by register, as layout renames
-# and moves no register. result.txt keeps both exit codes (0 equal, 1 not
-# equal, 2 no answer, above 2 not run) for the table.
+# RTL from reset, guided by the stages of that synthesis. Where the block
+# keeps modules, eq/rtl_<module>/ proves each of them against its own RTL,
+# and eq/rtl/ the top with them as black boxes. A register that synthesis
+# found constant is thus proved constant from reset in the RTL, never
+# assumed. eq/route/ proves the routed netlist against the layout-size one
+# register by register, as layout renames and moves no register. result.txt
+# keeps every exit code (0 equal, 1 not equal, 2 no answer, above 2 not run)
+# for the table.
 pnr_eq_libs = [$(subst $(syn_space),$(syn_comma) ,$(patsubst %,'%',$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)))]
 pnr_eq_run  = ( cd $(1) && $(EQ_BIN) --config job.yaml > run_log.txt 2>&1; \
-                echo "$(2) $$?" >> ../result.txt; tail -n 1 run_log.txt )
+                echo "$(2) $$?" >> ../result.txt; echo "$(2): $$(tail -n 1 run_log.txt)" )
+
+# Netlist without the kept modules, whose ports then come from the boxes
+pnr_strip   = awk -v drop="$(2)" 'BEGIN { split(drop, names, " "); \
+                for (i in names) kept[names[i]] = 1 } \
+                /^module / { name = $$2; sub(/\(.*/, "", name); skip = (name in kept) } \
+                !skip { print } /^endmodule/ { skip = 0 }' $(1)
+
+# One RTL proof: folder, top module, kept modules that are boxes in it. A
+# module without a clock or reset port is proved without that key.
+pnr_eq_rtl  = mkdir -p $(1)/in && \
+              cp -rp $(call pnr_home,$*)/synth/stages $(1)/in/stages && \
+              { $(SYN_BIN) ref --top $(2) $(addprefix -D,$(SYN_DEFS)) \
+                $(addprefix --lib ,$(SYN_MACRO_LIBS)) $(addprefix --blackbox ,$(3)) \
+                -o $(1)/in/ref.v --findings $(1)/in/findings.txt \
+                $(call pnr_sources,$*) > $(1)/ref_log.txt 2>&1 \
+                || { tail -n 20 $(1)/ref_log.txt; exit 1; }; } && \
+              $(call pnr_strip,$(call pnr_netlist,$*),$(3)) > $(1)/in/synth.v && \
+              { echo "input_paths:"; \
+                echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+                echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
+                echo "verilog_design1_top: '$(2)'"; \
+                echo "verilog_design2_top: '$(2)'"; \
+                echo "liberty_files: $(pnr_eq_libs)"; \
+                echo "mode: replace"; \
+                echo "golden_x: free"; \
+                echo "coarse_cells: true"; \
+                if grep -q '^ *input clk;' $(1)/in/ref.v; then echo "clock: ['clk']"; fi; \
+                if grep -q '^ *input rst_n;' $(1)/in/ref.v; then \
+                  echo "reset: {rst_n: 0}"; echo "reset_cycles: 2"; fi; \
+                echo "hints: ['in/stages']"; \
+                echo "report_json: report.json"; \
+                echo "log_file: eq_log.txt"; \
+                echo "budget_wall_s: $(EQ_WALL)"; \
+                echo "threads: $(PNR_CORES)"; \
+              } > $(1)/job.yaml
 
 pnr-eq-%:
 	$(call pnr_check,$*)
 	@rm -rf $(call pnr_home,$*)/eq
-	@mkdir -p $(call pnr_home,$*)/eq/rtl/in $(call pnr_home,$*)/eq/route/in
-	cp -p $(call pnr_netlist,$*) $(call pnr_home,$*)/eq/rtl/in/synth.v
-	cp -rp $(call pnr_home,$*)/synth/stages $(call pnr_home,$*)/eq/rtl/in/stages
-	$(SYN_BIN) ref --top $(call pnr_design,$*) $(addprefix -D,$(SYN_DEFS)) \
-	  $(addprefix --lib ,$(SYN_MACRO_LIBS)) -o $(call pnr_home,$*)/eq/rtl/in/ref.v \
-	  --findings $(call pnr_home,$*)/eq/rtl/in/findings.txt \
-	  $(call pnr_sources,$*) > $(call pnr_home,$*)/eq/rtl/ref_log.txt 2>&1 \
-	  || { tail -n 20 $(call pnr_home,$*)/eq/rtl/ref_log.txt; exit 1; }
-	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(call pnr_design,$*)'"; \
-	   echo "verilog_design2_top: '$(call pnr_design,$*)'"; \
-	   echo "liberty_files: $(pnr_eq_libs)"; \
-	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
-	   echo "coarse_cells: true"; \
-	   echo "clock: ['clk']"; \
-	   echo "reset: {rst_n: 0}"; \
-	   echo "reset_cycles: 2"; \
-	   echo "hints: ['in/stages']"; \
-	   echo "report_json: report.json"; \
-	   echo "log_file: eq_log.txt"; \
-	   echo "budget_wall_s: $(EQ_WALL)"; \
-	   echo "threads: $(PNR_CORES)"; \
-	 } > $(call pnr_home,$*)/eq/rtl/job.yaml
+	@$(foreach module,$(call pnr_keep,$*),$(call pnr_eq_rtl,$(call pnr_home,$*)/eq/rtl_$(module),$(module),$(filter-out $(module),$(call pnr_keep,$*))) && ) true
+	@$(call pnr_eq_rtl,$(call pnr_home,$*)/eq/rtl,$(call pnr_design,$*),$(call pnr_keep,$*))
+	@for module in $(call pnr_keep,$*); do \
+	  $(call pnr_eq_run,$(call pnr_home,$*)/eq/rtl_$$module,rtl_$$module); \
+	done
+	@$(call pnr_eq_run,$(call pnr_home,$*)/eq/rtl,rtl)
+	@mkdir -p $(call pnr_home,$*)/eq/route/in
 	cp -p $(call pnr_netlist,$*) $(call pnr_home,$*)/eq/route/in/synth.v
 	cp -p $(call pnr_results,$*)/6_final.v $(call pnr_home,$*)/eq/route/in/routed.v
 	@{ echo "input_paths:"; \
@@ -189,7 +221,6 @@ pnr-eq-%:
 	   echo "threads: $(PNR_CORES)"; \
 	 } > $(call pnr_home,$*)/eq/route/job.yaml
 	@$(call pnr_eq_run,$(call pnr_home,$*)/eq/route,route)
-	@$(call pnr_eq_run,$(call pnr_home,$*)/eq/rtl,rtl)
 	@! grep -qv ' 0$$' $(call pnr_home,$*)/eq/result.txt
 
 # =============================================================================

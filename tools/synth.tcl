@@ -2,7 +2,8 @@
 # synth.tcl : gatesyn synthesis of one block for ASAP7
 # =============================================================================
 # Run as: gatesyn tools/synth.tcl -top T -out DIR -sdc FILE -lib LIB..
-#         [-define NAME].. [-threads N] [-effort E] [-stages] [-f LIST].. [FILE]..
+#         [-define NAME].. [-threads N] [-effort E] [-stages] [-keep MODULE]..
+#         [-f LIST].. [FILE]..
 
 # =============================================================================
 # Arguments
@@ -16,6 +17,7 @@ set stages  0
 set defines {}
 set libs    {}
 set sources {}
+set keep    {}
 
 # Expand a file list: one word a line, -f for a nested list, // and # comments
 proc read_list {path} {
@@ -50,6 +52,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
     -define  { lappend defines [lindex $argv [incr index]] }
     -lib     { lappend libs    [lindex $argv [incr index]] }
     -f       { lappend sources {*}[read_list [lindex $argv [incr index]]] }
+    -keep    { lappend keep    [lindex $argv [incr index]] }
     -stages  { set stages 1 }
     default  { lappend sources $word }
   }
@@ -87,6 +90,11 @@ flow_source $platform/setRC.tcl
 set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
+}
+# Kept modules keep the ports of their text, and no logic crosses them, so
+# that each can be proved against its own RTL.
+if {[llength $keep]} {
+  set_keep_hierarchy -ports $keep
 }
 read_rtl {*}$rtl_options {*}$sources
 
