@@ -52,21 +52,23 @@ def read_seconds(path, word):
     return float(match.group(1))
 
 
-# Both parts of the proof must pass: RTL against the layout-size netlist, and
-# that netlist against the routed one.
+# Every part of the proof must pass: RTL against the layout-size netlist,
+# module by module where the block keeps modules (rtl_<module>), and that
+# netlist against the routed one.
 def read_equivalence(path):
     if not path.is_file():
         raise MissingReport(f"no equivalence result {path}")
-    codes = dict(re.findall(r"^(rtl|route) (\d+)", path.read_text(), re.MULTILINE))
+    codes = dict(re.findall(r"^(rtl\S*|route) (\d+)$", path.read_text(), re.MULTILINE))
     missing = [part for part in ("rtl", "route") if part not in codes]
     if missing:
         raise MissingReport(f"{path} lacks {', '.join(missing)}")
     results = {part: EQUIVALENCE.get(int(code), f"not run ({code})")
                for part, code in codes.items()}
-    if all(result == "equal" for result in results.values()):
-        return "equal"
-    return ", ".join(f"{part} {results[part]}" for part in ("rtl", "route")
-                     if results[part] != "equal")
+    failed = [f"{part} {result}" for part, result in sorted(results.items())
+              if result != "equal"]
+    if not failed:
+        return "equal" if len(results) == 2 else "equal by module"
+    return ", ".join(failed)
 
 
 def block_row(folder, design, check_equivalence, errors):
@@ -106,7 +108,7 @@ def misses(row, check_equivalence):
         found.append("router DRC")
     if int(row["unrouted_nets"]):
         found.append("unrouted nets")
-    if check_equivalence and row["equivalence"] != "equal":
+    if check_equivalence and not row["equivalence"].startswith("equal"):
         found.append("equivalence")
     return found
 
