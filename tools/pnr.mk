@@ -167,7 +167,10 @@ pnr_strip   = awk -v drop="$(2)" 'BEGIN { split(drop, names, " "); \
                 !skip { print } /^endmodule/ { skip = 0 }' $(1)
 
 # One RTL proof: folder, top module, kept modules that are boxes in it. A
-# module without a clock or reset port is proved without that key.
+# module without a clock or reset port is proved without that key. Where the
+# reference's findings name an x (such as a read past the end of a memory),
+# the netlist may take any value there, so such a job gets golden_x:
+# dont_care, which its pass line names.
 pnr_eq_rtl  = mkdir -p $(1)/in && \
               cp -rp $(call pnr_home,$*)/synth/stages $(1)/in/stages && \
               { $(SYN_BIN) ref --top $(2) $(addprefix -D,$(SYN_DEFS)) \
@@ -183,7 +186,8 @@ pnr_eq_rtl  = mkdir -p $(1)/in && \
                 echo "verilog_design2_top: '$(2)'"; \
                 echo "liberty_files: $(pnr_eq_libs)"; \
                 echo "mode: replace"; \
-                echo "golden_x: free"; \
+                if grep -q '^x ' $(1)/in/findings.txt; then echo "golden_x: dont_care"; \
+                else echo "golden_x: free"; fi; \
                 echo "coarse_cells: true"; \
                 if grep -q '^ *input clk;' $(1)/in/ref.v; then echo "clock: ['clk']"; fi; \
                 if grep -q '^ *input rst_n;' $(1)/in/ref.v; then \
