@@ -111,6 +111,13 @@ foreach corner {WC BC} {
 }
 close $summary
 
+# The port clock follows these arrivals at each corner.
+set latency_report $::env(REPORTS_DIR)/signoff_latency.rpt
+file delete $latency_report
+foreach corner {WC BC} {
+  report_clock_latency -clock clk -corner $corner >> $latency_report
+}
+
 foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -format end -group_path_count 5 \
     > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
