@@ -112,6 +112,20 @@ module usk_label_image_chk
     end
   end
 
+  // Late end entries taken, read by testbenches
+  logic [31:0] late_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_taken <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (run_valid[k] && run_ready && run[k].frame_end && late_ends[run[k].slot] != '0)
+          late_taken <= late_taken + 1'b1;
+      end
+    end
+  end
+
   // Only frames with a buffer send, every run lies inside its frame, and a
   // link always names a lower ID
   for (genvar k = 0; k < 2; k++) begin : g_lane
@@ -128,8 +142,10 @@ module usk_label_image_chk
     cover property (@(posedge clk) run_valid[k] && run[k].frame_end &&
         late_ends[run[k].slot] != '0);
 
+    // A row-end mark takes the scan column of the row's last input beat,
+    // which can lie past the width
     a_run_inside :
-    assert property (@(posedge clk) run_valid[k] && !run[k].frame_end |->
+    assert property (@(posedge clk) run_valid[k] && !run[k].frame_end && !run[k].row_end |->
         run[k].x_start <= run[k].x_end &&
         DIM_W'(run[k].x_end) < width_of(
         slot_info[run[k].slot].ctx.width
@@ -143,11 +159,13 @@ module usk_label_image_chk
     assert property (@(posedge clk) link_valid[k] |-> slot_owns[link[k].slot]);
   end
 
-  // The next frame's first row can come before this frame's end entry
+  // The next frame's first row can come before this frame's end entry. A
+  // mark can sit on the last column of the entry before it.
   a_run_order :
   assert property (@(posedge clk) run_valid == 2'b11 && !run[0].frame_end |->
       run[1].frame_end || run[1].slot != run[0].slot || run[1].row > run[0].row ||
-      (run[1].row == run[0].row && run[1].x_start > run[0].x_end));
+      (run[1].row == run[0].row && !run[0].row_end && (run[1].x_start > run[0].x_end ||
+      (run[1].mark && run[1].x_start == run[0].x_end))));
 
   // A frame's end entry names the last row its slot records, which the
   // writer uses when another frame's run ends the frame instead. A late end

@@ -237,6 +237,8 @@ module usk_feat_delta
     usk_merge_t [FEAT_MERGE_LANES-1:0] merge;
     logic [FEAT_CLOSE_LANES-1:0]       close_valid;
     usk_close_t [FEAT_CLOSE_LANES-1:0] close;
+    logic                              progress_valid;
+    usk_progress_t                     progress;
     logic                              end_valid;
     usk_fop_end_t                      end_info;
     usk_burst_plan_t                   plan;
@@ -276,6 +278,8 @@ module usk_feat_delta
     next4.merge              = op4.merge;
     next4.close_valid        = op4.close_valid;
     next4.close              = op4.close;
+    next4.progress_valid     = op4.progress_valid;
+    next4.progress           = op4.progress;
     next4.end_valid          = op4.frame_end_valid;
     next4.end_info.info      = op4.frame_end;
     next4.end_info.pid_count = end_count;
@@ -361,7 +365,8 @@ module usk_feat_delta
     end
   end
 
-  // Label image runs of the transfer in run order, then its frame end
+  // Label image runs of the transfer in run order, its progress mark, then
+  // its frame end
   logic [LANES_ADD-1:0][ROB_W-1:0] rob_offset;
   logic [LANES_ADD-1:0]            rob_needed;
 
@@ -381,6 +386,15 @@ module usk_feat_delta
         out_rob.hot[count]           = t7.plan.fold_add[i];
         count                        = count + 1'b1;
       end
+    end
+    if (t7.progress_valid && slot_limg[t7.progress.slot]) begin
+      out_rob.entry[count].mark    = 1'b1;
+      out_rob.entry[count].row_end = t7.progress.row_end;
+      out_rob.entry[count].slot    = t7.progress.slot;
+      out_rob.entry[count].row     = t7.progress.row;
+      out_rob.entry[count].x_start = t7.progress.col;
+      out_rob.entry[count].x_end   = t7.progress.col;
+      count                        = count + 1'b1;
     end
     if (t7.end_valid && slot_limg[t7.end_info.info.slot]) begin
       out_rob.entry[count].frame_end = 1'b1;

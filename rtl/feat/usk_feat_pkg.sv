@@ -360,9 +360,10 @@ package usk_feat_pkg;
   localparam int unsigned SLOT_CLOSE0 = 10;
   localparam int unsigned SLOT_END = 12;
 
-  // Label image runs of one transfer, packed in run order, with the frame
-  // end last. A hot entry takes the ID of the burst's winner.
-  localparam int unsigned ROB_ALLOC = FEAT_ADD_LANES + 1;
+  // Label image runs of one transfer, packed in run order, with its progress
+  // mark and then its frame end last. A hot entry takes the ID of the burst's
+  // winner.
+  localparam int unsigned ROB_ALLOC = FEAT_ADD_LANES + 2;
   localparam int unsigned ROB_ALLOC_W = $clog2(ROB_ALLOC + 1);
 
   typedef struct packed {

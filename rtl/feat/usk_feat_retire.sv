@@ -45,7 +45,7 @@ module usk_feat_retire
   // Run retirement
   // ===========================================================================
   // Runs leave in operation order, two a cycle, once their ID is known. A
-  // frame end is known when it is placed. The pair offered on the port is
+  // progress mark or frame end is known when it is placed. The pair offered on the port is
   // held in registers until taken, and the next pair moves into them as it
   // is taken. A run folded into a burst takes the winner's ID, at once if
   // the burst has it, or else when the burst's capture brings it back.
@@ -95,7 +95,7 @@ module usk_feat_retire
     for (int i = 0; i < ROB_ALLOC; i++) begin
       if (ROB_ALLOC_W'(i) < rob_alloc) begin
         filled_next[rob_tail+ROB_W'(i)] = rob_list.entry[i].frame_end ||
-            (rob_list.hot[i] && hot_now);
+            rob_list.entry[i].mark || (rob_list.hot[i] && hot_now);
         wait_hot_next[rob_tail+ROB_W'(i)] = rob_list.hot[i] && !hot_now;
       end
     end

@@ -2,10 +2,11 @@
 // usk_limg_if.sv : label image and remap events to the label-image unit
 // =============================================================================
 
-// The store sends labeled runs in the order their feature operations were
-// taken, lane 0 before lane 1, and a frame end after the frame's last run.
-// The frame end can come behind the next frame's first row, because the
-// labeler ends a frame only once it has swept the row after it.
+// The store sends labeled runs and the labeler's progress marks in the order
+// their feature operations were taken, lane 0 before lane 1, and a frame end
+// after the frame's last run. Every row ends with a row-end mark. The frame
+// end can come behind the next frame's first row, because the labeler ends a
+// frame only once it has swept the row after it.
 // It presents a merge's link entry here before it hands the winner's record
 // to the completion, and the completion sends each root's entry and then the
 // frame end. The receiver takes waiting link entries ahead of done entries,

@@ -11,6 +11,11 @@ module usk_label_ops
     input usk_lab_piece_t [LAB_LANES-1:0] piece_in,
     input logic [ROW_W-1:0] cur_row,
     input logic [SLOT_W-1:0] cur_slot,
+    input logic cur_flush,
+    // Scan progress of the events taken with the pieces
+    input logic scan_valid,
+    input logic [COL_W-1:0] scan_col,
+    input logic scan_row_end,
     // Tally adds and closes of the upper row
     input logic [LAB_LANES-1:0] add_valid,
     input usk_lab_retire_t [LAB_LANES-1:0] add_run,
@@ -88,6 +93,65 @@ module usk_label_ops
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       piece_add[lane] = piece_valid[lane] && (piece[lane].label != NO_LABEL);
+    end
+  end
+
+  // ===========================================================================
+  // Progress for the label image
+  // ===========================================================================
+  // A mark is sent only at a row end or once the scan is MARK_STEP columns
+  // past what the pieces already sent cover. The label-image writer then
+  // meets at most four entries ending in one beat before a row end.
+  localparam int unsigned MARK_STEP = 16;
+
+  logic                          scan_q_valid;
+  logic [    COL_W-1:0]          scan_q_col;
+  logic                          scan_q_row_end;
+  logic                          scan_far;
+  logic [      COL_W:0]          scan_back;
+  logic                          row_limg;
+  logic [LAB_LANES-1:0][COL_W:0] piece_after;
+  logic [      COL_W:0]          sent_to;
+  logic [      COL_W:0]          covered;
+  logic                          mark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_q_valid <= 1'b0;
+    end else begin
+      scan_q_valid <= scan_valid;
+    end
+  end
+
+  // The sums are formed ahead in the stage, which leaves one compare
+  // in front of the operation queue
+  always_ff @(posedge clk) begin
+    scan_q_col     <= scan_col;
+    scan_q_row_end <= scan_row_end;
+    scan_far       <= COL_W'(scan_col) >= COL_W'(MARK_STEP - 1);
+    scan_back      <= (COL_W + 1)'(scan_col) + 1'b1 - (COL_W + 1)'(MARK_STEP);
+    row_limg       <= LABEL_IMAGE && slot_info[cur_slot].ctx.label_image && !cur_flush;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      piece_after[lane] <= (COL_W + 1)'(piece_in[lane].piece.x_end) + 1'b1;
+    end
+  end
+
+  always_comb begin
+    covered = sent_to;
+    if (piece_add[0]) covered = piece_after[0];
+    if (piece_add[1]) covered = piece_after[1];
+    mark = scan_q_valid && row_limg && (scan_q_row_end || (scan_far && scan_back >= covered));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_to <= '0;
+    end else if (scan_q_valid && scan_q_row_end) begin
+      sent_to <= '0;
+    end else if (mark) begin
+      sent_to <= (COL_W + 1)'(scan_q_col) + 1'b1;
+    end else begin
+      sent_to <= covered;
     end
   end
 
@@ -226,6 +290,13 @@ module usk_label_ops
       fo_next.close[lane].slot  = up_slot;
     end
 
+    // Progress
+    fo_next.progress_valid = mark;
+    fo_next.progress.slot = piece_slot;
+    fo_next.progress.row = piece_row;
+    fo_next.progress.col = scan_q_col;
+    fo_next.progress.row_end = scan_q_row_end;
+
     // Frame end
     fo_next.frame_end_valid = frame_end_emit;
     fo_next.frame_end = end_info;
@@ -234,7 +305,7 @@ module usk_label_ops
   end
 
   assign fo_push = (|fo_next.add_valid) || (|fo_next.merge_valid) || (|fo_next.close_valid) ||
-      fo_next.frame_end_valid;
+      fo_next.progress_valid || fo_next.frame_end_valid;
 
   // ===========================================================================
   // Operation queue

@@ -268,6 +268,25 @@ module usk_labeler
   // ===========================================================================
   logic [MEMS-1:0][ECC_EVENT_W-1:0] ecc_double;
 
+  // Scan progress of the events taken this cycle, whose pieces leave the
+  // sweep in the same cycle or earlier
+  logic             scan_valid;
+  logic [COL_W-1:0] scan_col;
+  logic             scan_row_end;
+
+  always_comb begin
+    scan_valid   = 1'b0;
+    scan_col     = event_data[0].scan_col;
+    scan_row_end = event_data[0].row_end;
+    for (int lane = 0; lane < LAB_LANES; lane++) begin
+      if (event_take > 2'(lane) && event_data[lane].has_marker) begin
+        scan_valid   = 1'b1;
+        scan_col     = event_data[lane].scan_col;
+        scan_row_end = event_data[lane].row_end;
+      end
+    end
+  end
+
   always_comb begin
     ecc_double           = eqt.ecc_double;
     ecc_double[MEM_MARK] = mark_uncorr;
@@ -279,6 +298,10 @@ module usk_labeler
       .piece_in    (piece),
       .cur_row     (cur_row),
       .cur_slot    (cur_slot),
+      .cur_flush   (cur_flush),
+      .scan_valid  (scan_valid),
+      .scan_col    (scan_col),
+      .scan_row_end(scan_row_end),
       .add_valid   (add_valid),
       .add_run     (add_run),
       .add_tally   (add_tally),

@@ -26,7 +26,13 @@ module usk_limg_writer
     input  logic           space
 );
 
-  localparam int unsigned WINDOW = 3;
+  // A beat holds at most four entries that end in it, because runs are
+  // apart and the labeler spaces its marks. With the entry that settles the
+  // beat, five places send any beat in one cycle. Entries beyond that would
+  // be painted over more cycles.
+  localparam int unsigned WINDOW = 5;
+  localparam int unsigned POP_W = $clog2(WINDOW + 1);
+  localparam int unsigned QUEUE = 16;
   localparam logic [PID_W-1:0] BLANK = PID_NONE;
 
   typedef logic [BEAT_PIXELS-1:0][PID_W-1:0] pixels_t;
@@ -34,12 +40,16 @@ module usk_limg_writer
   // ===========================================================================
   // Run window
   // ===========================================================================
-  logic          [WINDOW-1:0] head_valid;
-  usk_limg_run_t [WINDOW-1:0] head;
-  logic          [       1:0] pop_count;
+  logic          [           WINDOW-1:0] head_valid;
+  usk_limg_run_t [           WINDOW-1:0] head;
+  logic          [            POP_W-1:0] pop_count;
+  // Read by testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [$clog2(QUEUE + 1)-1:0] level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   usk_limg_runq #(
-      .DEPTH (8),
+      .DEPTH (QUEUE),
       .WINDOW(WINDOW)
   ) u_runq (
       .clk       (clk),
@@ -49,16 +59,16 @@ module usk_limg_writer
       .in_ready  (run_ready),
       .head_valid(head_valid),
       .head      (head),
-      .pop_count (pop_count)
+      .pop_count (pop_count),
+      .level     (level)
   );
 
   // ===========================================================================
   // Frame state
   // ===========================================================================
   logic                      active;
-  logic                      past_last;
-  logic                      past_own_end;
   logic                      primed;
+  logic    [      SLOTS-1:0] end_owed;
   logic    [     SLOT_W-1:0] frame_slot;
   logic    [      CAM_W-1:0] frame_cam;
   logic    [      ROW_W-1:0] row;
@@ -96,142 +106,144 @@ module usk_limg_writer
   end
 
   // ===========================================================================
-  // Beat assembly
+  // Entry classes
   // ===========================================================================
-  // The beat at beat_index of the current row is complete once the next entry
-  // still waiting lies past it. Two runs that end inside the beat are painted
-  // per cycle, and a run that reaches past it is painted and stays at the
-  // head, so each beat takes one or two cycles.
+  // The beat at beat_index of the current row is settled once an entry shows
+  // that no later entry reaches into it: a run or mark at or past its last
+  // column, a row end, a later row, the frame's end entry or another frame's
+  // entry. Every entry that ends in the beat is then in the window ahead of
+  // it, so the beat is painted and sent in one cycle.
   //
-  // The next frame's first row can come ahead of this frame's end entry. A
-  // run of another slot therefore also ends the frame, at the last row its
-  // slot records, and the late end entry is dropped when it reaches the head.
-  // Frames start in commit order, not from their runs, so that a frame
-  // without runs is written too.
-  logic                                  go;
-  logic                                  start;
-  logic                                  finish;
-  logic                                  normal;
-  logic                                  stale;
-  logic                                  drop;
-  logic    [WINDOW-1:0]                  own;
-  logic    [WINDOW-1:0]                  in_row;
-  logic    [WINDOW-1:0]                  overlap;
-  logic    [       1:0]                  ends_here;
-  logic    [       1:0]                  covered_valid;
-  logic    [       1:0][BEAT_PIXELS-1:0] covered;
-  logic                                  take0;
-  logic                                  take1;
-  logic                                  next_valid;
-  logic                                  next_end;
-  logic                                  next_own;
-  logic    [ ROW_W-1:0]                  next_row;
-  logic                                  next_overlap;
-  logic                                  own_end;
-  logic                                  foreign;
-  logic                                  emit;
-  logic                                  row_end;
-  logic                                  burst_end;
-  logic                                  frame_last;
-  pixels_t                               painted;
+  // A frame ends at the last beat of the last row its slot records, which
+  // the row-end mark of that row brings. Its end entry, which comes after
+  // the next frame's first row, is then owed and dropped when it reaches the
+  // head, even if the slot holds a new frame by then. An end entry or another
+  // frame's entry also settles every row left, in case a mark is missing.
+  logic                               row_end;
+  logic                               frame_last;
+  logic [WINDOW-1:0]                  stale;
+  logic [WINDOW-1:0]                  cur;
+  logic [WINDOW-1:0]                  ends;
+  logic [WINDOW-1:0]                  settles;
+  logic [WINDOW-1:0]                  seen;
+  logic [WINDOW-1:0]                  paint;
+  logic [WINDOW-1:0][BEAT_PIXELS-1:0] hits;
 
-  assign go = space;
+  assign row_end = beat_index == last_beat;
 
   for (genvar k = 0; k < WINDOW; k++) begin : g_head
-    logic [ROW_BEAT_W-1:0] first_beat;
+    logic [ ROW_BEAT_W-1:0] first_beat;
+    logic [ ROW_BEAT_W-1:0] end_beat;
+    logic                   end_full;
+    logic                   own;
+    logic                   passed;
+    logic [BEAT_PIXELS-1:0] from_start;
+    logic [BEAT_PIXELS-1:0] to_end;
+    logic [BEAT_PIXELS-1:0] covered;
 
     assign first_beat = head[k].x_start[COL_W-1:BEAT_PIXEL_W];
-    assign own[k]     = head[k].slot == frame_slot;
-    assign in_row[k]  = head_valid[k] && own[k] && !head[k].frame_end && head[k].row == row;
-    assign overlap[k] = in_row[k] && first_beat <= beat_index;
+    assign end_beat = head[k].x_end[COL_W-1:BEAT_PIXEL_W];
+    assign end_full = head[k].x_end[BEAT_PIXEL_W-1:0] == '1;
+    assign own = active && head[k].slot == frame_slot;
+    assign stale[k] = head_valid[k] && head[k].frame_end && (end_owed[head[k].slot] || !own);
+    assign cur[k] = head_valid[k] && own && !head[k].frame_end && head[k].row == row;
+
+    // Entries that end in this beat leave with it
+    assign ends[k] = cur[k] && (head[k].mark && head[k].row_end ? row_end : end_beat <= beat_index);
+
+    // At or past the beat's last column. A row's last beat waits for the
+    // row end, which would otherwise be left behind to settle the next row.
+    assign passed     = head[k].row_end || (!row_end && (end_beat > beat_index ||
+        (end_beat == beat_index && end_full) || first_beat > beat_index));
+    assign settles[k] = head_valid[k] && !stale[k] && (!cur[k] || passed);
 
     // Pixels of the beat that the run covers
-    if (k < 2) begin : g_cover
-      logic [ ROW_BEAT_W-1:0] end_beat;
-      logic [BEAT_PIXELS-1:0] from_start;
-      logic [BEAT_PIXELS-1:0] to_end;
+    assign from_start = {BEAT_PIXELS{1'b1}} << head[k].x_start[BEAT_PIXEL_W-1:0];
+    assign to_end = {BEAT_PIXELS{1'b1}} >> (~head[k].x_end[BEAT_PIXEL_W-1:0]);
+    assign covered    = (first_beat < beat_index ? '1 : from_start) &
+        (end_beat > beat_index ? '1 : to_end);
+    assign paint[k] = cur[k] && !head[k].mark && first_beat <= beat_index && end_beat >= beat_index;
 
-      assign end_beat = head[k].x_end[COL_W-1:BEAT_PIXEL_W];
-      assign from_start = {BEAT_PIXELS{1'b1}} << head[k].x_start[BEAT_PIXEL_W-1:0];
-      assign to_end = {BEAT_PIXELS{1'b1}} >> (~head[k].x_end[BEAT_PIXEL_W-1:0]);
-      assign ends_here[k] = end_beat == beat_index;
-      assign covered[k]   = (first_beat < beat_index ? '1 : from_start) &
-          (end_beat > beat_index ? '1 : to_end);
+    assign hits[k] = paint[k] ? covered : '0;
+  end
+
+  // An end entry that is owed, or of no frame being written, hides what
+  // follows it and is dropped in a cycle of its own
+  logic             normal;
+  logic             drop;
+  logic             emit;
+  logic             start;
+  logic [POP_W-1:0] lead;
+
+  always_comb begin
+    logic blocked;
+    blocked = 1'b0;
+    for (int k = 0; k < WINDOW; k++) begin
+      seen[k] = !blocked;
+      if (stale[k]) blocked = 1'b1;
     end
   end
 
-  // An end entry of an earlier frame is dropped in a cycle of its own. After
-  // the frame's last beat only its own end entry, if it came, is popped.
-  assign stale            = head_valid[0] && head[0].frame_end && !own[0];
-  assign start            = go && !active && order_valid;
-  assign finish           = go && active && past_last;
-  assign normal           = go && active && primed && !past_last && !stale;
-  assign drop             = go && active && primed && !past_last && stale;
+  assign drop   = stale[0];
+  assign normal = space && active && primed && !drop;
+  assign emit   = normal && (seen & settles) != '0;
+  assign start  = !active && order_valid;
 
-  assign take0            = normal && overlap[0] && ends_here[0];
-  assign take1            = take0 && overlap[1] && ends_here[1];
-  assign covered_valid[0] = normal && overlap[0];
-  assign covered_valid[1] = take0 && overlap[1];
-
-  // The first entry left after this cycle's takes
+  // Entries that end in the beat lead the window, because entries come in
+  // column order
   always_comb begin
-    if (!take0) begin
-      next_valid   = head_valid[0];
-      next_end     = head[0].frame_end;
-      next_own     = own[0];
-      next_row     = head[0].row;
-      next_overlap = 1'b0;
-    end else if (!take1) begin
-      next_valid   = head_valid[1];
-      next_end     = head[1].frame_end;
-      next_own     = own[1];
-      next_row     = head[1].row;
-      next_overlap = 1'b0;
-    end else begin
-      next_valid   = head_valid[2];
-      next_end     = head[2].frame_end;
-      next_own     = own[2];
-      next_row     = head[2].row;
-      next_overlap = overlap[2];
+    logic more;
+    more = 1'b1;
+    lead = '0;
+    for (int k = 0; k < WINDOW; k++) begin
+      if (more && seen[k] && ends[k]) lead = lead + 1'b1;
+      else more = 1'b0;
     end
   end
 
-  // A late end entry hides what follows it, so the beat waits for its drop
-  assign own_end    = next_valid && next_end && next_own;
-  assign foreign    = next_valid && !next_end && !next_own;
-  assign emit       = normal && next_valid && !next_overlap && (next_own || !next_end);
-  assign row_end    = beat_index == last_beat;
-  assign burst_end  = row_end || beat_addr[BEAT_BYTES_W+:BURST_LEN_W] == '1;
-  assign frame_last = row_end && (own_end ? next_row <= row : foreign && end_row <= row);
+  always_comb begin
+    pop_count = '0;
+    if (normal) pop_count = lead;
+    if (drop) pop_count = POP_W'(1);
+  end
+
+  // Runs never overlap, so each pixel takes the one ID that covers it
+  pixels_t painted;
 
   always_comb begin
-    painted = pixels;
     for (int j = 0; j < BEAT_PIXELS; j++) begin
-      if (covered_valid[0] && covered[0][j]) painted[j] = head[0].pid;
-      if (covered_valid[1] && covered[1][j]) painted[j] = head[1].pid;
+      logic [PID_W-1:0] id;
+      logic             hit;
+      id  = '0;
+      hit = 1'b0;
+      for (int k = 0; k < WINDOW; k++) begin
+        if (seen[k] && hits[k][j]) begin
+          id |= head[k].pid;
+          hit = 1'b1;
+        end
+      end
+      painted[j] = hit ? id : pixels[j];
     end
   end
 
-  always_comb begin
-    pop_count = 2'(take0) + 2'(take1);
-    if (finish) pop_count = 2'(past_own_end);
-    if (drop) pop_count = 2'd1;
-  end
-
-  assign order_pop = finish;
+  assign frame_last = row_end && row >= end_row;
+  assign order_pop  = emit && frame_last;
 
   // ===========================================================================
   // Frame and row state
   // ===========================================================================
+  logic burst_end;
+
+  assign burst_end = row_end || beat_addr[BEAT_BYTES_W+:BURST_LEN_W] == '1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active       <= 1'b0;
-      past_last    <= 1'b0;
-      past_own_end <= 1'b0;
-      primed       <= 1'b0;
-      row          <= '0;
-      beat_index   <= '0;
-      burst_beats  <= '0;
+      active      <= 1'b0;
+      primed      <= 1'b0;
+      end_owed    <= '0;
+      row         <= '0;
+      beat_index  <= '0;
+      burst_beats <= '0;
     end else begin
       if (start) begin
         active      <= 1'b1;
@@ -241,14 +253,7 @@ module usk_limg_writer
         burst_beats <= '0;
       end
       if (active) primed <= 1'b1;
-      if (finish) begin
-        active    <= 1'b0;
-        past_last <= 1'b0;
-      end
-      if (emit && frame_last) begin
-        past_last    <= 1'b1;
-        past_own_end <= own_end;
-      end
+      if (drop) end_owed[head[0].slot] <= 1'b0;
       if (emit) begin
         burst_beats <= burst_end ? '0 : burst_beats + 1'b1;
         if (row_end) begin
@@ -257,12 +262,17 @@ module usk_limg_writer
         end else begin
           beat_index <= beat_index + 1'b1;
         end
+        if (frame_last) begin
+          active               <= 1'b0;
+          end_owed[frame_slot] <= 1'b1;
+        end
       end
     end
   end
 
-  // The slot's last row is needed only once another frame's run is seen, long
-  // after the ingress stored the cut point, so it is taken a cycle late
+  // The slot's last row is taken a cycle late. It settles before the first
+  // beat, and a cut point is stored by the ingress long before the rows near
+  // it reach the writer.
   always_ff @(posedge clk) begin
     end_row <= slot_last_row(
         slot_info[frame_slot].ctx.height,

@@ -276,7 +276,18 @@ package usk_pkg;
     logic [AREA_W-1:0] unlabeled;
   } usk_frame_end_t;
 
-  // Applied in this order: adds, merges (lane 0 first), closes, frame end
+  // How far the sweep has gone on a row of a label-image frame. Every piece
+  // of the row that ends at or before col has been sent, and a row end
+  // covers the whole row.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+    logic              row_end;
+  } usk_progress_t;
+
+  // Applied in this order: adds, merges (lane 0 first), closes, progress,
+  // frame end
   typedef struct packed {
     logic [FEAT_ADD_LANES-1:0]          add_valid;
     usk_run_feat_t [FEAT_ADD_LANES-1:0] add;
@@ -284,6 +295,8 @@ package usk_pkg;
     usk_merge_t [FEAT_MERGE_LANES-1:0]  merge;
     logic [FEAT_CLOSE_LANES-1:0]        close_valid;
     usk_close_t [FEAT_CLOSE_LANES-1:0]  close;
+    logic                               progress_valid;
+    usk_progress_t                      progress;
     logic                               frame_end_valid;
     usk_frame_end_t                     frame_end;
   } usk_featop_t;
@@ -346,10 +359,13 @@ package usk_pkg;
     logic [PID_COUNT_W-1:0] pid_count;
   } usk_done_t;
 
-  // Labeled run for the label image, or the frame's end after its last run.
+  // Labeled run for the label image, a progress mark, or the frame's end
+  // after its last run. A mark has x_start and x_end at its column and no ID.
   // On a frame end, row is the frame's last row and the run fields are unused.
   typedef struct packed {
     logic              frame_end;
+    logic              mark;
+    logic              row_end;
     logic [SLOT_W-1:0] slot;
     logic [ROW_W-1:0]  row;
     logic [COL_W-1:0]  x_start;

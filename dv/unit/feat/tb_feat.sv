@@ -204,7 +204,7 @@ module tb_feat;
   function automatic void expect_end(int slot, usk_frame_end_t info);
     exp_done.push_back('{1, 0, slot, '{default: 0}, info, pid_next[slot], link_seq});
     if (limg_on(slot)) begin
-      exp_runs.push_back('{1'b1, SLOT_W'(slot), info.last_row, '0, '0, '0});
+      exp_runs.push_back('{1'b1, 1'b0, 1'b0, SLOT_W'(slot), info.last_row, '0, '0, '0});
       if (pid_next[slot] > int'(PID_NONE)) limg_full_expected++;
     end
     pid_next[slot] = 0;
@@ -243,7 +243,7 @@ module tb_feat;
       return;
     end
     if (limg_on(a.slot)) begin
-      exp_runs.push_back('{1'b0, SLOT_W'(a.slot), a.row, a.x_start, a.x_end, PID_W'(r.pid)});
+      exp_runs.push_back('{1'b0, 1'b0, 1'b0, SLOT_W'(a.slot), a.row, a.x_start, a.x_end, PID_W'(r.pid)});
     end
     xs = a.x_start;
     xe = a.x_end;

@@ -287,6 +287,7 @@ module usk_label_image_tb;
     int                records;
     int                slack;
     bit                after_first_row;
+    bit                with_marks;
     link_item_t        links           [$ ];
     done_item_t        dones           [$ ];
 
@@ -376,16 +377,34 @@ module usk_label_image_tb;
       done_q.push_back(item);
     end
 
-    // Runs, some cut into pieces that keep their ID
+    // Runs, some cut into pieces that keep their ID. Half the frames also
+    // carry progress marks in the gaps and a mark at each row end, which
+    // takes the last column of the row's last input beat, as the labeler
+    // sends them.
+    with_marks = $urandom_range(1);
     for (int y = 0; y < height; y++) begin
       int x;
-      x = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
+      int known;
+      x     = $urandom_range(3) == 0 ? 0 : $urandom_range(4);
+      known = -1;
       while (x < width && density > 0) begin
         int          len;
         logic [15:0] pid;
         int          piece_start;
         if ($urandom_range(99) >= density) begin
           x += 1 + $urandom_range(6);
+          if (with_marks && x - 1 > known && $urandom_range(3) == 0) begin
+            run_item_t item;
+            known = $urandom_range(x - 1, known + 1);
+            if (known >= width) known = width - 1;
+            item.frame       = f;
+            item.run         = '0;
+            item.run.mark    = 1'b1;
+            item.run.row     = ROW_W'(y);
+            item.run.x_start = COL_W'(known);
+            item.run.x_end   = COL_W'(known);
+            run_q.push_back(item);
+          end
           continue;
         end
         len = 1 + ($urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(4));
@@ -399,8 +418,7 @@ module usk_label_image_tb;
           if ($urandom_range(3) == 0)
             piece_end = piece_start + $urandom_range(x + len - 1 - piece_start);
           item.frame         = f;
-          item.run.frame_end = 1'b0;
-          item.run.slot      = '0;
+          item.run           = '0;
           item.run.row       = ROW_W'(y);
           item.run.x_start   = COL_W'(piece_start);
           item.run.x_end     = COL_W'(piece_end);
@@ -409,7 +427,19 @@ module usk_label_image_tb;
           for (int p = piece_start; p <= piece_end; p++) f_image[f][y*width+p] = pid;
           piece_start = piece_end + 1;
         end
+        known = x + len - 1;
         x += len + 1 + $urandom_range(5);
+      end
+      if (with_marks) begin
+        run_item_t item;
+        item.frame       = f;
+        item.run         = '0;
+        item.run.mark    = 1'b1;
+        item.run.row_end = 1'b1;
+        item.run.row     = ROW_W'(y);
+        item.run.x_start = COL_W'((width + 3) / 4 * 4 - 1);
+        item.run.x_end   = COL_W'((width + 3) / 4 * 4 - 1);
+        run_q.push_back(item);
       end
       if (y == 0 && after_first_row) begin
         late_count += late_end.size();
@@ -1178,6 +1208,7 @@ module usk_label_image_tb;
     late_pct = 0;
     reset_all();
     make_frame(0, 8192, 1, 4096, 0, 0, 0, 1'b1, f);
+    run_q.delete();
     for (int i = 0; i < 4096; i++) begin
       run_item_t item;
       item.frame       = f;
@@ -1187,12 +1218,19 @@ module usk_label_image_tb;
       item.run.x_end   = COL_W'(2 * i);
       item.run.pid     = 16'(i);
       f_image[f][2*i]  = 16'(i);
-      void'(run_q.pop_back());
       run_q.push_back(item);
+    end
+    begin
+      run_item_t item;
+      item.frame       = f;
+      item.run         = '0;
+      item.run.mark    = 1'b1;
+      item.run.row_end = 1'b1;
+      item.run.x_start = COL_W'(8191);
+      item.run.x_end   = COL_W'(8191);
+      run_q.push_back(item);
+      item.run         = '0;
       item.run.frame_end = 1'b1;
-      item.run.x_start   = '0;
-      item.run.x_end     = '0;
-      item.run.pid       = '0;
       run_q.push_back(item);
     end
     first_run_cycle = -1;
@@ -1202,8 +1240,8 @@ module usk_label_image_tb;
     commit(f);
     wait_idle();
     expect_all("rate", f);
-    rate = real'(runs_taken - 1) / real'(last_run_cycle - first_run_cycle + 1);
-    $display("rate: %0d runs taken in %0d cycles, %0.3f runs per cycle", runs_taken - 1,
+    rate = real'(runs_taken - 2) / real'(last_run_cycle - first_run_cycle + 1);
+    $display("rate: %0d runs taken in %0d cycles, %0.3f runs per cycle", runs_taken - 2,
              last_run_cycle - first_run_cycle + 1, rate);
     if (rate < 1.9) fail("writer below 1.9 runs per cycle on one-pixel runs");
   endtask
