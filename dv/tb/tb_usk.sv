@@ -1152,6 +1152,7 @@ module tb_usk;
   task automatic run_limg_s6();         /*verilator no_inline_task*/ test_limg_s6();        endtask
   task automatic run_limg_full();       /*verilator no_inline_task*/ test_limg_full();      endtask
   task automatic run_limg_slverr();     /*verilator no_inline_task*/ test_limg_slverr();    endtask
+  task automatic run_limg_late_end();   /*verilator no_inline_task*/ test_limg_late_end();  endtask
   task automatic run_limg_regs();       /*verilator no_inline_task*/ test_limg_regs();      endtask
   task automatic run_limg_drop();       /*verilator no_inline_task*/ test_limg_drop();      endtask
 
@@ -1224,6 +1225,7 @@ module tb_usk;
       "limg_s6":        run_limg_s6();
       "limg_full":      run_limg_full();
       "limg_slverr":    run_limg_slverr();
+      "limg_late_end":  run_limg_late_end();
       "limg_regs":      run_limg_regs();
       "limg_drop":      run_limg_drop();
       default: begin

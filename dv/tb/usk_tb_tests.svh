@@ -193,6 +193,20 @@ int              limg_published_clear = 0;
 int              limg_published_unresolved = 0;
 longint unsigned limg_pixels = 0;
 
+// Peak fill of the label-image writer's run queue, which the rate test
+// clears for each frame, and the end entries that reached the label image
+// after their slot was released
+int limg_queue_peak = 0;
+int limg_late_taken = 0;
+
+if (LIMG_BUILT) begin : g_limg_probe
+  always @(posedge clk) begin
+    if (int'(dut.g_label_image.u_label_image.u_writer.level) > limg_queue_peak)
+      limg_queue_peak <= int'(dut.g_label_image.u_label_image.u_writer.level);
+    limg_late_taken <= int'(dut.g_label_image.u_label_image.u_label_image_chk.late_taken);
+  end
+end
+
 // Label image on in a random half of the sets, or as +limg= says
 function automatic bit limg_pick();
   int mode;
@@ -2476,6 +2490,7 @@ task automatic test_limg(string name);
     "limg_slverr": test_limg_slverr();
     "limg_regs":   test_limg_regs();
     "limg_drop":   test_limg_drop();
+    "limg_late_end": test_limg_late_end();
     default:       fail($sformatf("no test named %s", name));
   endcase
 endtask
@@ -2772,6 +2787,96 @@ task automatic test_limg_slverr();
   expect_reg(cam_reg(1, CAM_DROPS), '1, 0, "CAM_DROPS after a halt");
   set_backpressure(100, 100, 100, 2, 12);
   check_error_log("limg_slverr");
+endtask
+
+// ===========================================================================
+// 20a frame-end entry behind a released slot
+// ===========================================================================
+// A halted camera's frame, 2,048 wide and written nowhere, is followed
+// back to back by a frame of the same width on camera 0 under a slow bus.
+// The writer finishes that frame at its last row end, and its slot is
+// released while its end entry still waits behind the first row of camera
+// 1's frame after the restart, which the writer sends at the bus's pace. The
+// late entry is counted by the label image checker (cover c_late_end).
+task automatic test_limg_late_end();
+  usk_ref_ctx      ctx;
+  usk_tb_frame     job;
+  usk_tb_frame     hit;
+  usk_tb_frame     halted;
+  usk_tb_frame     wide;
+  longint unsigned image_addr;
+  int              late;
+
+  set_backpressure(100, 100, 100, 2, 12);
+
+  // Camera 1 halts on an SLVERR in its first frame's label image
+  ctx             = make_ctx(64, 6);
+  ctx.label_image = 1;
+  program_set(1, 1, ctx);
+  select_set(1, 1);
+  hit = new_frame(1, 1);
+  hit.fill_blobs(12);
+  hit.may_drop  = 1;
+  hit.must_drop = 1;
+  hit.name      = "halted by its label image";
+  send(hit);
+  image_addr = hit.limg_base + 2 * hit.limg_stride;
+  mem.add_error_range(image_addr, image_addr + 2 * hit.width - 1, 2'b10, 1);
+  expect_error(ERR_SLVERR, 1, hit.seq, 0);
+  poll_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h1, 200_000, "label image SLVERR");
+
+  // A frame while halted, and a wide one on camera 0 waiting behind it under
+  // a slow bus
+  ctx             = make_ctx(2048, 40);
+  ctx.label_image = 1;
+  program_set(1, 2, ctx);
+  select_set(1, 2);
+  ctx             = make_ctx(2048, 8);
+  ctx.label_image = 1;
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  halted = new_frame(1, 2);
+  halted.fill_blobs(20);
+  halted.may_drop  = 1;
+  halted.must_drop = 1;
+  halted.name      = "while halted";
+  // Teeth on the left half of the first row, joined by the row below
+  wide             = new_frame(0, 1);
+  wide.clear();
+  for (int x = 0; x < 1024; x++) begin
+    if (x % 2 == 0) wide.mark(x, 0);
+    wide.mark(x, 1);
+  end
+  wide.name = "wide behind the halted frame";
+  set_backpressure(100, 5, 100, 2, 12);
+  fork
+    begin
+      send(halted);
+      mem.areas[halted.limg_area].forbidden  = 1;
+      mem.areas[halted.remap_area].forbidden = 1;
+    end
+    begin
+      repeat (4000) @(posedge clk);
+      send(wide);
+    end
+  join
+  while (!(halted.sent && wide.sent)) @(posedge clk);
+
+  // Restart, and the camera's next frame is published again
+  apb.wr(cam_reg(1, CAM_CTRL), 32'h3);
+  expect_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h0, "HALTED after the restart");
+  job = new_frame(1, 2);
+  job.fill_blobs(40);
+  job.name = "after the restart";
+  send(job);
+  wait_done(2_000_000, "limg_late_end");
+  set_backpressure(100, 100, 100, 2, 12);
+  expect_reg(cam_reg(1, CAM_DROPS), '1, 0, "CAM_DROPS after a halt");
+
+  late = limg_late_taken;
+  $display("[%0d] limg_late_end: %0d end entries came after their slot was released", cycle, late);
+  if (late == 0) fail("limg_late_end: no end entry came after its slot was released");
+  check_error_log("limg_late_end");
 endtask
 
 // ===========================================================================

@@ -50,6 +50,16 @@ function automatic void rate_gap_above(usk_tb_frame job, int gap);
   end
 endfunction
 
+// Empty rows above and below a comb of teeth on every other column, closed
+// by a full row
+function automatic void rate_comb_between_gaps(usk_tb_frame job, int gap);
+  job.clear();
+  for (int y = gap; y < int'(job.height) - gap; y++) begin
+    if (y == int'(job.height) - gap - 1) for (int x = 0; x < int'(job.width); x++) job.mark(x, y);
+    else for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
+  end
+endfunction
+
 function automatic void rate_checker(usk_tb_frame job);
   job.clear();
   for (int y = 0; y < int'(job.height); y++)
@@ -228,6 +238,10 @@ task automatic test_rate();
   longint unsigned     held_peak;
   longint unsigned     row_held;
   longint unsigned     fill_peak;
+  longint unsigned     lag_first;
+  longint unsigned     lag_last;
+  longint unsigned     lag_before;
+  longint unsigned     recovered_peak;
   int                  burst;
   int                  chains;
   int                  merges;
@@ -273,6 +287,11 @@ task automatic test_rate();
       patterns = '{"gap between bands", "gap above teeth"};
       heights  = '{64, 64};
     end
+    "empty": begin
+      patterns = '{"comb between empty rows"};
+      heights  = '{256};
+      gap      = 64;
+    end
     default: begin
       patterns = '{mix};
       heights  = '{64};
@@ -306,6 +325,7 @@ task automatic test_rate();
       "chains":            rate_chains(job, steps, dense, chains, merges);
       "gap between bands": rate_gap_between(job, gap);
       "gap above teeth":   rate_gap_above(job, gap);
+      "comb between empty rows": rate_comb_between_gaps(job, gap);
       default:             fail($sformatf("rate: no pattern %s", patterns[p]));
     endcase
     job.hblank_min = 32;
@@ -314,9 +334,11 @@ task automatic test_rate();
     job.name       = patterns[p];
     if (patterns[p] == "chains")
       job.name = $sformatf("chains of %0d merges, %0d per chain row", steps - 1, merges);
-    if (patterns[p] == "gap between bands" || patterns[p] == "gap above teeth")
+    if (patterns[p] == "gap between bands" || patterns[p] == "gap above teeth" ||
+        patterns[p] == "comb between empty rows")
       job.name = $sformatf("%s, %0d empty rows", patterns[p], gap);
     stalls = cam_stalls(0);
+    limg_queue_peak = 0;
     encoder_frames.delete();
     send(job);
 
@@ -337,12 +359,20 @@ task automatic test_rate();
     lag_row   = 0;
     held      = 0;
     held_peak = 0;
+    lag_first = 0;
+    lag_last  = 0;
+    recovered_peak = 0;
     for (int y = 0; y < int'(job.height); y++) begin
       if (!encoder.row_end.exists(y)) begin
         fail($sformatf("rate %s: row %0d never reached the run encoder", job.name, y));
         break;
       end
       lag = encoder.row_end[y] - job.beat_time[y*bpl+bpl-1];
+      if (y == 0) lag_first = lag;
+      else if (lag_before > lag && lag_before - lag > recovered_peak)
+        recovered_peak = lag_before - lag;
+      lag_before = lag;
+      lag_last   = lag;
       if (lag < lag_floor) lag_floor = lag;
       if (lag > lag_peak) begin
         lag_peak = lag;
@@ -362,6 +392,9 @@ task automatic test_rate();
         cycle, job.name, width, job.height, job.limg_on ? " with label image" : "", stalls,
         job.model.kept.size(), burst, latency_max, latency_count ? latency_sum / latency_count : 0,
         bound, lag_peak, lag_row, lag_peak - lag_floor, fill_peak, held, held_peak);
+    $display(
+        "[%0d] rate %s: lag %0d cycles on the first row and %0d on the last, at most %0d recovered from one row to the next, label-image run queue peak %0d of 16 entries",
+        cycle, job.name, lag_first, lag_last, recovered_peak, limg_queue_peak);
     if (chains > 0)
       $display(
           "[%0d] rate %s: %0d chains, %0d merges on each chain row", cycle, job.name, chains, merges
