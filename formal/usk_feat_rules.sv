@@ -103,6 +103,7 @@ module usk_feat_rules
     for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
       if (!featop_data.close_valid[i]) shown.close[i] = '0;
     end
+    if (!featop_data.progress_valid) shown.progress = '0;
     if (!featop_data.frame_end_valid) shown.frame_end = '0;
   end
 
