@@ -887,6 +887,14 @@ boundary, with the strobes of the bytes at and past 2W clear. Bytes between
      - [31:6], [7:0]
      - Remap table address bits 31:6 and 39:32
 
+Rows are written in order. The labeler passes the label image, in order
+with the labeled runs, a mark of how far it has scanned each row and a mark
+at every row end, so a beat is sent once the sweep has passed it, blank rows
+included, and never waits for a later run. The writer sends one beat per
+clock, whatever runs the beat holds. A row needs W/8 beats, less than half
+of its line time, so the writer holds back the labeler only while the bus
+holds back the writer.
+
 Label image and remap writes use AWID equal to the camera number, AWCACHE
 0011 and AWPROT 000, like the records, and may be interleaved with them in
 any order. Record writes take priority. When the bus cannot keep up, the
@@ -1151,6 +1159,11 @@ within the bus bandwidth. Each component record is on the bus within two line
 times plus 256 cycles of the cycle its component's last pixel enters the run
 encoder. Records beyond the bus bandwidth queue, and a full queue holds back
 the labeler and then the input, without losing a record.
+
+With the label image on, its writer adds no stall of its own while the bus
+takes the image beside the records. The densest row at width 8,192 (4,096
+one-pixel runs) gives it 1,024 beats, which at one beat per clock take 1,024
+of the row's 2,080 cycles of line time, and an empty row takes it as long.
 
 12.1 Frame Switch
 -----------------

@@ -50,48 +50,6 @@ own.
        input 2,466 cycles over 512 rows. Deeper queues only move the hold,
        so the sweep's row-start and retirement cycles must overlap the row
        before. The minimal build keeps the lag at 12 cycles.
-   * - Two-sided comb with the label image on
-     - The label-image writer sends a beat of the image only once the next
-       labeled run lies past it, and an empty row brings it no run. In the
-       two-sided comb every eighth row is empty, so the writer sends the last
-       beat of the row above it and the 1,024 blank beats of the empty row only
-       when the first run of the next band arrives. It sends at most one beat a
-       cycle, and with the bus taking a data beat in 70% of cycles the blank
-       row took 1,389 to 1,485 cycles. Its run queue is full for nearly all of
-       them, the feature store stops taking the labeler's operations, the run
-       FIFO fills, and the run encoder input is held 1,387 to 1,481 cycles on
-       row 16 and every eighth row after it (929 on row 8). The writer then
-       takes 2,048 to 2,099 cycles on each of the other rows of teeth, 2,067 on
-       average, and these rows recover only about 13 cycles each. About 1,300
-       cycles of lag are added every eight rows, and test
-       ``top_default_rate_comb2`` stalls the input 59,588 cycles. The hold
-       begins on row 8, long before the frame runs out of IDs at the last tooth
-       of row 120, and keeps its size after it. The remap buffers and the link
-       and done paths never held. The stall is therefore a rate shortfall of
-       the writer and no cost of LIMG_FULL, because the image needs half a data
-       beat a cycle on average, within the bus bandwidth. The minimal build
-       (``top_rate_comb2``) and the default build with the label image off
-       (``+limg=0``, run by hand) run the same frame with no stall. The cycle
-       counts were taken with ``+rate_trace`` and with probes of the writer
-       outside the suite.
-   * - Empty rows with the label image on
-     - The label-image writer sends the blank beats of a run of empty rows only
-       when the next labeled run arrives, every beat of each row at most one a
-       cycle, and holds the labeler until they are sent. The default build with
-       the label image on runs two frames 8,192 wide and 64 rows high in
-       test ``top_default_rate_gaps``. The first holds two bands of teeth, each
-       closed by a full row, with 16 empty rows between them. It stalls the
-       input 20,411 cycles, and the lag at the run encoder input peaks on row
-       40, the first row after the gap. The second holds 16 empty rows and then
-       teeth down to a full last row. It stalls the input 20,399 cycles with
-       the lag peaking on row 16, because the writer sends its first 16 rows
-       only at the first run. The run encoder input is held up to 23,007 cycles
-       on one row. With 4 empty rows (``+gap_rows=4``, run by hand) the two
-       frames stalled 2,629 and 2,622 cycles. The minimal build
-       (``top_rate_gaps``) and the default build with the label image off
-       (``+limg=0``, run by hand) run the same frames with no stall. A probe of
-       the writer outside the suite found that the 16 empty rows took it 23,584
-       cycles.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
@@ -233,9 +191,9 @@ own.
        comb, checkerboard, chains and staircases were not compared, so a point
        that only their full forms reach would go unseen. A test that fails
        under Verilator is not merged, so the points that only
-       ``top_rate_chain``, ``top_default_rate_chain``,
-       ``top_default_rate_comb2`` and ``top_default_rate_gaps`` reach are not
-       counted. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
+       ``top_rate_chain`` and ``top_default_rate_chain`` reach are not
+       counted. ``top_default_rate_comb2`` and ``top_default_rate_gaps``
+       failed when coverage was last measured and were not counted either. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
        (``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 5, two in
        ``usk_limg_pass.sv``, one each in ``usk_context.sv``,
        ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
@@ -313,18 +271,6 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
-   * - Late frame-end entry of the label image not reached
-     - The writer of the label image can finish a frame when the next
-       frame's run arrives, and the frame's slot can then be released before
-       its own frame-end entry reaches the label image, which drops it. The
-       label image checker counts such late entries (cover point
-       ``c_late_end``). Only the random test of the default build with seed
-       1,006, run on the design before the label image's bus outputs were
-       registered, was seen to reach the case. On this release it was not
-       reached by that test, by the same test with seeds 3, 1,001 to 1,005
-       and 1,007, by ``top_limg_random_all`` or by seven
-       ``top_default_rel_*`` tests, so no test is known to drive a late end
-       entry.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and

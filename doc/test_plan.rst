@@ -123,12 +123,18 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        down, dashes that open and end 64 components on every row, chains of
        63 merges repeated every 67 rows with dense rows between (section 12.2
        of the interface specification), two bands of teeth closed by full
-       rows with 16 empty rows between them, and 16 empty rows above teeth
-       that reach a full last row. Each fails on any input stall
+       rows with 16 empty rows between them, 16 empty rows above teeth
+       that reach a full last row, and 64 empty rows above and below a comb
+       closed by a full row, whose label image and remap table are checked
+       pixel by pixel against the reference model. The default-build tests
+       run with the label image on and AW, W and B under random
+       backpressure. Each fails on any input stall
        and on any record later than two line times plus 256 cycles. It prints
        the peak lag of the run encoder input behind the block input, the peak
-       count of beats between the two, and the cycles the run encoder input
-       was held, which shows the run FIFO full
+       count of beats between the two, the cycles the run encoder input
+       was held, which shows the run FIFO full, the lag on the first and
+       last rows, the most lag recovered from one row to the next, and the
+       peak fill of the label-image writer's run queue
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
@@ -171,7 +177,11 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ID 1 completes first and a speck dropped by the filter (review F2),
        more than 65,535 IDs, SLVERR inside a label image, a frame dropped
        for a full ring, registers in both builds, frame ends that arrive
-       after the next frame's first row, and frames with no foreground
+       after the next frame's first row, a frame end that reaches the label
+       image only after its slot was released (a halted camera's frame ahead
+       of a 2,048-wide frame under a slow bus, cover point ``c_late_end``),
+       progress marks and row-end marks in random frames, and frames with no
+       foreground
      - ``limg*``, ``dma_limg_random``, ``top_limg_*``, ``top_default_*``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames
