@@ -193,7 +193,8 @@ own.
        under Verilator is not merged, so the points that only
        ``top_rate_chain`` and ``top_default_rate_chain`` reach are not
        counted. ``top_default_rate_comb2`` and ``top_default_rate_gaps``
-       failed when coverage was last measured and were not counted either. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
+       failed when coverage was last measured and were not counted either.
+       Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
        (``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 5, two in
        ``usk_limg_pass.sv``, one each in ``usk_context.sv``,
        ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
@@ -271,6 +272,16 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
+   * - Label-image pacing not synthesized or proved
+     - The label-image writer's five-entry window and the labeler's progress
+       marks came after the synthesis figures of this list were taken, and
+       neither build was synthesized again, so their paths at 575 MHz are not
+       measured. The formal proofs of the labeler and the feature store were
+       not run again either. Both are built there without the label image,
+       where no progress mark is sent. The late end entry of
+       ``top_limg_late_end`` is that of the frame behind the halted one,
+       which waits behind the first row of the next frame, and depends on
+       the test's seed and bus settings.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
