@@ -23,3 +23,4 @@ formal/usk_eqt_lookup_formal_chk.sv
 rtl/chk/usk_formal_bind.sv
 -f dv/tb/tb.f
 dv/tb/usk_tb_encoder_probe.sv
+dv/tb/usk_tb_label_probe.sv

@@ -407,6 +407,22 @@ package usk_tb_pkg;
   longint unsigned encoder_held = 0;
 
   // ===========================================================================
+  // Labeler rows
+  // ===========================================================================
+  // One row as the sweep took it, from its start to the next row's start:
+  // all its cycles, the cycles that took input events and the cycles that
+  // waited for an event. The rest is the row's own overhead.
+  typedef struct {
+    longint unsigned period;
+    longint unsigned takes;
+    longint unsigned waits;
+  } usk_tb_label_row_t;
+
+  // Filled by the probe bound into the labeler
+  bit label_probed = 0;
+  usk_tb_label_row_t label_rows[$];
+
+  // ===========================================================================
   // Case files
   // ===========================================================================
   function automatic bit read_case(string path, output int unsigned w, output int unsigned h,

@@ -198,6 +198,44 @@ function automatic int rate_rows_sent(usk_tb_frame job);
 endfunction
 
 // ===========================================================================
+// Per-row overhead
+// ===========================================================================
+// The densest rows are those with the most cycles that took input events.
+// Their overhead is every other cycle of the row that did not wait for the
+// input. It is printed against the 32 cycles of blanking and is not checked
+// here, because the stall and latency checks already hold the rate.
+function automatic void rate_row_overhead(string name);
+  longint unsigned densest;
+  longint unsigned overhead;
+  longint unsigned worst;
+  longint unsigned total;
+  int              rows;
+  if (!label_probed) begin
+    fail($sformatf("rate %s: the labeler is not probed, so no row overhead can be measured", name));
+    return;
+  end
+  densest = 0;
+  foreach (label_rows[r]) if (label_rows[r].takes > densest) densest = label_rows[r].takes;
+  worst = 0;
+  total = 0;
+  rows  = 0;
+  foreach (label_rows[r]) begin
+    if (label_rows[r].takes != densest) continue;
+    overhead = label_rows[r].period - label_rows[r].takes - label_rows[r].waits;
+    if (overhead > worst) worst = overhead;
+    total += overhead;
+    rows++;
+  end
+  if (rows == 0) begin
+    fail($sformatf("rate %s: the labeler finished no row", name));
+    return;
+  end
+  $display(
+      "[%0d] rate %s: per-row overhead of the %0d densest rows (%0d event cycles) max %0d mean %0d cycles, %0d of 32 blanking cycles left",
+      cycle, name, rows, densest, worst, total / rows, worst > 32 ? 0 : 32 - worst);
+endfunction
+
+// ===========================================================================
 // Sustained rate
 // ===========================================================================
 // One frame per pattern on camera 0 at width 8,192 with 32 cycles of
@@ -318,6 +356,7 @@ task automatic test_rate();
       job.name = $sformatf("%s, %0d empty rows", patterns[p], gap);
     stalls = cam_stalls(0);
     encoder_frames.delete();
+    label_rows.delete();
     send(job);
 
     // The scoreboard takes the probe's frame at frame end, so keep it here
@@ -356,6 +395,7 @@ task automatic test_rate();
     end
     fill_peak = rate_peak_fill(job, encoder);
     burst     = most_records_on_one_row(job);
+    rate_row_overhead(job.name);
 
     $display(
         "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d and %0d above the least row, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
