@@ -223,12 +223,12 @@ package usk_feat_pkg;
   // ===========================================================================
   // Queue and buffer depths are powers of two, because their pointers wrap
   localparam int unsigned LANES_UPD = 2;
-  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned VALUES = 8;
   localparam int unsigned VALUE_W = $clog2(VALUES);
-  localparam int unsigned ROB_DEPTH = 64;
+  localparam int unsigned ROB_DEPTH = 128;
   localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
 
   // Cycles from issue to the RAM write. A label issued again within

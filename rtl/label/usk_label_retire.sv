@@ -15,6 +15,7 @@ module usk_label_retire
     input  logic                                         cur_first,
     input  logic                                         cur_flush,
     input  logic                                         flat_active,
+    input  logic                                         flat_started,
     // Upper runs leaving the window, oldest first, and the roots touched
     input  logic            [          1:0]              pass_count,
     input  usk_lab_upper_t  [          2:0]              slot_info,
@@ -271,7 +272,8 @@ module usk_label_retire
   // An upper run retires with its tally, or without one on a first or flush
   // row and at the row end once every tally is in. A close waits in its own
   // queue for the flatten of the row above, because that flatten's merges
-  // must reach the store before any root closes.
+  // must reach the store before any root closes. Once the table has started
+  // the flatten of the row just swept, the one before is over.
   logic [CLOSE_CNT_W-1:0] close_count;
   logic                   untallied;
   logic [  LAB_LANES-1:0] retire;
@@ -379,7 +381,7 @@ module usk_label_retire
 
   always_comb begin
     close_pop = 2'd0;
-    if (go && !flat_active) begin
+    if (go && (!flat_active || flat_started)) begin
       if (close_count != '0) close_pop = 2'd1;
       if (close_count > CLOSE_CNT_W'(1)) close_pop = 2'd2;
     end

@@ -49,6 +49,7 @@ module usk_label_sweep
     input  logic                                           end_pending,
     output logic                                           sweeping,
     output logic                                           retiring,
+    output logic                                           row_swapped,
     output logic                                           ending,
     output logic                                           cur_first,
     output logic                                           cur_flush,
@@ -93,9 +94,13 @@ module usk_label_sweep
   logic          [ LABELS-1:0] stored;
   logic          [        1:0] take_q;
   logic          [        1:0] take_now;
+  logic          [RUN_IDX_W:0] upper_rows;
+  logic                        draining;
+  logic                        swapped;
+  logic                        next_ready;
 
   assign sweeping = state == ST_SWEEP;
-  assign retiring = state == ST_RETIRE;
+  assign retiring = draining;
   assign ending   = state == ST_END;
 
   // ===========================================================================
@@ -134,7 +139,7 @@ module usk_label_sweep
       .row_begin        (row_begin),
       .row_finish       (row_finish),
       .run_count        (run_count),
-      .upper_count      (upper_count),
+      .upper_count      (upper_rows),
       .passed           (passed),
       .left             (left),
       .right            (right),
@@ -434,27 +439,47 @@ module usk_label_sweep
     end
   end
 
-  assign row_begin   = (state == ST_IDLE) && event_valid[0] && row_ready;
+  // The row's upper runs retire while the table starts its flatten and the
+  // next row's upper runs are fetched, so only a row that ends a frame
+  // retires before its row_done. The row_done comes three cycles after the
+  // row end at the earliest, because the table logs a merge two cycles after
+  // its decision. The input opens once every tally of the row has retired.
   assign row_finish  = (state == ST_WAIT) && row_ready;
-  assign upper_start = row_begin;
+  assign next_ready  = !draining && event_valid[0] && row_ready;
+  assign row_begin   = ((state == ST_IDLE) || row_finish) && next_ready;
+  assign upper_start = row_finish;
+  assign upper_count = row_finish ? run_count : upper_rows;
   assign row_done    = state == ST_FLAT;
-  assign row_release = row_finish;
+  assign row_release = draining && retire_empty;
+  assign row_swapped = swapped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= ST_IDLE;
-      parity      <= 1'b0;
-      upper_count <= '0;
-      run_count   <= '0;
-      passed      <= '0;
-      cur_row     <= '0;
-      cur_slot    <= '0;
-      cur_first   <= 1'b0;
-      cur_flush   <= 1'b0;
-      up_row      <= '0;
-      up_slot     <= '0;
-      stored      <= '0;
-      stored_we   <= '0;
+      draining <= 1'b0;
+      swapped  <= 1'b0;
+    end else begin
+      if (sweeping && do_row_end) draining <= 1'b1;
+      else if (retire_empty) draining <= 1'b0;
+      if (row_begin) swapped <= 1'b0;
+      else if (row_finish) swapped <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= ST_IDLE;
+      parity     <= 1'b0;
+      upper_rows <= '0;
+      run_count  <= '0;
+      passed     <= '0;
+      cur_row    <= '0;
+      cur_slot   <= '0;
+      cur_first  <= 1'b0;
+      cur_flush  <= 1'b0;
+      up_row     <= '0;
+      up_slot    <= '0;
+      stored     <= '0;
+      stored_we  <= '0;
     end else begin
       passed    <= passed + (RUN_IDX_W + 1)'(passes_total);
       run_count <= run_count + (RUN_IDX_W + 1)'(run_we[0]) + (RUN_IDX_W + 1)'(run_we[1]);
@@ -470,6 +495,8 @@ module usk_label_sweep
             cur_slot  <= event_data[0].slot;
             cur_first <= event_data[0].first_row;
             cur_flush <= event_data[0].flush;
+            up_row    <= cur_row;
+            up_slot   <= cur_slot;
             run_count <= '0;
             passed    <= '0;
             stored    <= '0;
@@ -479,7 +506,7 @@ module usk_label_sweep
           if (do_row_end) state <= ST_RETIRE;
         end
         ST_RETIRE: begin
-          if (retire_empty) state <= ST_END;
+          if (!end_pending || retire_empty) state <= ST_END;
         end
         ST_END: begin
           if (!end_pending || go) state <= ST_FLAT;
@@ -489,11 +516,21 @@ module usk_label_sweep
         end
         ST_WAIT: begin
           if (row_finish) begin
-            state       <= ST_IDLE;
-            parity      <= !parity;
-            upper_count <= run_count;
-            up_row      <= cur_row;
-            up_slot     <= cur_slot;
+            state      <= ST_IDLE;
+            parity     <= !parity;
+            upper_rows <= run_count;
+          end
+          if (row_begin) begin
+            state     <= ST_SWEEP;
+            cur_row   <= event_data[0].row;
+            cur_slot  <= event_data[0].slot;
+            cur_first <= event_data[0].first_row;
+            cur_flush <= event_data[0].flush;
+            up_row    <= cur_row;
+            up_slot   <= cur_slot;
+            run_count <= '0;
+            passed    <= '0;
+            stored    <= '0;
           end
         end
         default: state <= ST_IDLE;

@@ -133,7 +133,7 @@ module usk_label_upper
   localparam int unsigned LAST_ADDR_W = LABEL_W + 1;
   localparam int unsigned LAST_CODE_W = secded_code_w(RUN_IDX_W);
   localparam int unsigned LAST_BANKS = 8;
-  localparam int unsigned LAST_QUEUE = 8;
+  localparam int unsigned LAST_QUEUE = 16;
   localparam int unsigned LAST_SLACK = 4;
 
   logic [LAB_LANES-1:0]                  last_we;

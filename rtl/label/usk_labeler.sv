@@ -155,6 +155,7 @@ module usk_labeler
   logic                                       retire_empty;
   logic                                       end_pending;
   logic                                       retiring;
+  logic                                       row_swapped;
   logic                                       ending;
   logic                                       cur_first;
   logic                                       cur_flush;
@@ -208,6 +209,7 @@ module usk_labeler
       .end_pending      (end_pending),
       .sweeping         (sweeping),
       .retiring         (retiring),
+      .row_swapped      (row_swapped),
       .ending           (ending),
       .cur_first        (cur_first),
       .cur_flush        (cur_flush),
@@ -239,34 +241,44 @@ module usk_labeler
   logic            [          1:0]              watch_full;
 
   usk_label_retire u_retire (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .go         (go),
-      .row_begin  (row_begin),
-      .retiring   (retiring),
-      .cur_first  (cur_first),
-      .cur_flush  (cur_flush),
-      .flat_active(eqt.flat_active),
-      .pass_count (pass_count),
-      .slot_info  (slot_info),
-      .touch_mark (touch_mark),
-      .tally_valid(tally_valid),
-      .tally_take (tally_take),
-      .tally_data (tally_data),
-      .tally_empty(tally_empty),
-      .add_valid  (add_valid),
-      .add_run    (add_run),
-      .add_tally  (add_tally),
-      .close_valid(close_valid),
-      .close_label(close_label),
-      .watch_full (watch_full),
-      .empty      (retire_empty)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .go          (go),
+      .row_begin   (row_begin),
+      .retiring    (retiring),
+      .cur_first   (cur_first),
+      .cur_flush   (cur_flush),
+      .flat_active (eqt.flat_active),
+      .flat_started(row_swapped),
+      .pass_count  (pass_count),
+      .slot_info   (slot_info),
+      .touch_mark  (touch_mark),
+      .tally_valid (tally_valid),
+      .tally_take  (tally_take),
+      .tally_data  (tally_data),
+      .tally_empty (tally_empty),
+      .add_valid   (add_valid),
+      .add_run     (add_run),
+      .add_tally   (add_tally),
+      .close_valid (close_valid),
+      .close_label (close_label),
+      .watch_full  (watch_full),
+      .empty       (retire_empty)
   );
 
   // ===========================================================================
   // Feature operations, frame ends and errors
   // ===========================================================================
   logic [MEMS-1:0][ECC_EVENT_W-1:0] ecc_double;
+  logic                             flat_wait;
+  logic                             flat_ready;
+
+  // The flatten of the row just swept may start while the row's upper runs
+  // still retire. Its merges wait for them, because a tally names its upper
+  // run's root as of the row before and must reach the store before a merge
+  // of the new row moves that root.
+  assign flat_wait      = retiring && row_swapped;
+  assign eqt.flat_ready = flat_ready && !flat_wait;
 
   always_comb begin
     ecc_double           = eqt.ecc_double;
@@ -286,8 +298,8 @@ module usk_labeler
       .close_label (close_label),
       .up_row      (up_row),
       .up_slot     (up_slot),
-      .flat_valid  (eqt.flat_valid),
-      .flat_ready  (eqt.flat_ready),
+      .flat_valid  (eqt.flat_valid & {LAB_LANES{!flat_wait}}),
+      .flat_ready  (flat_ready),
       .flat_winner (eqt.flat_winner),
       .flat_loser  (eqt.flat_loser),
       .flat_poison (eqt.flat_poison),
