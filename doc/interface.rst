@@ -1222,6 +1222,7 @@ block input in the minimal build and 5,407 in the default build, whose three
 3x3 stages add about three line times. With four frames of 8,192 x 64 in the
 default build (``top_default_cams_wide``), the input figures were the same,
 and the lag peaked at 8,223 cycles with no stall.
+
 12.2 Flatten Lag
 ----------------
 
@@ -1363,3 +1364,51 @@ feature store's wait left out, chains of 63 merges need five entries per
 clock, chains of 31 merges nine, chains of 15 merges sixteen and chains of 3
 merges thirty-eight. The lag of repeated chains is bounded only if the next
 row's lookups stop waiting for the whole flatten.
+
+12.3 Row Overhead
+-----------------
+
+The densest row at width 8,192 holds 4,096 runs, which reach the labeler as
+2,048 cycles of input events. Every other cycle of such a row in which the
+labeler does not wait for input is overhead. The overhead must not exceed 16
+cycles, so that the densest row leaves at least 16 of its 32 blanking cycles
+to recover lag, in every build and with the label image on.
+
+Three cycles after a row's last event the labeler hands the row to the
+table, which starts the row's flatten. The row's last upper runs retire
+meanwhile, and the next row's upper runs are fetched once the flatten has
+started. The next row begins when that retirement is over and its first
+events are waiting. The flatten's merges reach the feature store only after
+the retirement, because a tally names its upper run's root as of the row
+before and must reach the store before a merge of the new row moves that
+root. A row that ends a frame retires in full
+before it is handed to the table, so that the frame-end operation follows
+every close of the frame.
+
+The feature store issues two operations per clock, the rate of the densest
+row, so it falls behind only at bank conflicts and catches up in the
+blanking. Its bank queues hold 16 operations and its reorder buffer 128
+runs, and the rightmost-run table's write queues hold 16 words per bank.
+These absorb the bank conflicts of a dense row of labels from random banks.
+
+The table below gives the overhead that the rate tests print for the
+densest rows of each frame, the worst row and the mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Frame
+     - Densest rows
+     - Overhead, worst row, cycles
+     - Overhead, mean, cycles
+   * - ``top_default_rate_comb``
+     - Default, label image on
+     - Comb, 8,192 x 512
+     - 511
+     - 14
+     - 13
+
+The comb's densest rows therefore leave 18 of their 32 blanking cycles, and
+the input was never stalled.

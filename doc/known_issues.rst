@@ -34,22 +34,14 @@ own.
        the count of section 12.2, chains of 63 merges would need five entries
        per clock with the feature store's wait removed, and chains of 31
        merges or fewer more than eight.
-   * - Sustained rate with the label image on
-     - At width 8,192 a row of 4,096 runs keeps the sweep, the feature store
-       and the label-image path at two runs per clock, so the 32 cycles of
-       blanking must cover every per-row cost. With the label image on, the
-       sweep loses 9 cycles at each row start, 5 in retirement and about 6 in
-       row sequencing, the rightmost-run table's write queues hold it 14
-       more, and the feature store's bank queues 6 to 12 more. Probes
-       outside the suite, on the first 96 rows (``+rate_height=96``), found
-       that the label-image unit never held the store. On every other row
-       the store's reorder buffer of 64 runs was full for 6 cycles, and the
-       store held the labeler 13 cycles on that row against 5 on every row
-       with the label image off. The lag grows
-       about 8 cycles a row, and test ``top_default_rate_comb`` stalls the
-       input 2,466 cycles over 512 rows. Deeper queues only move the hold,
-       so the sweep's row-start and retirement cycles must overlap the row
-       before. The minimal build keeps the lag at 12 cycles.
+   * - Row overhead in other builds and patterns
+     - The overhead of the densest row (interface specification, section
+       12.3) was measured after the row-start overlap only on the comb in
+       the default build with the label image on. The other rate tests print
+       it on every run, but their figures are not yet gathered in section
+       12.3. A probe outside the suite, on the first 12 rows of the comb,
+       found 5 of the 14 cycles in the feature store, whose bank queues were
+       full at one cluster of labels in one bank.
    * - Two-sided comb with the label image on
      - The label-image writer sends a beat of the image only once the next
        labeled run lies past it, and an empty row brings it no run. In the

@@ -127,8 +127,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        that reach a full last row. Each fails on any input stall
        and on any record later than two line times plus 256 cycles. It prints
        the peak lag of the run encoder input behind the block input, the peak
-       count of beats between the two, and the cycles the run encoder input
-       was held, which shows the run FIFO full
+       count of beats between the two, the cycles the run encoder input
+       was held, which shows the run FIFO full, and the overhead of the
+       frame's densest rows (section 12.3 of the interface specification)
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
