@@ -133,8 +133,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        the peak lag of the run encoder input behind the block input, the peak
        count of beats between the two, the cycles the run encoder input
        was held, which shows the run FIFO full, the lag on the first and
-       last rows, the most lag recovered from one row to the next, and the
-       peak fill of the label-image writer's run queue
+       last rows, the most lag recovered from one row to the next, the peak
+       fill of the label-image writer's run queue, and the overhead of the
+       frame's densest rows (section 12.3 of the interface specification)
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
