@@ -257,7 +257,16 @@ own.
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
        Every block routes with no DRC violation and no unrouted net, and 13
-       of the 14 meet setup and hold at both corners. The labeling core
+       of the 14 meet setup and hold at both corners. With the port clock
+       following each corner's own tree, the error log, record DMA,
+       histogram, classifier, ingress, run encoder, gray stage and label
+       image were laid out again from the RTL of commit cf48fe7 and meet setup and
+       hold at both corners. The other blocks keep the figures of their
+       earlier layouts, under the single port latency. The feature store,
+       synthesized with its modules kept for the proof, misses the clock by
+       125 ps in the synthesis estimate, on a path from the delta stage to
+       the scheduler across two kept ports, and was not laid out again. The
+       labeling core
        misses setup at the slow corner by 178.8 ps, with a total of
        -49,884.1 ps, and meets hold at both corners, by 7.7 ps at the fast
        one (``make pnr-block BLOCK=label_core PNR_CORES=2``,
@@ -278,37 +287,45 @@ own.
        left as it is. Completion and the label image, which missed before,
        drive their ready and bus outputs from registers.
    * - Port timing in layout
-     - Ports are timed against a virtual clock that the router gives one
-       latency for both corners, taken from the slow corner's tree, with the
-       earliest register as its early value and the latest as its late one.
-       At the fast corner an output then needs about 200 ps more delay than
-       the fast tree asks for, and a path from an input straight to an output
-       loses the spread between the two values (242 ps in the label image)
-       from the 260 ps that the port budgets leave it. The label image's hold
-       misses came from this, not from short paths, so such paths are cut by
-       registers. In the labeling core the virtual clock reaches the ports
-       338 ps after the edge at the slow corner, while the register behind
-       ``runs.ready`` is clocked 611 ps after it, and the delay that hold
-       repair adds for the fast corner then takes the rest of the slow
-       corner's output budget (place and route item). Latencies for each
-       corner were not set up.
+     - Ports are timed against a virtual clock that follows the block's own
+       clock tree, with each corner in a timing mode of its own, so that the
+       fast corner's port checks use the fast tree (``tools/README.rst``,
+       section 4). In the blocks laid out with this setup the tree reaches
+       the registers at the fast corner in a little over half the slow
+       corner's time (record DMA: 152 ps to 171 ps at the slow corner, 79 ps
+       to 91 ps at the fast one), and the single latency of the earlier
+       layouts charged the difference to every output as hold delay. The
+       early and late values of the virtual clock still span the block's
+       earliest and latest registers, so a path from an input straight to
+       an output still loses that spread from the 260 ps that the port
+       budgets leave it. Only the steps that time the design run in two
+       modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
+       under the single latency, and the feature store were not laid out
+       again with this setup.
    * - Equivalence of the routed blocks
-     - The routed netlist of every laid-out block was proved equal to its
-       layout-size netlist. The proof of the RTL against that netlist passed
-       for the error log, registers, context, histogram, classifier, record
-       DMA, morphology and completion, and gave no answer within 900 s for
-       ingress, run encoder, gray stage, label image, the feature store and
-       the labeling core (``make pnr-eq``). After its first stage was built
-       on the skid buffer primitive, the proof of completion gave no answer
-       on one thread (``make pnr-eq BLOCK=completion PNR_CORES=1``) and
-       passed within 900 s on two (``PNR_CORES=2``). On ingress, tried by hand on the
-       same job, a run of 1,500 s, registers paired by name, a search of
-       moved registers only, registers without reset started from a value
-       chosen after reset, and a netlist synthesized with no power-up value
-       chosen and no rewrites that are hard to prove each gave no answer.
-       Synthesis
-       leaves 43 fewer register bits in ingress than the RTL has, 14 of them
-       found constant, so the registers cannot be paired one to one.
+     - Ingress, the run encoder, the gray stage, the label image and the
+       feature store are proved module by module (``tools/README.rst``, section
+       5). Their layout-size netlist keeps the modules named in
+       ``PNR_KEEP_<block>`` with the ports of their text, each module is proved
+       against its own RTL from reset, and the block's top against its RTL with
+       these modules as black boxes, so registers that synthesis removes as
+       constant are proved constant in the RTL. Where the reference's findings
+       name an x, the proof lets the netlist take any value there (``golden_x:
+       dont_care``). Ingress's top takes this for reads past the end of the
+       three-entry output queue of ``usk_fifo_flop`` and of a RAM wrapper,
+       where simulation gives x, and gave no answer in 900 s without it, also
+       with the stages of a synthesis of its top alone as hints. The same rule
+       now applies to the flat proofs of the classifier and the histogram, and
+       the histogram also passed without it. Both proofs passed for ingress,
+       the run encoder, the gray stage and the label image (``make pnr-eq``),
+       and flat for the error log, record DMA, histogram and classifier. Of the
+       feature store's kept modules, the delta stage, banks, apply stage and
+       accumulator passed, the scheduler (``usk_feat_sched``) gave no answer
+       within 900 s, and the top passed with the five modules as black boxes.
+       The feature store was not laid out from this netlist, so it has no
+       routed netlist with both proofs. The labeling core keeps no modules and
+       was not laid out here. The earlier results for context, registers,
+       morphology and completion stand for their earlier layouts.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
