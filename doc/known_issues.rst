@@ -310,22 +310,22 @@ own.
        against its own RTL from reset, and the block's top against its RTL with
        these modules as black boxes, so registers that synthesis removes as
        constant are proved constant in the RTL. Where the reference's findings
-       name an x, the proof lets the netlist take any value there (``golden_x:
-       dont_care``). Ingress's top takes this for reads past the end of the
-       three-entry output queue of ``usk_fifo_flop`` and of a RAM wrapper,
-       where simulation gives x, and gave no answer in 900 s without it, also
-       with the stages of a synthesis of its top alone as hints. The same rule
-       now applies to the flat proofs of the classifier and the histogram, and
-       the histogram also passed without it. Both proofs passed for ingress,
-       the run encoder, the gray stage and the label image (``make pnr-eq``),
-       and flat for the error log, record DMA, histogram and classifier. Of the
-       feature store's kept modules, the delta stage, banks, apply stage and
-       accumulator passed, the scheduler (``usk_feat_sched``) gave no answer
-       within 900 s, and the top passed with the five modules as black boxes.
-       The feature store was not laid out from this netlist, so it has no
-       routed netlist with both proofs. The labeling core keeps no modules and
-       was not laid out here. The earlier results for context, registers,
-       morphology and completion stand for their earlier layouts.
+       name an x, the proof lets the netlist take any value there. Ingress's
+       top takes this for reads past the end of the three-entry output queue of
+       ``usk_fifo_flop`` and of a RAM wrapper, where simulation gives x, and
+       gave no answer in 900 s without it, also with the stages of a synthesis
+       of its top alone as hints. The same rule now applies to the flat proofs
+       of the classifier and the histogram, and the histogram also passed
+       without it. Both proofs passed for ingress, the run encoder, the gray
+       stage and the label image (``make pnr-eq``), and flat for the error log,
+       record DMA, histogram and classifier. Of the feature store's kept
+       modules, the delta stage, banks, apply stage and accumulator passed, the
+       scheduler (``usk_feat_sched``) gave no answer within 900 s, and the top
+       passed with the five modules as black boxes. The feature store was not
+       laid out from this netlist, so it has no routed netlist with both
+       proofs. The labeling core keeps no modules and was not laid out here.
+       The earlier results for context, registers, morphology and completion
+       stand for their earlier layouts.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
