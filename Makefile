@@ -12,11 +12,12 @@ TOP         := usk_top
 # The default build has every option on and the minimal build has none. The
 # builds "stages" (gray stage and morphology only) and "stats" (every option
 # but the label image) are checked as well, because each option can be left
-# out on its own.
+# out on its own. The relabel engine needs the label image, so every build
+# without it leaves the engine out too.
 BUILDS       := default minimal stages stats
-DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
-DEFS_stages  := USK_GRAY_STATS=0 USK_LABEL_IMAGE=0
-DEFS_stats   := USK_LABEL_IMAGE=0
+DEFS_minimal := USK_GRAY_STAGE=0 USK_MORPH=0 USK_GRAY_STATS=0 USK_LABEL_IMAGE=0 USK_RELABEL=0
+DEFS_stages  := USK_GRAY_STATS=0 USK_LABEL_IMAGE=0 USK_RELABEL=0
+DEFS_stats   := USK_LABEL_IMAGE=0 USK_RELABEL=0
 DEFS_default :=
 
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))

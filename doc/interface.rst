@@ -102,6 +102,15 @@ synchronous to ``clk``. Vectors indexed by camera hold camera ``c`` at
      - in/out
      - AXI4
      - Write response: bid (4), bresp (2), bvalid, bready
+   * - m_axi_ar*
+     - out/in
+     - AXI4
+     - Read address: arid (4), araddr (40), arlen (8), arsize (3),
+       arburst (2), arcache (4), arprot (3), arvalid, arready
+   * - m_axi_r*
+     - in/out
+     - AXI4
+     - Read data: rid (4), rdata (128), rresp (2), rlast, rvalid, rready
    * - irq_cam
      - out
      - 4
@@ -111,7 +120,9 @@ synchronous to ``clk``. Vectors indexed by camera hold camera ``c`` at
      - 1
      - Error interrupt, level, active high
 
-The AXI4 manager only writes, so it has no read channels.
+The read channels are used only by the relabel engine (section 7.5). In a
+build without RELABEL, arvalid and rready are held low and the other read
+outputs are zero.
 
 3 Video Input
 =============
@@ -262,7 +273,7 @@ The global registers are listed below.
    * - 0x000
      - ID
      - RO
-     - 0x55530100
+     - 0x55530101
      - [7:0] minor version, [15:8] major version, [31:16] block code
        0x5553
    * - 0x004
@@ -270,7 +281,7 @@ The global registers are listed below.
      - RO
      - build
      - [0] GRAY_STAGE, [1] MORPH, [2] GRAY_STATS, [3] LABEL_IMAGE,
-       [15:8] log2(LABELS), [23:16] log2(MAX_WIDTH), [31:24] log2(MAX_HEIGHT)
+       [4] RELABEL, [15:8] log2(LABELS), [23:16] log2(MAX_WIDTH), [31:24] log2(MAX_HEIGHT)
    * - 0x008
      - CTRL
      - RW
@@ -280,7 +291,8 @@ The global registers are listed below.
      - STATUS
      - RO
      - 0
-     - [3:0] slot in use, one bit per slot
+     - [3:0] slot in use, one bit per slot, [6:4] relabel jobs held,
+       the running job included (section 7.5)
    * - 0x010
      - ERR_IRQ
      - W1C
@@ -405,7 +417,8 @@ offset.
      - CAM_IRQ
      - W1C
      - 0
-     - [0] FRAME published, [1] DROP, [2] HALT, [3] TRUNC
+     - [0] FRAME published, [1] DROP, [2] HALT, [3] TRUNC, [4] RELABEL
+       (a relabel job of the camera ended, section 7.7)
    * - 0x24
      - CAM_IRQ_EN
      - RW
@@ -456,6 +469,32 @@ offset.
      - RO
      - 0
      - [15:0] sequence number of the camera's next frame
+   * - 0x4C
+     - FINAL_BASE_LO
+     - RW
+     - 0
+     - [31:6] final image address bits 31:6 (section 7.6)
+   * - 0x50
+     - FINAL_BASE_HI
+     - RW
+     - 0
+     - [7:0] final image address bits 39:32
+   * - 0x54
+     - FINAL_STRIDE
+     - RW
+     - 0
+     - [23:6] final image row stride in bytes
+   * - 0x58
+     - RELABEL_STATUS
+     - RO
+     - 0
+     - [15:0] sequence number and [18:16] outcome of the camera's last
+       ended relabel job (section 7.7)
+   * - 0x5C
+     - RELABEL_DROPS
+     - RW
+     - 0
+     - Relabel jobs dropped for a full queue. A write clears it
 
 5.4 Context Sets
 ----------------
@@ -464,9 +503,10 @@ Set ``s`` of camera ``c`` is at ``0x1000 + 0x400*c + 0x80*s`` plus the
 offset in the table below. Every set register can be read back. Reserved
 offsets read as zero and ignore writes. The sets are held in RAM and are not
 reset, so firmware writes every set before it selects it. The label image
-option (SET_OPTIONS bit 1) is the exception. It is kept in a register that
-resets to 0, so after a reset it reads 0 and frames of the set have no label
-image until SET_OPTIONS is written again. A width or height of 0 is taken as
+and relabel options (SET_OPTIONS bits 1 and 2) are the exception. They are
+kept in registers that reset to 0, so after a reset they read 0 and frames of
+the set have no label image and no relabel job until SET_OPTIONS is written
+again. Bit 2 reads 0 in a build without RELABEL. A width or height of 0 is taken as
 1, and one above the build's maximum as that maximum. The ROI coordinate
 fields are given for the largest build. A build with a smaller MAX_WIDTH or
 MAX_HEIGHT keeps only log2 of it in bits of each x or y field, and the bits
@@ -508,7 +548,8 @@ above read as zero.
      - [26:0] largest area kept, 0 for no limit
    * - 0x20
      - SET_OPTIONS
-     - [0] border removal, [1] label image (reset to 0)
+     - [0] border removal, [1] label image (reset to 0), [2] relabel
+       (reset to 0)
    * - 0x40 + 8r
      - SET_ROI_X(r)
      - [12:0] x0, [28:16] x1 of ROI r
@@ -902,10 +943,12 @@ lie outside the ring, but it is never published.
 The frame-end record tells the outcome. Its ids field counts the IDs given,
 and its status bit 7 is set when the label image and the remap table were
 written and every foreground pixel got an ID. A frame with no foreground
-writes its label image and no table, and has status bit 7 set. In a frame
-that needs more than 65,535 IDs, labels taken after ID 65,534 get no ID, the
-pixels of runs that carry such a label hold 0xFFFF, status bit 7 is clear and
-LIMG_FULL is logged once. A frame that ran out of labels also has status
+writes its label image and no table, and has status bit 7 set. A frame gives
+at most 65,534 IDs (0 to 65,533), so record indices never use the codes
+0xFFFE and 0xFFFF. In a frame that needs more than 65,534 IDs, labels taken
+after ID 65,533 get no ID, the pixels of runs that carry such a label hold
+0xFFFF, ids reads 65,534, status bit 7 is clear and LIMG_FULL is logged
+once. A frame that ran out of labels also has status
 bit 7 clear.
 
 The remap table is collected on chip in two buffers of 65,536 entries. A
@@ -915,6 +958,184 @@ the frame has its response. Such a commit waits while both buffers are
 held, so a camera can see TREADY fall when two frames with label images are
 still being written. Frames without the label image take no buffer.
 
+7.5 Relabel Jobs
+----------------
+
+When RELABEL is built, a relabel engine turns the published label image of a
+frame into a final image in which every pixel holds the ring index of its
+component's record (section 7.6). RELABEL needs LABEL_IMAGE. The engine reads
+through the AXI4 read channels, which nothing else uses, and writes beside
+the records and the label image on the write channels.
+
+A frame queues a relabel job when it is published (RING_HEAD moves past its
+frame-end record, section 7.1), if its context set had SET_OPTIONS bits 1 and
+2 both set at commit. A frame that is dropped or discarded is never published
+and queues no job. The job takes its addresses from the frame's slot, which
+holds the camera's LIMG_BASE, LIMG_STRIDE, REMAP_BASE, FINAL_BASE and
+FINAL_STRIDE as copied at commit, and the frame's width W and, from its
+frame-end record, last_row, ids and status bit 7. Firmware may therefore
+rewrite the camera registers for the next frame at any time.
+
+The queue holds four jobs, the running job included, and STATUS[6:4] shows
+how many it holds. A job that finds four jobs held is dropped. It is then
+reported at once with outcome DROPPED (section 7.7), RELABEL_DROPS of its
+camera increments and RELABEL_DROP is logged. The frame's records and its
+publication are not affected by the drop. Jobs of every camera run one at a
+time in the order they were queued.
+
+A job whose frame has status bit 7 clear makes no bus access and ends with
+outcome INVALID when it reaches the head of the queue. Every other job first
+loads the remap table and then makes the image pass.
+
+The remap load reads ceil(ids / 8) beats from REMAP_BASE into the relabel
+table. A job with ids 0 reads no table. Entries past ids in the last beat are
+not used.
+
+The image pass runs over rows 0 to last_row. For row y it reads ceil(W / 8)
+beats from LIMG_BASE + y LIMG_STRIDE and writes ceil(W / 8) beats to
+FINAL_BASE + y FINAL_STRIDE, in order of ascending address within the row
+and row after row. Beat k of a row holds pixels 8k to 8k + 7, pixel 8k + j in
+bytes 2j and 2j + 1.
+
+The bursts of the engine are listed below. No burst crosses a 256-byte
+boundary, so none crosses a 4 KB boundary, and none is longer than 16 beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - ID
+     - Bursts
+   * - AR (remap table and label image)
+     - ARID 4
+     - INCR, ARSIZE 4, ARLEN 0 to 15, ARCACHE 0011, ARPROT 000. A burst
+       covers part of one row or of the remap table
+   * - AW and W (final image)
+     - AWID 4
+     - INCR, AWSIZE 4, AWLEN 0 to 15, AWCACHE 0011, AWPROT 000. A burst
+       covers part of one row. Strobes of the bytes at and past 2W are clear,
+       all others set
+
+At most four read bursts are outstanding. R beats are taken in order and
+their RID is not checked. The engine accepts every R beat it asked for without
+waiting on its write side, because it issues a read only when its buffer has
+room for the whole burst. At most eight final-image bursts are outstanding.
+The address of a final-image burst is issued only when every beat of it is
+buffered, so the burst holds the write data channel for at most 16 cycles.
+Final-image writes have the lowest priority on the write channels, below
+records, the label image and the remap table. Their responses carry BID 4
+and touch no ring. A response with BID 4 while no final-image burst is
+outstanding is a stray response (section 7.2).
+
+With the bus otherwise idle and read latency below 100 cycles, the remap load
+takes one beat of eight entries per cycle and the image pass at least four
+pixels per cycle, as long as no beat of eight pixels holds more than four
+runs of foreground, which every label image written by the block satisfies.
+A beat with more runs takes one extra cycle per two runs beyond four. When
+the labeling path uses most of the bus the engine falls behind, and the queue
+and the drop rule bound how far.
+
+7.6 Final Image
+---------------
+
+Pixel (x, y) of the final image is the little-endian halfword at
+FINAL_BASE + y FINAL_STRIDE + 2x. FINAL_BASE is 64-byte aligned and
+FINAL_STRIDE must be at least 2W. Bytes between 2W and the stride are never
+written. The final value f of a pixel follows from its provisional ID p in
+the label image and entry e(p) of the remap table, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Provisional ID p
+     - Final value f
+   * - 0xFFFF
+     - 0xFFFF (background)
+   * - p >= ids
+     - 0xFFFE
+   * - p < ids and e(p) = 0xFFFF
+     - 0xFFFE (dropped component)
+   * - p < ids and e(p) other
+     - e(p), the ring index of the component's record within the frame
+
+A frame gives at most 65,534 IDs (section 7.4), so its records are numbered
+0 to 65,533 and the codes 0xFFFE and 0xFFFF never name a record. The final
+image area must not overlap a ring, a label image or a remap area that is
+still in use, or the image areas of the job itself. Otherwise the content
+of both is not defined.
+
+7.7 Relabel Outcomes and Overwrite Protection
+---------------------------------------------
+
+A job reads its image area, from LIMG_BASE to LIMG_BASE +
+(last_row + 1) LIMG_STRIDE, and its remap area, from REMAP_BASE to
+REMAP_BASE + 64 ceil(ids / 32). A frame with the label image on writes its
+image area, from LIMG_BASE to LIMG_BASE + H LIMG_STRIDE with H from its
+context set, and its remap area, from REMAP_BASE to REMAP_BASE + 128 KB.
+Each area ends just below its end address, which is computed without wrap.
+Two areas overlap when each starts below the end of the other.
+
+A job is protected against later frames by these rules:
+
+- When any frame issues its first label-image or remap burst (the AW
+  handshake), every queued or running job whose image or remap area overlaps
+  that frame's image or remap area is aborted.
+- When a job is queued while another frame has issued its first label-image
+  or remap burst and has not yet released its slot, and an area of that frame
+  overlaps an area of the job, the job is queued as aborted. It makes no bus
+  access and ends with outcome ABORTED when it reaches the head of the queue.
+
+The later frame is written normally and never waits for the job. An abort
+takes effect within 16 cycles of that AW handshake. From then on the job
+issues no read or write address, its outstanding read data is taken and
+discarded, and its final-image bursts whose address was issued are completed.
+A job that runs into an error response stops in the same way. The outcomes
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Outcome
+     - Cause
+     - Error log
+   * - 0
+     - NONE
+     - No job of the camera has ended since reset
+     - None
+   * - 1
+     - DONE
+     - Every read and every final-image write returned OKAY
+     - None
+   * - 2
+     - DROPPED
+     - The queue was full when the job was queued
+     - RELABEL_DROP
+   * - 3
+     - ABORTED
+     - A later frame wrote over an area of the job
+     - RELABEL_ABORT
+   * - 4
+     - INVALID
+     - The frame's label image is not valid (status bit 7 clear)
+     - None
+   * - 5
+     - READ_ERROR
+     - An R beat of the job returned SLVERR or DECERR
+     - RELABEL_READ
+   * - 6
+     - WRITE_ERROR
+     - A final-image write of the job returned SLVERR or DECERR
+     - RELABEL_WRITE
+
+The first cause that stops a job gives its outcome, and causes in one cycle
+rank as write error, then read error, then abort. Each job logs at most one
+entry. A job ends only when every final-image burst it issued has its
+response, whatever its outcome, and the next job starts after that without
+waiting for outstanding reads. When a job ends, RELABEL_STATUS of its camera
+takes the job's sequence number and outcome, and CAM_IRQ.RELABEL is set. A
+dropped job ends when it is dropped.
+
 8 Interrupts
 ============
 
@@ -923,14 +1144,16 @@ CAM_IRQ of camera c is set together with its enable in CAM_IRQ_EN, and
 ``irq_err`` likewise with ERR_IRQ and ERR_IRQ_EN. CAM_IRQ.TRUNC is set when a
 truncated frame of the camera is published, while CAM_TRUNCS counts every
 truncated frame when the ingress cuts it, so a truncated frame that is later
-dropped is counted without an interrupt.
+dropped is counted without an interrupt. CAM_IRQ.RELABEL is set when a relabel
+job of the camera ends with any outcome (section 7.7).
 
 9 Errors
 ========
 
 The error log holds up to 16 entries in arrival order. Entries that arrive
 in the same cycle are stored in the order ingress, labeler, filter, record
-DMA, memory errors. Each entry has a code,
+DMA, memory errors, relabel engine. Relabel entries carry the camera and
+sequence number of the job's frame. Each entry has a code,
 the camera, the frame's sequence number and a detail word. When the log is
 full a new entry is lost, the lost count increments and ERR_IRQ.OVERFLOW is
 set. The codes are listed below.
@@ -986,6 +1209,18 @@ set. The codes are listed below.
    * - 15
      - RESTART_DROP
      - 0
+   * - 16
+     - RELABEL_DROP
+     - 0
+   * - 17
+     - RELABEL_ABORT
+     - 0
+   * - 18
+     - RELABEL_READ
+     - Response code (2 SLVERR, 3 DECERR)
+   * - 19
+     - RELABEL_WRITE
+     - Response code (2 SLVERR, 3 DECERR)
 
 NO_SOF and EXTRA_LINE carry the sequence number of the camera's last
 committed frame, or 0 before the first.
@@ -1097,7 +1332,7 @@ until the next INJECT write.
 ``rst_n`` resets the whole block and all of its interfaces. The stream
 sources, the APB host and the AXI4 subordinate are reset with it, as AXI4
 requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
-wvalid, bready and the interrupts are low from the first clock edge at which
+wvalid, bready, arvalid, rready and the interrupts are low from the first clock edge at which
 ``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. The context sets keep their fields, except the
@@ -1105,7 +1340,10 @@ label image option (section 5.4). An APB access offered in the first cycle
 after ``rst_n`` rises is served as usual, and a stream beat offered then is
 accepted one cycle later (section 3.1). When GRAY_STATS is built, both
 histogram buffers are empty from the first cycle after reset, so the commit
-of a frame that starts at once does not wait for them.
+of a frame that starts at once does not wait for them. Reset empties the
+relabel queue and ends a running job without a status, an interrupt or a log
+entry. Its outstanding bursts are forgotten, because the subordinate is reset
+with the block. The relabel table keeps no state that a later job uses.
 
 11 Requests That Meet
 =====================
@@ -1141,6 +1379,28 @@ as listed below.
      - Both add to the lost count
    * - LUT write while a frame is classified
      - Section 5.5
+   * - A frame published in the cycle a job ends and leaves the queue
+     - The ending job frees its place first, so the new job is queued
+   * - A job dropped in the cycle another job of the same camera ends
+     - Both set CAM_IRQ.RELABEL. RELABEL_STATUS shows the dropped job
+   * - A frame's first label-image burst in the cycle a job is queued, with
+       overlapping areas
+     - Either the job is queued as aborted or it is aborted within 16 cycles.
+       Its outcome is ABORTED either way
+   * - An abort in the cycle a job ends
+     - The job keeps the outcome it ends with
+   * - Relabel reads and the label image or remap writes of later frames
+       on one address
+     - Section 7.7. The job is aborted, and the order of the accesses on
+       the bus is free
+   * - Final-image writes and records, label image or remap bursts on the
+       write channels
+     - Records, label image and remap bursts go first. Final-image bursts
+       take the channel when none of them waits
+   * - Write to FINAL_BASE or FINAL_STRIDE while a job runs
+     - The job keeps the values copied at its frame's commit
+   * - RELABEL_DROPS clear in the cycle of a drop
+     - The counter reads 1
 
 12 Throughput and Latency
 =========================
@@ -1151,6 +1411,11 @@ within the bus bandwidth. Each component record is on the bus within two line
 times plus 256 cycles of the cycle its component's last pixel enters the run
 encoder. Records beyond the bus bandwidth queue, and a full queue holds back
 the labeler and then the input, without losing a record.
+
+The relabel engine never holds the labeling path. A final-image burst that
+has taken the write data channel holds it for at most 16 cycles, which is the
+only lag it adds to records, label image and remap bursts, and these hold
+the write channels ahead of it otherwise.
 
 12.1 Frame Switch
 -----------------

@@ -1,5 +1,6 @@
 rtl/pkg/usk_pkg.sv
 rtl/if/usk_axi_wr_if.sv
+rtl/if/usk_axi_rd_if.sv
 rtl/if/usk_beat_if.sv
 rtl/if/usk_commit_if.sv
 rtl/if/usk_csr_if.sv
@@ -23,6 +24,7 @@ rtl/if/usk_slot_if.sv
 -f rtl/feat.f
 -f rtl/dma.f
 -f rtl/limg.f
+-f rtl/relabel.f
 rtl/regs/usk_regs_counter.sv
 rtl/regs/usk_regs_cam.sv
 rtl/regs/usk_regs.sv

@@ -27,7 +27,7 @@
 #define USK_LUT_ADDR                  0x040u
 #define USK_LUT_DATA                  0x044u
 
-#define USK_ID_VALUE                  0x55530100u
+#define USK_ID_VALUE                  0x55530101u
 
 // ID
 #define USK_ID_MINOR_SHIFT            0
@@ -43,6 +43,7 @@
 #define USK_BUILD_MORPH               (1u << 1)
 #define USK_BUILD_GRAY_STATS          (1u << 2)
 #define USK_BUILD_LABEL_IMAGE         (1u << 3)
+#define USK_BUILD_RELABEL             (1u << 4)
 #define USK_BUILD_LOG2_LABELS_SHIFT   8
 #define USK_BUILD_LOG2_LABELS_MASK    (0xFFu << USK_BUILD_LOG2_LABELS_SHIFT)
 #define USK_BUILD_LOG2_WIDTH_SHIFT    16
@@ -56,6 +57,8 @@
 // STATUS
 #define USK_STATUS_SLOTS_SHIFT        0
 #define USK_STATUS_SLOTS_MASK         (0xFu << USK_STATUS_SLOTS_SHIFT)
+#define USK_STATUS_RELABEL_JOBS_SHIFT 4
+#define USK_STATUS_RELABEL_JOBS_MASK  (0x7u << USK_STATUS_RELABEL_JOBS_SHIFT)
 
 // ERR_IRQ and ERR_IRQ_EN
 #define USK_ERR_IRQ_ENTRY             (1u << 0)
@@ -122,7 +125,12 @@
 #define USK_ERR_DECERR                11u
 #define USK_ERR_STRAY_RESP            12u
 #define USK_ERR_WATCH_FULL            13u
+#define USK_ERR_LIMG_FULL             14u
 #define USK_ERR_RESTART_DROP          15u
+#define USK_ERR_RELABEL_DROP          16u
+#define USK_ERR_RELABEL_ABORT         17u
+#define USK_ERR_RELABEL_READ          18u
+#define USK_ERR_RELABEL_WRITE         19u
 
 // =============================================================================
 // Camera registers
@@ -149,6 +157,11 @@
 #define USK_CAM_REMAP_BASE_LO         0x40u
 #define USK_CAM_REMAP_BASE_HI         0x44u
 #define USK_CAM_SEQ                   0x48u
+#define USK_CAM_FINAL_BASE_LO         0x4Cu
+#define USK_CAM_FINAL_BASE_HI         0x50u
+#define USK_CAM_FINAL_STRIDE          0x54u
+#define USK_CAM_RELABEL_STATUS        0x58u
+#define USK_CAM_RELABEL_DROPS         0x5Cu
 
 #define USK_CAM_REG(c, offset)        (USK_CAM_BASE(c) + (offset))
 
@@ -176,8 +189,34 @@
 // halfwords. The table is written in 64-byte blocks.
 #define USK_LIMG_PIXEL_BYTES          2u
 #define USK_LIMG_NONE                 0xFFFFu
-#define USK_LIMG_MAX_IDS              65535u
+#define USK_LIMG_MAX_IDS              65534u
 #define USK_REMAP_BLOCK_BYTES         64u
+
+// FINAL_BASE_LO, FINAL_BASE_HI, FINAL_STRIDE
+#define USK_FINAL_BASE_LO_MASK        0xFFFFFFC0u
+#define USK_FINAL_BASE_HI_MASK        0xFFu
+#define USK_FINAL_STRIDE_MASK         0x00FFFFC0u
+
+// Final image pixels: the record's ring index within the frame, or one of
+// the two codes below
+#define USK_FINAL_BACKGROUND          0xFFFFu
+#define USK_FINAL_DROPPED             0xFFFEu
+
+// RELABEL_STATUS
+#define USK_RELABEL_SEQ_SHIFT         0
+#define USK_RELABEL_SEQ_MASK          (0xFFFFu << USK_RELABEL_SEQ_SHIFT)
+#define USK_RELABEL_OUTCOME_SHIFT     16
+#define USK_RELABEL_OUTCOME_MASK      (0x7u << USK_RELABEL_OUTCOME_SHIFT)
+#define USK_RELABEL_NONE              0u
+#define USK_RELABEL_DONE              1u
+#define USK_RELABEL_DROPPED           2u
+#define USK_RELABEL_ABORTED           3u
+#define USK_RELABEL_INVALID           4u
+#define USK_RELABEL_READ_ERROR        5u
+#define USK_RELABEL_WRITE_ERROR       6u
+
+// Relabel reads and final-image writes use this AXI ID
+#define USK_RELABEL_AXI_ID            4u
 
 // CAM_STATUS
 #define USK_CAM_STATUS_HALTED         (1u << 0)
@@ -187,6 +226,7 @@
 #define USK_CAM_IRQ_DROP              (1u << 1)
 #define USK_CAM_IRQ_HALT              (1u << 2)
 #define USK_CAM_IRQ_TRUNC             (1u << 3)
+#define USK_CAM_IRQ_RELABEL           (1u << 4)
 
 // CAM_SEQ
 #define USK_CAM_SEQ_MASK              0xFFFFu
@@ -277,6 +317,7 @@
 // SET_OPTIONS
 #define USK_OPTIONS_BORDER_REMOVE     (1u << 0)
 #define USK_OPTIONS_LABEL_IMAGE       (1u << 1)
+#define USK_OPTIONS_RELABEL           (1u << 2)
 
 // SET_ROI_X and SET_ROI_Y
 #define USK_ROI_LOW_SHIFT             0

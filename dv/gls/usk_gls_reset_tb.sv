@@ -10,7 +10,7 @@ module usk_gls_reset_tb;
   localparam int unsigned CAMERAS = 4;
   localparam int unsigned AXIS_W = 48;
   localparam logic [15:0] REG_ID = 16'h000;
-  localparam logic [31:0] ID_VALUE = 32'h5553_0100;
+  localparam logic [31:0] ID_VALUE = 32'h5553_0101;
 
   int unsigned     reset_cycles = 16;
   int unsigned     idle_cycles = 4000;
@@ -61,6 +61,22 @@ module usk_gls_reset_tb;
   logic [               1:0] m_axi_bresp;
   logic                      m_axi_bvalid;
   logic                      m_axi_bready;
+  logic [               3:0] m_axi_arid;
+  logic [              39:0] m_axi_araddr;
+  logic [               7:0] m_axi_arlen;
+  logic [               2:0] m_axi_arsize;
+  logic [               1:0] m_axi_arburst;
+  logic [               3:0] m_axi_arcache;
+  logic [               2:0] m_axi_arprot;
+  logic                      m_axi_arvalid;
+  logic                      m_axi_rready;
+  // Read channels held idle
+  wire                       m_axi_arready = 1'b0;
+  wire  [               3:0] m_axi_rid = '0;
+  wire  [             127:0] m_axi_rdata = '0;
+  wire  [               1:0] m_axi_rresp = '0;
+  wire                       m_axi_rlast = 1'b0;
+  wire                       m_axi_rvalid = 1'b0;
   logic [       CAMERAS-1:0] irq_cam;
   logic                      irq_err;
 
@@ -100,6 +116,21 @@ module usk_gls_reset_tb;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .irq_cam      (irq_cam),
       .irq_err      (irq_err)
   );

@@ -130,6 +130,22 @@ module tb_usk;
   logic [  1:0] m_axi_bresp;
   logic         m_axi_bvalid;
   logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_rready;
+  // Read channels held idle
+  wire          m_axi_arready = 1'b0;
+  wire  [  3:0] m_axi_rid = '0;
+  wire  [127:0] m_axi_rdata = '0;
+  wire  [  1:0] m_axi_rresp = '0;
+  wire          m_axi_rlast = 1'b0;
+  wire          m_axi_rvalid = 1'b0;
   logic [  3:0] irq_cam;
   logic         irq_err;
 
@@ -169,6 +185,21 @@ module tb_usk;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .irq_cam      (irq_cam),
       .irq_err      (irq_err)
   );

@@ -690,7 +690,7 @@ task automatic test_smoke();
     1'(`USK_MORPH),
     1'(`USK_GRAY_STAGE)
   };
-  expect_reg(REG_ID, '1, 32'h5553_0100, "ID");
+  expect_reg(REG_ID, '1, 32'h5553_0101, "ID");
   expect_reg(REG_BUILD, '1, build, "BUILD");
   expect_reg(REG_CTRL, '1, 32'h1, "CTRL");
 
@@ -707,7 +707,7 @@ task automatic test_smoke();
     if (!err) fail("label image register answered OKAY without the label image");
   end
   apb.wr(REG_ID, 32'h0);
-  expect_reg(REG_ID, '1, 32'h5553_0100, "ID after a write");
+  expect_reg(REG_ID, '1, 32'h5553_0101, "ID after a write");
 
   // Set registers read back, reserved bits as zero
   apb.wr(set_reg(3, 7, SET_FRAME_SIZE), 32'h0123_0456);
@@ -1344,7 +1344,7 @@ task automatic test_reset();
   cam_push(job);
   rst_n <= 1'b1;
   apb.read(REG_ID, data, err);
-  if (err || data !== 32'h5553_0100)
+  if (err || data !== 32'h5553_0101)
     fail($sformatf("read in the first cycle after reset gave %h, error %0d", data, err));
   fork
     begin

@@ -167,7 +167,7 @@ task automatic test_reset_burst();
       end
       1: begin
         apb.read(REG_ID, data, err);
-        if (err || data !== 32'h5553_0100)
+        if (err || data !== 32'h5553_0101)
           fail($sformatf("read in the first cycle after reset gave %h, error %0d", data, err));
       end
       default: begin

@@ -23,6 +23,9 @@
 `ifndef USK_LABEL_IMAGE
 `define USK_LABEL_IMAGE 1
 `endif
+`ifndef USK_RELABEL
+`define USK_RELABEL 1
+`endif
 
 package usk_pkg;
 
@@ -36,6 +39,8 @@ package usk_pkg;
   localparam bit MORPH = `USK_MORPH;
   localparam bit GRAY_STATS = `USK_GRAY_STATS;
   localparam bit LABEL_IMAGE = `USK_LABEL_IMAGE;
+  // The relabel engine reads the label image, so it is built only with it
+  localparam bit RELABEL = `USK_RELABEL && `USK_LABEL_IMAGE;
 
   // One 3x3 stage in the gray stage, two in the morphology
   localparam int unsigned NUM_3X3 = (GRAY_STAGE ? 1 : 0) + (MORPH ? 2 : 0);
@@ -146,6 +151,7 @@ package usk_pkg;
     logic [AREA_W-1:0]    area_max;
     logic                 border_remove;
     logic                 label_image;
+    logic                 relabel;
   } usk_ctx_t;
 
   // ===========================================================================
@@ -329,6 +335,8 @@ package usk_pkg;
   localparam int unsigned PID_COUNT_W = PID_W + 1;
   localparam logic [PID_W-1:0] PID_NONE = '1;
   localparam int unsigned REMAP_ENTRIES = 1 << PID_W;
+  // IDs a frame may give. Record indices then leave 0xFFFE and 0xFFFF free.
+  localparam int unsigned PID_MAX_IDS = REMAP_ENTRIES - 2;
 
   // Finished component or frame end, from the store to the filter. last_end
   // is the end column of the component's rightmost run on its bottom row.
@@ -481,22 +489,26 @@ package usk_pkg;
   // Errors, ECC and injection
   // ===========================================================================
   typedef enum logic [4:0] {
-    ERR_NONE         = 5'd0,
-    ERR_SHORT_LINE   = 5'd1,
-    ERR_LONG_LINE    = 5'd2,
-    ERR_NO_SOF       = 5'd3,
-    ERR_EARLY_SOF    = 5'd4,
-    ERR_EXTRA_LINE   = 5'd5,
-    ERR_TIMEOUT      = 5'd6,
-    ERR_ECC_DOUBLE   = 5'd7,
-    ERR_EXHAUSTED    = 5'd8,
-    ERR_RING_FULL    = 5'd9,
-    ERR_SLVERR       = 5'd10,
-    ERR_DECERR       = 5'd11,
-    ERR_STRAY_RESP   = 5'd12,
-    ERR_WATCH_FULL   = 5'd13,
-    ERR_LIMG_FULL    = 5'd14,
-    ERR_RESTART_DROP = 5'd15
+    ERR_NONE          = 5'd0,
+    ERR_SHORT_LINE    = 5'd1,
+    ERR_LONG_LINE     = 5'd2,
+    ERR_NO_SOF        = 5'd3,
+    ERR_EARLY_SOF     = 5'd4,
+    ERR_EXTRA_LINE    = 5'd5,
+    ERR_TIMEOUT       = 5'd6,
+    ERR_ECC_DOUBLE    = 5'd7,
+    ERR_EXHAUSTED     = 5'd8,
+    ERR_RING_FULL     = 5'd9,
+    ERR_SLVERR        = 5'd10,
+    ERR_DECERR        = 5'd11,
+    ERR_STRAY_RESP    = 5'd12,
+    ERR_WATCH_FULL    = 5'd13,
+    ERR_LIMG_FULL     = 5'd14,
+    ERR_RESTART_DROP  = 5'd15,
+    ERR_RELABEL_DROP  = 5'd16,
+    ERR_RELABEL_ABORT = 5'd17,
+    ERR_RELABEL_READ  = 5'd18,
+    ERR_RELABEL_WRITE = 5'd19
   } usk_err_code_e;
 
   typedef struct packed {
@@ -578,6 +590,9 @@ package usk_pkg;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+  // Relabel reads and final-image writes; records use the camera number
+  localparam logic [AXI_ID_W-1:0] RELABEL_ID = 4'd4;
+
   // ===========================================================================
   // Register fields seen by the units
   // ===========================================================================
@@ -595,6 +610,8 @@ package usk_pkg;
     logic [AXI_ADDR_W-1:0] limg_base;
     logic [STRIDE_W-1:0]   limg_stride;
     logic [AXI_ADDR_W-1:0] remap_base;
+    logic [AXI_ADDR_W-1:0] final_base;
+    logic [STRIDE_W-1:0]   final_stride;
   } usk_cam_cfg_t;
 
   typedef struct packed {
@@ -620,7 +637,33 @@ package usk_pkg;
     logic [AXI_ADDR_W-1:0] limg_base;
     logic [STRIDE_W-1:0]   limg_stride;
     logic [AXI_ADDR_W-1:0] remap_base;
+    logic [AXI_ADDR_W-1:0] final_base;
+    logic [STRIDE_W-1:0]   final_stride;
   } usk_slot_t;
+
+  // ===========================================================================
+  // Relabel engine
+  // ===========================================================================
+  localparam int unsigned RELABEL_JOBS = 4;
+  localparam int unsigned RELABEL_JOBS_W = $clog2(RELABEL_JOBS + 1);
+
+  typedef enum logic [2:0] {
+    RELABEL_NONE        = 3'd0,
+    RELABEL_DONE        = 3'd1,
+    RELABEL_DROPPED     = 3'd2,
+    RELABEL_ABORTED     = 3'd3,
+    RELABEL_INVALID     = 3'd4,
+    RELABEL_READ_ERROR  = 3'd5,
+    RELABEL_WRITE_ERROR = 3'd6
+  } usk_relabel_outcome_e;
+
+  // A job's end, for its camera's status register and interrupt
+  typedef struct packed {
+    logic                 ended;
+    logic                 dropped;
+    logic [SEQ_W-1:0]     seq;
+    usk_relabel_outcome_e outcome;
+  } usk_relabel_stat_t;
 
   // ===========================================================================
   // APB register map (byte addresses)
@@ -630,7 +673,7 @@ package usk_pkg;
   // Block code and release number read from ID
   localparam logic [15:0] ID_BLOCK = 16'h5553;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -672,6 +715,11 @@ package usk_pkg;
   localparam logic [15:0] CAM_REMAP_BASE_LO = 16'h0040;
   localparam logic [15:0] CAM_REMAP_BASE_HI = 16'h0044;
   localparam logic [15:0] CAM_SEQ = 16'h0048;
+  localparam logic [15:0] CAM_FINAL_BASE_LO = 16'h004C;
+  localparam logic [15:0] CAM_FINAL_BASE_HI = 16'h0050;
+  localparam logic [15:0] CAM_FINAL_STRIDE = 16'h0054;
+  localparam logic [15:0] CAM_RELABEL_STATUS = 16'h0058;
+  localparam logic [15:0] CAM_RELABEL_DROPS = 16'h005C;
 
   // Context sets at SET_BASE + cam * 0x400 + set * SET_STRIDE
   localparam logic [15:0] SET_BASE = 16'h1000;

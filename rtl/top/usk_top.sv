@@ -44,6 +44,22 @@ module usk_top
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
 
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
     output logic [CAMERAS-1:0] irq_cam,
     output logic               irq_err
 );
@@ -132,6 +148,10 @@ module usk_top
       .rst_n(rst_n)
   );
   usk_err_if ecc_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if relabel_err (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -457,6 +477,103 @@ module usk_top
   assign axi.bresp     = m_axi_bresp;
   assign axi.bvalid    = m_axi_bvalid;
   assign m_axi_bready  = axi.bready;
+
+  // ===========================================================================
+  // Relabel engine
+  // ===========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  usk_relabel_stat_t [       CAMERAS-1:0] relabel_stat;
+  logic              [RELABEL_JOBS_W-1:0] relabel_jobs;
+  logic                                   relabel_aw_valid;
+  logic              [    AXI_ADDR_W-1:0] relabel_aw_addr;
+  logic              [               7:0] relabel_aw_len;
+  logic                                   relabel_w_valid;
+  logic              [    AXI_DATA_W-1:0] relabel_w_data;
+  logic              [    AXI_STRB_W-1:0] relabel_w_strb;
+  logic                                   relabel_w_last;
+  logic                                   relabel_b_expect;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (RELABEL) begin : g_relabel
+    usk_axi_rd_if axi_rd (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    usk_relabel u_relabel (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .slots           (slots),
+        .rec             (rec),
+        .release_valid   (slots.release_valid),
+        .release_slot    (slots.release_slot),
+        .publish_valid   (1'b0),
+        .publish_slot    ('0),
+        .limg_start_valid(1'b0),
+        .limg_start_slot ('0),
+        .axi_rd          (axi_rd),
+        .aw_valid        (relabel_aw_valid),
+        .aw_ready        (1'b0),
+        .aw_addr         (relabel_aw_addr),
+        .aw_len          (relabel_aw_len),
+        .w_valid         (relabel_w_valid),
+        .w_ready         (1'b0),
+        .w_data          (relabel_w_data),
+        .w_strb          (relabel_w_strb),
+        .w_last          (relabel_w_last),
+        .b_valid         (1'b0),
+        .b_resp          ('0),
+        .b_expect        (relabel_b_expect),
+        .stat            (relabel_stat),
+        .jobs_held       (relabel_jobs),
+        .err             (relabel_err)
+    );
+
+    assign m_axi_arid     = axi_rd.arid;
+    assign m_axi_araddr   = axi_rd.araddr;
+    assign m_axi_arlen    = axi_rd.arlen;
+    assign m_axi_arsize   = axi_rd.arsize;
+    assign m_axi_arburst  = axi_rd.arburst;
+    assign m_axi_arcache  = axi_rd.arcache;
+    assign m_axi_arprot   = axi_rd.arprot;
+    assign m_axi_arvalid  = axi_rd.arvalid;
+    assign axi_rd.arready = m_axi_arready;
+    assign axi_rd.rid     = m_axi_rid;
+    assign axi_rd.rdata   = m_axi_rdata;
+    assign axi_rd.rresp   = m_axi_rresp;
+    assign axi_rd.rlast   = m_axi_rlast;
+    assign axi_rd.rvalid  = m_axi_rvalid;
+    assign m_axi_rready   = axi_rd.rready;
+  end else begin : g_no_relabel
+    assign m_axi_arid        = '0;
+    assign m_axi_araddr      = '0;
+    assign m_axi_arlen       = '0;
+    assign m_axi_arsize      = '0;
+    assign m_axi_arburst     = '0;
+    assign m_axi_arcache     = '0;
+    assign m_axi_arprot      = '0;
+    assign m_axi_arvalid     = 1'b0;
+    assign m_axi_rready      = 1'b0;
+    assign relabel_aw_valid  = 1'b0;
+    assign relabel_aw_addr   = '0;
+    assign relabel_aw_len    = '0;
+    assign relabel_w_valid   = 1'b0;
+    assign relabel_w_data    = '0;
+    assign relabel_w_strb    = '0;
+    assign relabel_w_last    = 1'b0;
+    assign relabel_b_expect  = 1'b0;
+    assign relabel_stat      = '0;
+    assign relabel_jobs      = '0;
+    assign relabel_err.valid = 1'b0;
+    assign relabel_err.err   = '0;
+
+    // The read channels have no user without the engine
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_read;
+    assign unused_read = ^{m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
+                           m_axi_rvalid};
+    // verilator lint_on UNUSEDSIGNAL
+  end
 
   // ===========================================================================
   // ECC events

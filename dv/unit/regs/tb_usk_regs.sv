@@ -378,7 +378,7 @@ module tb_usk_regs;
 
   task automatic test_reset_values();
     logic [31:0] data;
-    expect_read(REG_ID, 32'h5553_0100, "ID, block code and version 1.0");
+    expect_read(REG_ID, 32'h5553_0101, "ID, block code and version 1.1");
     expect_read(REG_BUILD, BUILD_WANT, "BUILD");
     expect_read(REG_CTRL, 0, "CTRL");
     expect_read(REG_STATUS, 0, "STATUS");

@@ -1,0 +1,1 @@
+rtl/relabel/usk_relabel.sv
