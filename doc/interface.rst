@@ -418,7 +418,8 @@ offset.
      - W1C
      - 0
      - [0] FRAME published, [1] DROP, [2] HALT, [3] TRUNC, [4] RELABEL
-       (a relabel job of the camera ended, section 7.7)
+       (a relabel job of the camera ended, section 7.7, built with RELABEL
+       only)
    * - 0x24
      - CAM_IRQ_EN
      - RW

@@ -17,6 +17,7 @@ rtl/chk/usk_row_window_chk.sv
 rtl/chk/usk_gray_stage_chk.sv
 rtl/chk/usk_morph_chk.sv
 rtl/chk/usk_histogram_chk.sv
+rtl/chk/usk_relabel_chk.sv
 rtl/chk/usk_context_bind.sv
 rtl/chk/usk_feat_bind.sv
 rtl/chk/usk_ingress_bind.sv
@@ -31,3 +32,4 @@ rtl/chk/usk_gray_morph_bind.sv
 rtl/chk/usk_hist_bind.sv
 rtl/chk/usk_ram_banked_chk.sv
 rtl/chk/usk_ram_banked_bind.sv
+rtl/chk/usk_relabel_bind.sv

@@ -5,14 +5,15 @@
 module usk_error_log_chk
   import usk_pkg::*;
 #(
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned DEPTH       = 16,
+    parameter int unsigned LOG_SOURCES = 6
 ) (
     input logic                           clk,
     input logic                           rst_n,
-    input logic     [                4:0] event_valid,
-    input usk_err_t [                4:0] event_err,
+    input logic     [    LOG_SOURCES-1:0] event_valid,
+    input usk_err_t [    LOG_SOURCES-1:0] event_err,
     input usk_err_t                       head,
-    input logic     [                4:0] accept,
+    input logic     [    LOG_SOURCES-1:0] accept,
     input logic                           pop,
     input logic     [$clog2(DEPTH+1)-1:0] count,
     input logic     [               15:0] lost,
@@ -31,7 +32,7 @@ module usk_error_log_chk
   always_comb begin
     pushes = '0;
     losses = '0;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < LOG_SOURCES; i++) begin
       pushes = pushes + LEVEL_W'(accept[i]);
       losses = losses + LEVEL_W'(event_valid[i] && !accept[i]);
     end
@@ -112,7 +113,7 @@ module usk_error_log_chk
         else $error("usk_error_log: head out of order or never logged");
       end
       if (popped && expected.size() != 0) void'(expected.pop_front());
-      for (int i = 0; i < 5; i++) begin
+      for (int i = 0; i < LOG_SOURCES; i++) begin
         if (accept[i]) expected.push_back(event_err[i]);
       end
     end

@@ -111,7 +111,7 @@ module usk_record_dma_chk
   assert property (@(posedge clk) awvalid |->
       awlen < 8'(MAX_BEATS) && awsize == 3'd4 && awburst == 2'b01 &&
       awcache == 4'b0011 && awprot == 3'b000 && awaddr[3:0] == 4'd0 &&
-      awid < AXI_ID_W'(CAMERAS));
+      (awid < AXI_ID_W'(CAMERAS) || (RELABEL && awid == RELABEL_ID)));
 
   a_aw_page :
   assert property (@(posedge clk) awvalid |->

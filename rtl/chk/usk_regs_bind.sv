@@ -24,7 +24,8 @@ bind usk_regs usk_regs_chk u_regs_chk (
 );
 
 bind usk_error_log usk_error_log_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH      (DEPTH),
+    .LOG_SOURCES(LOG_SOURCES)
 ) u_error_log_chk (
     .clk         (clk),
     .rst_n       (rst_n),

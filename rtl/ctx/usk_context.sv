@@ -136,6 +136,7 @@ module usk_context
   logic [  REG_W-1:0] read_reg;
   logic               read_hit;
   logic               read_limg;
+  logic               read_relabel;
 
   localparam logic [CSR_ADDR_W-1:0] WINDOW_END = CSR_ADDR_W'(SET_BASE + CAMERAS * CAM_SPAN);
 
@@ -153,6 +154,7 @@ module usk_context
   logic    [ SLOT_W-1:0] free_slot;
   logic                  free_any;
   logic    [ENTRIES-1:0] limg_on;
+  logic    [ENTRIES-1:0] relabel_on;
   logic                  remap_wait;
 
   // The commit owns the read port in its read cycle. A register read waits.
@@ -203,9 +205,11 @@ module usk_context
   // back from here, so firmware sees the option the next frame will use.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limg_on <= '0;
+      limg_on    <= '0;
+      relabel_on <= '0;
     end else if (csr_write && csr_reg == REG_W'(IDX_OPTIONS)) begin
-      limg_on[{csr_cam, csr_set}] <= csr.wdata[1];
+      limg_on[{csr_cam, csr_set}]    <= csr.wdata[1];
+      relabel_on[{csr_cam, csr_set}] <= RELABEL && csr.wdata[2];
     end
   end
 
@@ -214,24 +218,26 @@ module usk_context
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      csr_busy  <= 1'b0;
-      read_hit  <= 1'b0;
-      read_reg  <= '0;
-      read_limg <= 1'b0;
-      csr.ack   <= 1'b0;
-      csr.err   <= 1'b0;
+      csr_busy     <= 1'b0;
+      read_hit     <= 1'b0;
+      read_reg     <= '0;
+      read_limg    <= 1'b0;
+      read_relabel <= 1'b0;
+      csr.ack      <= 1'b0;
+      csr.err      <= 1'b0;
     end else begin
       csr.ack <= 1'b0;
       csr.err <= 1'b0;
       if (csr_busy) begin
         csr_busy <= 1'b0;
       end else if (csr.req && (csr.write || !commit_read || !csr_hit)) begin
-        csr_busy  <= 1'b1;
-        csr.ack   <= 1'b1;
-        csr.err   <= !csr_hit;
-        read_hit  <= csr_read;
-        read_reg  <= csr_reg;
-        read_limg <= limg_on[{csr_cam, csr_set}];
+        csr_busy     <= 1'b1;
+        csr.ack      <= 1'b1;
+        csr.err      <= !csr_hit;
+        read_hit     <= csr_read;
+        read_reg     <= csr_reg;
+        read_limg    <= limg_on[{csr_cam, csr_set}];
+        read_relabel <= relabel_on[{csr_cam, csr_set}];
       end
     end
   end
@@ -240,7 +246,10 @@ module usk_context
     csr.rdata = '0;
     if (read_hit) begin
       csr.rdata = stored[read_reg];
-      if (read_reg == REG_W'(IDX_OPTIONS)) csr.rdata[1] = read_limg;
+      if (read_reg == REG_W'(IDX_OPTIONS)) begin
+        csr.rdata[1] = read_limg;
+        csr.rdata[2] = read_relabel;
+      end
     end
   end
 
@@ -254,6 +263,9 @@ module usk_context
   logic     [  STRIDE_W-1:0]            commit_limg_stride;
   logic     [AXI_ADDR_W-1:0]            commit_remap_base;
   logic                                 commit_limg;
+  logic                                 commit_relabel;
+  logic     [AXI_ADDR_W-1:0]            commit_final_base;
+  logic     [  STRIDE_W-1:0]            commit_final_stride;
   usk_ctx_t                             ctx;
 
   always_comb begin
@@ -289,10 +301,13 @@ module usk_context
   // Label image addresses are sampled with the selector
   always_ff @(posedge clk) begin
     if (commit_read) begin
-      commit_limg_base   <= cam_cfg[commit.cam].limg_base;
-      commit_limg_stride <= cam_cfg[commit.cam].limg_stride;
-      commit_remap_base  <= cam_cfg[commit.cam].remap_base;
-      commit_limg        <= LABEL_IMAGE && limg_on[{commit.cam, cam_cfg[commit.cam].select}];
+      commit_limg_base    <= cam_cfg[commit.cam].limg_base;
+      commit_limg_stride  <= cam_cfg[commit.cam].limg_stride;
+      commit_remap_base   <= cam_cfg[commit.cam].remap_base;
+      commit_limg         <= LABEL_IMAGE && limg_on[{commit.cam, cam_cfg[commit.cam].select}];
+      commit_relabel      <= RELABEL && relabel_on[{commit.cam, cam_cfg[commit.cam].select}];
+      commit_final_base   <= cam_cfg[commit.cam].final_base;
+      commit_final_stride <= cam_cfg[commit.cam].final_stride;
     end
   end
 
@@ -322,6 +337,7 @@ module usk_context
     ctx.area_max      = stored[IDX_AREA_MAX][AREA_W-1:0];
     ctx.border_remove = stored[IDX_OPTIONS][0];
     ctx.label_image   = commit_limg;
+    ctx.relabel       = commit_relabel;
     for (int i = 0; i < ROIS; i++) begin
       ctx.roi[i].x0 = stored[ROI_FIRST+2*i][COL_W-1:0];
       ctx.roi[i].x1 = stored[ROI_FIRST+2*i][HI+:COL_W];
@@ -373,12 +389,14 @@ module usk_context
 
     for (int s = 0; s < SLOTS; s++) begin
       if (commit_state == C_ACK && free_slot == SLOT_W'(s)) begin
-        slots.info[s].ctx         <= ctx;
-        slots.info[s].cut_row     <= '0;
-        slots.info[s].cut_col     <= '0;
-        slots.info[s].limg_base   <= commit_limg_base;
-        slots.info[s].limg_stride <= commit_limg_stride;
-        slots.info[s].remap_base  <= commit_remap_base;
+        slots.info[s].ctx          <= ctx;
+        slots.info[s].cut_row      <= '0;
+        slots.info[s].cut_col      <= '0;
+        slots.info[s].limg_base    <= commit_limg_base;
+        slots.info[s].limg_stride  <= commit_limg_stride;
+        slots.info[s].remap_base   <= commit_remap_base;
+        slots.info[s].final_base   <= commit_final_base;
+        slots.info[s].final_stride <= commit_final_stride;
       end else if (commit.upd_valid && commit.upd_slot == SLOT_W'(s) && commit.upd_cut &&
                    !slots.info[s].cut) begin
         slots.info[s].cut_row <= commit.upd_cut_row;

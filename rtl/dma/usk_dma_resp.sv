@@ -25,6 +25,11 @@ module usk_dma_resp
     output logic [SLOT_W-1:0] done_slot,
     output logic [       1:0] done_resp,
 
+    // Final-image bursts are counted by the relabel engine
+    input  logic       relabel_expect,
+    output logic       relabel_valid,
+    output logic [1:0] relabel_resp,
+
     input  logic     event_busy,
     output logic     stray_valid,
     output usk_err_t stray_event
@@ -45,6 +50,7 @@ module usk_dma_resp
   logic [         1:0] resp_code;
   logic                resp_known;
   logic                resp_stray;
+  logic                resp_relabel;
 
   assign bready = rst_n && !event_busy && !(resp_valid && (resp_code[1] || resp_stray));
 
@@ -99,25 +105,29 @@ module usk_dma_resp
     );
   end
 
+  assign resp_relabel = RELABEL && resp_id == RELABEL_ID;
   assign resp_known = resp_id < AXI_ID_W'(CAMERAS);
-  assign resp_stray = !resp_known || !track_any[CAM_W'(resp_id)];
+  assign resp_stray = resp_relabel ? !relabel_expect : (!resp_known || !track_any[CAM_W'(resp_id)]);
   assign track_room = inflight < LEVEL_W'(OUTSTANDING);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inflight <= '0;
     end else begin
-      inflight <= inflight + LEVEL_W'(track_valid) - LEVEL_W'(resp_valid && !resp_stray);
+      inflight <= inflight + LEVEL_W'(track_valid) -
+          LEVEL_W'(resp_valid && !resp_stray && !resp_relabel);
     end
   end
 
   // ===========================================================================
   // Results
   // ===========================================================================
-  assign done_valid = resp_valid && !resp_stray;
-  assign done_cam   = CAM_W'(resp_id);
-  assign done_slot  = track_head[CAM_W'(resp_id)];
-  assign done_resp  = resp_code;
+  assign done_valid    = resp_valid && !resp_stray && !resp_relabel;
+  assign relabel_valid = resp_valid && !resp_stray && resp_relabel;
+  assign relabel_resp  = resp_code;
+  assign done_cam      = CAM_W'(resp_id);
+  assign done_slot     = track_head[CAM_W'(resp_id)];
+  assign done_resp     = resp_code;
 
   // The ID of a stray response is logged, with no frame behind it
   always_comb begin

@@ -21,6 +21,7 @@ module usk_dma_ring
     input  usk_slot_t [ SLOTS-1:0] slot_info,
     output logic                   release_valid,
     output logic      [SLOT_W-1:0] release_slot,
+    output logic                   publish_valid,
 
     input  logic                issue_room,
     output logic                issue_reserve,
@@ -284,6 +285,7 @@ module usk_dma_ring
     if (!rst_n) begin
       release_valid <= 1'b0;
       release_slot  <= '0;
+      publish_valid <= 1'b0;
       released_1    <= '0;
       released_2    <= '0;
       cam_trunc_pub <= '0;
@@ -293,6 +295,7 @@ module usk_dma_ring
     end else begin
       release_valid <= retire;
       release_slot  <= queue_slot;
+      publish_valid <= retire && publishable[queue_slot];
       released_1    <= retire_mask;
       released_2    <= released_1;
       cam_trunc_pub <= '0;

@@ -34,16 +34,37 @@ module usk_record_dma
     input  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data = '0,
     input  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb = '0,
     input  logic [LIMG_PORTS-1:0]                 limg_w_last = '0,
-    input  logic [     SLOTS-1:0]                 limg_done = '0
+    input  logic [     SLOTS-1:0]                 limg_done = '0,
+
+    // Frame publication and first label image bursts, seen by the relabel engine
+    output logic              publish_valid,
+    output logic [SLOT_W-1:0] publish_slot,
+    output logic              limg_start_valid,
+    output logic [SLOT_W-1:0] limg_start_slot,
+
+    // Final-image bursts at the lowest priority, each with all its beats ready
+    input  logic                  relabel_aw_valid = 1'b0,
+    output logic                  relabel_aw_ready,
+    input  logic [AXI_ADDR_W-1:0] relabel_aw_addr = '0,
+    input  logic [           7:0] relabel_aw_len = '0,
+    input  logic                  relabel_w_valid = 1'b0,
+    output logic                  relabel_w_ready,
+    input  logic [AXI_DATA_W-1:0] relabel_w_data = '0,
+    input  logic [AXI_STRB_W-1:0] relabel_w_strb = '0,
+    input  logic                  relabel_w_last = 1'b0,
+    input  logic                  relabel_b_expect = 1'b0,
+    output logic                  relabel_b_valid,
+    output logic [           1:0] relabel_b_resp
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
   localparam int unsigned PEND_W = $clog2(OUTSTANDING + QUEUE_DEPTH + 4) + 1;
-  localparam int unsigned WRITERS = 1 + LIMG_PORTS;
+  localparam int unsigned WRITERS = 1 + LIMG_PORTS + (RELABEL ? 1 : 0);
   localparam int unsigned REC_WRITER = 0;
   localparam int unsigned LIMG_WRITER = 1;
+  localparam int unsigned RELABEL_WRITER = 1 + LIMG_PORTS;
   localparam logic [7:0] REC_LEN = 8'(REC_BITS / AXI_DATA_W - 1);
 
   // ===========================================================================
@@ -88,6 +109,7 @@ module usk_record_dma
       .slot_info          (slots.info),
       .release_valid      (slots.release_valid),
       .release_slot       (slots.release_slot),
+      .publish_valid      (publish_valid),
       .issue_room         (issue_room),
       .issue_reserve      (issue_reserve),
       .issue_valid        (issue_valid),
@@ -192,6 +214,34 @@ module usk_record_dma
     assign limg_w_ready[p]             = arb_w_ready[LIMG_WRITER+p];
   end
 
+  // The relabel engine counts its own responses, so its bursts are not
+  // tracked here and need no room.
+  if (RELABEL) begin : g_relabel_writer
+    assign arb_aw_valid[RELABEL_WRITER] = relabel_aw_valid;
+    assign arb_aw_id[RELABEL_WRITER]    = RELABEL_ID;
+    assign arb_aw_addr[RELABEL_WRITER]  = relabel_aw_addr;
+    assign arb_aw_len[RELABEL_WRITER]   = relabel_aw_len;
+    assign arb_w_valid[RELABEL_WRITER]  = relabel_w_valid;
+    assign arb_w_data[RELABEL_WRITER]   = relabel_w_data;
+    assign arb_w_strb[RELABEL_WRITER]   = relabel_w_strb;
+    assign arb_w_last[RELABEL_WRITER]   = relabel_w_last;
+    assign relabel_aw_ready             = arb_aw_ready[RELABEL_WRITER];
+    assign relabel_w_ready              = arb_w_ready[RELABEL_WRITER];
+  end else begin : g_no_relabel_writer
+    assign relabel_aw_ready = 1'b0;
+    assign relabel_w_ready  = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_relabel;
+    assign unused_relabel = ^{relabel_aw_valid, relabel_aw_addr, relabel_aw_len, relabel_w_valid,
+                              relabel_w_data, relabel_w_strb, relabel_w_last};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  assign publish_slot     = slots.release_slot;
+  assign limg_start_valid = limg_issue_valid;
+  assign limg_start_slot  = limg_issue_slot;
+
   // At most one writer is granted per cycle. Its burst is tracked from then.
   logic              track_valid;
   logic [ CAM_W-1:0] track_cam;
@@ -255,23 +305,26 @@ module usk_record_dma
   usk_dma_resp #(
       .OUTSTANDING(OUTSTANDING)
   ) u_resp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .track_valid(track_valid),
-      .track_cam  (track_cam),
-      .track_slot (track_slot),
-      .track_room (track_room),
-      .bid        (axi.bid),
-      .bresp      (axi.bresp),
-      .bvalid     (axi.bvalid),
-      .bready     (axi.bready),
-      .done_valid (done_valid),
-      .done_cam   (done_cam),
-      .done_slot  (done_slot),
-      .done_resp  (done_resp),
-      .event_busy (resp_busy),
-      .stray_valid(stray_valid),
-      .stray_event(stray_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .track_valid   (track_valid),
+      .track_cam     (track_cam),
+      .track_slot    (track_slot),
+      .track_room    (track_room),
+      .bid           (axi.bid),
+      .bresp         (axi.bresp),
+      .bvalid        (axi.bvalid),
+      .bready        (axi.bready),
+      .done_valid    (done_valid),
+      .done_cam      (done_cam),
+      .done_slot     (done_slot),
+      .done_resp     (done_resp),
+      .relabel_expect(relabel_b_expect),
+      .relabel_valid (relabel_b_valid),
+      .relabel_resp  (relabel_b_resp),
+      .event_busy    (resp_busy),
+      .stray_valid   (stray_valid),
+      .stray_event   (stray_event)
   );
 
   // ===========================================================================

@@ -308,7 +308,7 @@ module usk_completion
   assign c2_info = slots.info[c2_slot];
 
   // Label image of the frame
-  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
+  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_MAX_IDS);
 
   logic                   c2_limg_full;
   logic [PID_COUNT_W-1:0] c2_ids;

@@ -173,9 +173,9 @@ module usk_feat_delta
   // ===========================================================================
   // Fresh labels of label-image frames take IDs in lane order. Each lane adds
   // the fresh lanes before it of the same slot to the slot's count, so the
-  // counts need one adder. Past 65,534 no ID is given and the count stops at
+  // counts need one adder. Past 65,533 no ID is given and the count stops at
   // 65,536.
-  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_NONE);
+  localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_MAX_IDS);
   localparam logic [PID_COUNT_W-1:0] PID_FULL = PID_COUNT_W'(REMAP_ENTRIES);
 
   logic [      SLOTS-1:0][PID_COUNT_W-1:0] pid_count;

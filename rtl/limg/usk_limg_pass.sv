@@ -34,7 +34,7 @@ module usk_limg_pass
   localparam int unsigned BLOCK_ENTRIES = 32;
   localparam int unsigned BLOCK_ENTRY_W = $clog2(BLOCK_ENTRIES);
   localparam int unsigned BLOCK_BEATS_W = BLOCK_ENTRY_W - BANK_W;
-  localparam logic [PID_COUNT_W-1:0] MAX_IDS = PID_COUNT_W'(REMAP_ENTRIES - 1);
+  localparam logic [PID_COUNT_W-1:0] MAX_IDS = PID_COUNT_W'(PID_MAX_IDS);
 
   // ===========================================================================
   // States
@@ -77,7 +77,7 @@ module usk_limg_pass
   // Frame setup
   // ===========================================================================
   // A count of 65,536 says that the frame asked for more IDs than exist, and
-  // only IDs up to 65,534 were given. The table is a whole number of 64-byte
+  // only IDs up to 65,533 were given. The table is a whole number of 64-byte
   // blocks, four beats each.
   logic             [  PID_COUNT_W-1:0]            req_ids;
   logic             [GROUP_COUNT_W-1:0]            req_groups;

@@ -17,6 +17,9 @@ module usk_error_log
           usk_err_if.dst                  ecc_err,
     // Errors that the labeler's queue had no room for
     input logic          [ECC_LOST_W-1:0] labeler_lost = '0,
+    // Relabel engine entries, absent in builds without it
+    input logic                           relabel_valid = 1'b0,
+    input usk_err_t                       relabel_entry = '0,
 
     input  logic                           pop,
     input  logic     [                1:0] irq_clear,
@@ -32,7 +35,7 @@ module usk_error_log
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int unsigned LOG_SOURCES = 5;
+  localparam int unsigned LOG_SOURCES = 6;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned OFFSET_W = $clog2(LOG_SOURCES + 1);
@@ -48,10 +51,15 @@ module usk_error_log
   usk_err_t [LOG_SOURCES-1:0] event_err;
 
   assign event_valid = {
-    ecc_err.valid, dma_err.valid, completion_err.valid, labeler_err.valid, ingress_err.valid
+    relabel_valid,
+    ecc_err.valid,
+    dma_err.valid,
+    completion_err.valid,
+    labeler_err.valid,
+    ingress_err.valid
   };
   assign event_err = {
-    ecc_err.err, dma_err.err, completion_err.err, labeler_err.err, ingress_err.err
+    relabel_entry, ecc_err.err, dma_err.err, completion_err.err, labeler_err.err, ingress_err.err
   };
 
   // ===========================================================================
@@ -88,7 +96,7 @@ module usk_error_log
   // ===========================================================================
   // Entries
   // ===========================================================================
-  // Kept in flops rather than a RAM because up to five entries are written in
+  // Kept in flops rather than a RAM because up to six entries are written in
   // one cycle.
   usk_err_t entry[DEPTH];
 

@@ -37,12 +37,14 @@ module usk_regs
     input  logic                       log_head_valid,
     input  logic     [            1:0] log_irq_status,
 
-    input  logic          [  SLOTS-1:0] slot_busy,
-    output usk_cam_cfg_t  [CAMERAS-1:0] cam_cfg,
-    input  usk_cam_stat_t [CAMERAS-1:0] cam_stat,
-    input  logic          [CAMERAS-1:0] frame_start,
-    input  logic          [CAMERAS-1:0] frame_trunc,
-    input  logic          [CAMERAS-1:0] publish_trunc,
+    input  logic              [         SLOTS-1:0] slot_busy,
+    input  logic              [RELABEL_JOBS_W-1:0] relabel_jobs,
+    input  usk_relabel_stat_t [       CAMERAS-1:0] relabel_stat,
+    output usk_cam_cfg_t      [       CAMERAS-1:0] cam_cfg,
+    input  usk_cam_stat_t     [       CAMERAS-1:0] cam_stat,
+    input  logic              [       CAMERAS-1:0] frame_start,
+    input  logic              [       CAMERAS-1:0] frame_trunc,
+    input  logic              [       CAMERAS-1:0] publish_trunc,
 
     input  logic        [ECC_SOURCES-1:0] ecc_corr,
     input  logic        [ECC_SOURCES-1:0] ecc_uncorr,
@@ -59,12 +61,14 @@ module usk_regs
   localparam logic [15:0] SET_END = 16'(SET_BASE + CAMERAS * 16'h0400);
   localparam int unsigned CAM_OFFSET_W = 7;
   localparam int unsigned ECC_STEP_W = $clog2(ECC_SOURCES + 1);
+  localparam int unsigned STATUS_JOBS_LSB = 4;
 
   localparam logic [31:0] BUILD_VALUE = {
     8'($clog2(MAX_HEIGHT)),
     8'($clog2(MAX_WIDTH)),
     8'($clog2(LABELS)),
-    4'd0,
+    3'd0,
+    RELABEL,
     LABEL_IMAGE,
     GRAY_STATS,
     MORPH,
@@ -321,6 +325,7 @@ module usk_regs
         .frame_start  (frame_start[c]),
         .frame_trunc  (frame_trunc[c]),
         .publish_trunc(publish_trunc[c]),
+        .relabel      (relabel_stat[c]),
         .cfg          (cam_cfg[c]),
         .irq          (cam_irq[c])
     );
@@ -339,7 +344,10 @@ module usk_regs
       REG_ID:           global_rdata = ID_VALUE;
       REG_BUILD:        global_rdata = BUILD_VALUE;
       REG_CTRL:         global_rdata[0] = global_enable;
-      REG_STATUS:       global_rdata[SLOTS-1:0] = slot_busy;
+      REG_STATUS: begin
+        global_rdata[SLOTS-1:0]                       = slot_busy;
+        global_rdata[STATUS_JOBS_LSB+:RELABEL_JOBS_W] = relabel_jobs;
+      end
       REG_ERR_IRQ:      global_rdata[1:0] = log_irq_status;
       REG_ERR_IRQ_EN:   global_rdata[1:0] = err_irq_enable;
       REG_ERRLOG_COUNT: global_rdata = {log_lost, 8'd0, 8'(log_count)};

@@ -15,13 +15,14 @@ module usk_regs_cam
     output logic        mapped,
     output logic [31:0] rdata,
 
-    input  logic          global_enable,
-    input  usk_cam_stat_t stat,
-    input  logic          frame_start,
-    input  logic          frame_trunc,
-    input  logic          publish_trunc,
-    output usk_cam_cfg_t  cfg,
-    output logic          irq
+    input  logic              global_enable,
+    input  usk_cam_stat_t     stat,
+    input  logic              frame_start,
+    input  logic              frame_trunc,
+    input  logic              publish_trunc,
+    input  usk_relabel_stat_t relabel,
+    output usk_cam_cfg_t      cfg,
+    output logic              irq
 );
 
   // ===========================================================================
@@ -30,17 +31,20 @@ module usk_regs_cam
   localparam int unsigned BASE_LO_LSB = 6;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned STRIDE_LSB = 6;
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = RELABEL ? 5 : 4;
   localparam int unsigned IRQ_FRAME = 0;
   localparam int unsigned IRQ_DROP = 1;
   localparam int unsigned IRQ_HALT = 2;
   localparam int unsigned IRQ_TRUNC = 3;
+  localparam int unsigned IRQ_RELABEL = 4;
+  localparam int unsigned OUTCOME_LSB = 16;
 
   // ===========================================================================
   // Decode
   // ===========================================================================
   logic [15:0] reg_offset;
   logic        limg_range;
+  logic        relabel_range;
   logic        hit_ctrl;
   logic        hit_select;
   logic        hit_base_lo;
@@ -53,24 +57,26 @@ module usk_regs_cam
   logic        hit_drops;
   logic        hit_truncs;
 
-  assign reg_offset  = {9'd0, offset};
-  assign hit_ctrl    = (reg_offset == CAM_CTRL);
-  assign hit_select  = (reg_offset == CAM_SELECT);
-  assign hit_base_lo = (reg_offset == CAM_RING_BASE_LO);
-  assign hit_base_hi = (reg_offset == CAM_RING_BASE_HI);
-  assign hit_size    = (reg_offset == CAM_RING_SIZE);
-  assign hit_tail    = (reg_offset == CAM_RING_TAIL);
-  assign hit_irq     = (reg_offset == CAM_IRQ);
-  assign hit_irq_en  = (reg_offset == CAM_IRQ_EN);
-  assign hit_frames  = (reg_offset == CAM_FRAMES);
-  assign hit_drops   = (reg_offset == CAM_DROPS);
-  assign hit_truncs  = (reg_offset == CAM_TRUNCS);
-  assign limg_range  = (reg_offset >= CAM_LIMG_BASE_LO) && (reg_offset <= CAM_REMAP_BASE_HI);
+  assign reg_offset    = {9'd0, offset};
+  assign hit_ctrl      = (reg_offset == CAM_CTRL);
+  assign hit_select    = (reg_offset == CAM_SELECT);
+  assign hit_base_lo   = (reg_offset == CAM_RING_BASE_LO);
+  assign hit_base_hi   = (reg_offset == CAM_RING_BASE_HI);
+  assign hit_size      = (reg_offset == CAM_RING_SIZE);
+  assign hit_tail      = (reg_offset == CAM_RING_TAIL);
+  assign hit_irq       = (reg_offset == CAM_IRQ);
+  assign hit_irq_en    = (reg_offset == CAM_IRQ_EN);
+  assign hit_frames    = (reg_offset == CAM_FRAMES);
+  assign hit_drops     = (reg_offset == CAM_DROPS);
+  assign hit_truncs    = (reg_offset == CAM_TRUNCS);
+  assign limg_range    = (reg_offset >= CAM_LIMG_BASE_LO) && (reg_offset <= CAM_REMAP_BASE_HI);
+  assign relabel_range = (reg_offset >= CAM_FINAL_BASE_LO) && (reg_offset <= CAM_RELABEL_DROPS);
 
   always_comb begin
     mapped = 1'b0;
     if (offset[1:0] == 2'b00) begin
-      mapped = (reg_offset <= CAM_TRUNCS) || (reg_offset == CAM_SEQ) || (LABEL_IMAGE && limg_range);
+      mapped = (reg_offset <= CAM_TRUNCS) || (reg_offset == CAM_SEQ) ||
+          (LABEL_IMAGE && limg_range) || (RELABEL && relabel_range);
     end
   end
 
@@ -129,11 +135,14 @@ module usk_regs_cam
   logic [IRQ_BITS-1:0] irq_set;
   logic [IRQ_BITS-1:0] irq_clear;
 
-  assign irq_set[IRQ_FRAME] = stat.frame_done;
-  assign irq_set[IRQ_DROP]  = stat.drop;
-  assign irq_set[IRQ_HALT]  = stat.halt;
-  assign irq_set[IRQ_TRUNC] = publish_trunc;
-  assign irq_clear          = (write_enable && hit_irq) ? wdata[IRQ_BITS-1:0] : '0;
+  assign irq_set[IRQ_FRAME]   = stat.frame_done;
+  assign irq_set[IRQ_DROP]    = stat.drop;
+  assign irq_set[IRQ_HALT]    = stat.halt;
+  assign irq_set[IRQ_TRUNC]   = publish_trunc;
+  if (RELABEL) begin : g_relabel_irq
+    assign irq_set[IRQ_RELABEL] = relabel.ended;
+  end
+  assign irq_clear            = (write_enable && hit_irq) ? wdata[IRQ_BITS-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,19 +251,79 @@ module usk_regs_cam
   end
 
   // ===========================================================================
+  // Relabel registers
+  // ===========================================================================
+  logic                 [     31-BASE_LO_LSB:0] final_base_lo;
+  logic                 [        BASE_HI_W-1:0] final_base_hi;
+  logic                 [STRIDE_W-1:STRIDE_LSB] final_stride;
+  logic                 [            SEQ_W-1:0] relabel_seq;
+  usk_relabel_outcome_e                         relabel_outcome;
+  logic                 [          COUNT_W-1:0] relabel_drops;
+
+  if (RELABEL) begin : g_relabel
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        final_base_lo   <= '0;
+        final_base_hi   <= '0;
+        final_stride    <= '0;
+        relabel_seq     <= '0;
+        relabel_outcome <= RELABEL_NONE;
+      end else begin
+        if (write_enable && reg_offset == CAM_FINAL_BASE_LO) begin
+          final_base_lo <= wdata[31:BASE_LO_LSB];
+        end
+        if (write_enable && reg_offset == CAM_FINAL_BASE_HI) begin
+          final_base_hi <= wdata[BASE_HI_W-1:0];
+        end
+        if (write_enable && reg_offset == CAM_FINAL_STRIDE) begin
+          final_stride <= wdata[STRIDE_W-1:STRIDE_LSB];
+        end
+        if (relabel.ended) begin
+          relabel_seq     <= relabel.seq;
+          relabel_outcome <= relabel.outcome;
+        end
+      end
+    end
+
+    usk_regs_counter #(
+        .WIDTH(COUNT_W)
+    ) u_relabel_drops (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(write_enable && reg_offset == CAM_RELABEL_DROPS),
+        .step (relabel.dropped),
+        .value(relabel_drops)
+    );
+  end else begin : g_no_relabel
+    assign final_base_lo   = '0;
+    assign final_base_hi   = '0;
+    assign final_stride    = '0;
+    assign relabel_seq     = '0;
+    assign relabel_outcome = RELABEL_NONE;
+    assign relabel_drops   = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    usk_relabel_stat_t unused_relabel;
+    assign unused_relabel = relabel;
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  // ===========================================================================
   // Configuration out
   // ===========================================================================
   always_comb begin
-    cfg             = '0;
-    cfg.enable      = ctrl_enable && global_enable;
-    cfg.select      = select;
-    cfg.ring_base   = {base_hi, base_lo, BASE_LO_LSB'(0)};
-    cfg.ring_size   = ring_size;
-    cfg.ring_tail   = ring_tail;
-    cfg.restart     = restart;
-    cfg.limg_base   = {limg_base_hi, limg_base_lo, BASE_LO_LSB'(0)};
-    cfg.limg_stride = {limg_stride, STRIDE_LSB'(0)};
-    cfg.remap_base  = {remap_base_hi, remap_base_lo, BASE_LO_LSB'(0)};
+    cfg              = '0;
+    cfg.enable       = ctrl_enable && global_enable;
+    cfg.select       = select;
+    cfg.ring_base    = {base_hi, base_lo, BASE_LO_LSB'(0)};
+    cfg.ring_size    = ring_size;
+    cfg.ring_tail    = ring_tail;
+    cfg.restart      = restart;
+    cfg.limg_base    = {limg_base_hi, limg_base_lo, BASE_LO_LSB'(0)};
+    cfg.limg_stride  = {limg_stride, STRIDE_LSB'(0)};
+    cfg.remap_base   = {remap_base_hi, remap_base_lo, BASE_LO_LSB'(0)};
+    cfg.final_base   = {final_base_hi, final_base_lo, BASE_LO_LSB'(0)};
+    cfg.final_stride = {final_stride, STRIDE_LSB'(0)};
   end
 
   // ===========================================================================
@@ -282,6 +351,14 @@ module usk_regs_cam
       CAM_REMAP_BASE_LO: rdata[31:BASE_LO_LSB] = remap_base_lo;
       CAM_REMAP_BASE_HI: rdata[BASE_HI_W-1:0] = remap_base_hi;
       CAM_SEQ:           rdata[SEQ_W-1:0] = next_seq;
+      CAM_FINAL_BASE_LO: rdata[31:BASE_LO_LSB] = final_base_lo;
+      CAM_FINAL_BASE_HI: rdata[BASE_HI_W-1:0] = final_base_hi;
+      CAM_FINAL_STRIDE:  rdata[STRIDE_W-1:STRIDE_LSB] = final_stride;
+      CAM_RELABEL_STATUS: begin
+        rdata[SEQ_W-1:0]      = relabel_seq;
+        rdata[OUTCOME_LSB+:3] = relabel_outcome;
+      end
+      CAM_RELABEL_DROPS: rdata = relabel_drops;
       default:           rdata = '0;
     endcase
   end

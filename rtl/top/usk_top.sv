@@ -435,28 +435,64 @@ module usk_top
     assign limg_done       = '0;
   end
 
+  // Relabel engine beside the record DMA
+  usk_relabel_stat_t [       CAMERAS-1:0] relabel_stat;
+  logic              [RELABEL_JOBS_W-1:0] relabel_jobs;
+  logic                                   publish_valid;
+  logic              [        SLOT_W-1:0] publish_slot;
+  logic                                   limg_start_valid;
+  logic              [        SLOT_W-1:0] limg_start_slot;
+  logic                                   relabel_aw_valid;
+  logic                                   relabel_aw_ready;
+  logic              [    AXI_ADDR_W-1:0] relabel_aw_addr;
+  logic              [               7:0] relabel_aw_len;
+  logic                                   relabel_w_valid;
+  logic                                   relabel_w_ready;
+  logic              [    AXI_DATA_W-1:0] relabel_w_data;
+  logic              [    AXI_STRB_W-1:0] relabel_w_strb;
+  logic                                   relabel_w_last;
+  logic                                   relabel_b_expect;
+  logic                                   relabel_b_valid;
+  logic              [               1:0] relabel_b_resp;
+
   usk_record_dma u_record_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec          (rec),
-      .axi          (axi),
-      .cam_cfg      (cam_cfg),
-      .cam_stat     (cam_stat),
-      .cam_trunc_pub(cam_trunc_pub),
-      .slots        (slots),
-      .err          (dma_err),
-      .limg_aw_valid(limg_aw_valid),
-      .limg_aw_ready(limg_aw_ready),
-      .limg_aw_id   (limg_aw_id),
-      .limg_aw_addr (limg_aw_addr),
-      .limg_aw_len  (limg_aw_len),
-      .limg_aw_slot (limg_aw_slot),
-      .limg_w_valid (limg_w_valid),
-      .limg_w_ready (limg_w_ready),
-      .limg_w_data  (limg_w_data),
-      .limg_w_strb  (limg_w_strb),
-      .limg_w_last  (limg_w_last),
-      .limg_done    (limg_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rec             (rec),
+      .axi             (axi),
+      .cam_cfg         (cam_cfg),
+      .cam_stat        (cam_stat),
+      .cam_trunc_pub   (cam_trunc_pub),
+      .slots           (slots),
+      .err             (dma_err),
+      .limg_aw_valid   (limg_aw_valid),
+      .limg_aw_ready   (limg_aw_ready),
+      .limg_aw_id      (limg_aw_id),
+      .limg_aw_addr    (limg_aw_addr),
+      .limg_aw_len     (limg_aw_len),
+      .limg_aw_slot    (limg_aw_slot),
+      .limg_w_valid    (limg_w_valid),
+      .limg_w_ready    (limg_w_ready),
+      .limg_w_data     (limg_w_data),
+      .limg_w_strb     (limg_w_strb),
+      .limg_w_last     (limg_w_last),
+      .limg_done       (limg_done),
+      .publish_valid   (publish_valid),
+      .publish_slot    (publish_slot),
+      .limg_start_valid(limg_start_valid),
+      .limg_start_slot (limg_start_slot),
+      .relabel_aw_valid(relabel_aw_valid),
+      .relabel_aw_ready(relabel_aw_ready),
+      .relabel_aw_addr (relabel_aw_addr),
+      .relabel_aw_len  (relabel_aw_len),
+      .relabel_w_valid (relabel_w_valid),
+      .relabel_w_ready (relabel_w_ready),
+      .relabel_w_data  (relabel_w_data),
+      .relabel_w_strb  (relabel_w_strb),
+      .relabel_w_last  (relabel_w_last),
+      .relabel_b_expect(relabel_b_expect),
+      .relabel_b_valid (relabel_b_valid),
+      .relabel_b_resp  (relabel_b_resp)
   );
 
   assign m_axi_awid    = axi.awid;
@@ -481,18 +517,6 @@ module usk_top
   // ===========================================================================
   // Relabel engine
   // ===========================================================================
-  // verilator lint_off UNUSEDSIGNAL
-  usk_relabel_stat_t [       CAMERAS-1:0] relabel_stat;
-  logic              [RELABEL_JOBS_W-1:0] relabel_jobs;
-  logic                                   relabel_aw_valid;
-  logic              [    AXI_ADDR_W-1:0] relabel_aw_addr;
-  logic              [               7:0] relabel_aw_len;
-  logic                                   relabel_w_valid;
-  logic              [    AXI_DATA_W-1:0] relabel_w_data;
-  logic              [    AXI_STRB_W-1:0] relabel_w_strb;
-  logic                                   relabel_w_last;
-  logic                                   relabel_b_expect;
-  // verilator lint_on UNUSEDSIGNAL
 
   if (RELABEL) begin : g_relabel
     usk_axi_rd_if axi_rd (
@@ -507,22 +531,22 @@ module usk_top
         .rec             (rec),
         .release_valid   (slots.release_valid),
         .release_slot    (slots.release_slot),
-        .publish_valid   (1'b0),
-        .publish_slot    ('0),
-        .limg_start_valid(1'b0),
-        .limg_start_slot ('0),
+        .publish_valid   (publish_valid),
+        .publish_slot    (publish_slot),
+        .limg_start_valid(limg_start_valid),
+        .limg_start_slot (limg_start_slot),
         .axi_rd          (axi_rd),
         .aw_valid        (relabel_aw_valid),
-        .aw_ready        (1'b0),
+        .aw_ready        (relabel_aw_ready),
         .aw_addr         (relabel_aw_addr),
         .aw_len          (relabel_aw_len),
         .w_valid         (relabel_w_valid),
-        .w_ready         (1'b0),
+        .w_ready         (relabel_w_ready),
         .w_data          (relabel_w_data),
         .w_strb          (relabel_w_strb),
         .w_last          (relabel_w_last),
-        .b_valid         (1'b0),
-        .b_resp          ('0),
+        .b_valid         (relabel_b_valid),
+        .b_resp          (relabel_b_resp),
         .b_expect        (relabel_b_expect),
         .stat            (relabel_stat),
         .jobs_held       (relabel_jobs),
@@ -567,10 +591,12 @@ module usk_top
     assign relabel_err.valid = 1'b0;
     assign relabel_err.err   = '0;
 
-    // The read channels have no user without the engine
+    // The read channels and the DMA's relabel hooks have no user without the
+    // engine
     // verilator lint_off UNUSEDSIGNAL
     logic unused_read;
-    assign unused_read = ^{m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
+    assign unused_read = ^{publish_valid, publish_slot, limg_start_valid, limg_start_slot,
+                           relabel_aw_ready, relabel_w_ready, relabel_b_valid, relabel_b_resp, m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
                            m_axi_rvalid};
     // verilator lint_on UNUSEDSIGNAL
   end
@@ -662,6 +688,8 @@ module usk_top
       .log_head_valid(log_head_valid),
       .log_irq_status(log_irq_status),
       .slot_busy     (slot_busy),
+      .relabel_jobs  (relabel_jobs),
+      .relabel_stat  (relabel_stat),
       .cam_cfg       (cam_cfg),
       .cam_stat      (cam_stat),
       .frame_start   (frame_start),
@@ -684,6 +712,8 @@ module usk_top
       .completion_err(completion_err),
       .dma_err       (dma_err),
       .ecc_err       (ecc_err),
+      .relabel_valid (relabel_err.valid),
+      .relabel_entry (relabel_err.err),
       .labeler_lost  (labeler_lost),
       .pop           (log_pop),
       .irq_clear     (log_irq_clear),

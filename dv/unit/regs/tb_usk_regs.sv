@@ -94,6 +94,8 @@ module tb_usk_regs;
       .log_head_valid(log_head_valid),
       .log_irq_status(log_irq_status),
       .slot_busy     (slot_busy),
+      .relabel_jobs  ('0),
+      .relabel_stat  ('0),
       .cam_cfg       (cam_cfg),
       .cam_stat      (cam_stat),
       .frame_start   (frame_start),
