@@ -130,8 +130,34 @@ module tb_usk;
   logic [  1:0] m_axi_bresp;
   logic         m_axi_bvalid;
   logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
   logic [  3:0] irq_cam;
   logic         irq_err;
+
+  // No reader on the bus yet
+  assign m_axi_arid    = '0;
+  assign m_axi_araddr  = '0;
+  assign m_axi_arlen   = '0;
+  assign m_axi_arsize  = '0;
+  assign m_axi_arburst = '0;
+  assign m_axi_arcache = '0;
+  assign m_axi_arprot  = '0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready  = 1'b0;
 
   usk_top dut (
       .clk          (clk),
@@ -256,7 +282,22 @@ module tb_usk;
       .bid    (m_axi_bid),
       .bresp  (m_axi_bresp),
       .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready)
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
   );
 
   // ===========================================================================

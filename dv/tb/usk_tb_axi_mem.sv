@@ -1,5 +1,5 @@
 // =============================================================================
-// usk_tb_axi_mem.sv : AXI4 write memory with latency, errors and checks
+// usk_tb_axi_mem.sv : AXI4 memory with latency, errors and checks
 // =============================================================================
 
 module usk_tb_axi_mem (
@@ -22,7 +22,22 @@ module usk_tb_axi_mem (
     output logic [  3:0] bid,
     output logic [  1:0] bresp,
     output logic         bvalid,
-    input  logic         bready
+    input  logic         bready,
+    input  logic [  3:0] arid,
+    input  logic [ 39:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
+    input  logic         arvalid,
+    output logic         arready,
+    output logic [  3:0] rid,
+    output logic [127:0] rdata,
+    output logic [  1:0] rresp,
+    output logic         rlast,
+    output logic         rvalid,
+    input  logic         rready
 );
   import usk_tb_pkg::*;
 
@@ -34,6 +49,15 @@ module usk_tb_axi_mem (
   int unsigned b_valid_percent = 100;
   int unsigned latency_min = 2;
   int unsigned latency_max = 12;
+  int unsigned ar_ready_percent = 100;
+  int unsigned r_valid_percent = 100;
+  int unsigned read_latency_min = 2;
+  int unsigned read_latency_max = 12;
+  // Read data of bursts with different IDs may interleave beat by beat
+  bit          read_interleave = 1;
+  // AXI ID of relabel writes, and the longest burst they may use
+  int          relabel_id = -1;
+  int unsigned relabel_max_beats = 16;
 
   typedef struct {
     longint unsigned low;
@@ -41,14 +65,17 @@ module usk_tb_axi_mem (
     logic [1:0]      resp;
     int              uses;
   } err_range_t;
-  err_range_t      error_ranges[$];
+  err_range_t            error_ranges     [$];
+  err_range_t            read_error_ranges[$];
+  // Read bursts by their number from the last reset, and the response each gets
+  logic            [1:0] read_error_bursts[int];
 
   // Rings as programmed, and the part software has not read yet
-  longint unsigned ring_base   [4];
-  int unsigned     ring_size   [4];
-  bit              ring_valid  [4];
-  int unsigned     unread_from [4];
-  int unsigned     unread_to   [4];
+  longint unsigned       ring_base        [4];
+  int unsigned           ring_size        [4];
+  bit                    ring_valid       [4];
+  int unsigned           unread_from      [4];
+  int unsigned           unread_to        [4];
 
   // Label image and remap areas, each given to one frame
   typedef struct {
@@ -61,6 +88,10 @@ module usk_tb_axi_mem (
     string           name;
     bit              closed;
     bit              forbidden;
+    bit              retired;
+    int              reads;
+    longint unsigned first_read;
+    longint unsigned last_read;
     int              outstanding;
     int              bursts;
     longint          max_offset;
@@ -111,6 +142,7 @@ module usk_tb_axi_mem (
   int                      bursts = 0;
   int                      error_responses = 0;
   event                    w_mid_burst;
+  bit                      relabel_w_open = 0;
 
   logic                    prev_awvalid;
   logic                    prev_awready;
@@ -140,6 +172,23 @@ module usk_tb_axi_mem (
 
   function void clear_error_ranges();
     error_ranges.delete();
+    read_error_ranges.delete();
+    read_error_bursts.delete();
+  endfunction
+
+  function void add_read_error_range(longint unsigned low, longint unsigned high, logic [1:0] resp,
+                                     int uses);
+    err_range_t r;
+    r.low  = low;
+    r.high = high;
+    r.resp = resp;
+    r.uses = uses;
+    read_error_ranges.push_back(r);
+  endfunction
+
+  // Error response on read burst number n counted from the last reset
+  function void add_read_error_burst(int n, logic [1:0] resp);
+    read_error_bursts[n] = resp;
   endfunction
 
   function int add_area(int kind, int camera, longint unsigned base, longint unsigned size,
@@ -154,6 +203,10 @@ module usk_tb_axi_mem (
     a.name           = name;
     a.closed         = 0;
     a.forbidden      = 0;
+    a.retired        = 0;
+    a.reads          = 0;
+    a.first_read     = 0;
+    a.last_read      = 0;
     a.outstanding    = 0;
     a.bursts         = 0;
     a.max_offset     = -1;
@@ -165,10 +218,25 @@ module usk_tb_axi_mem (
     return next_area++;
   endfunction
 
-  // Area holding the whole span, -1 when none does
+  // Newest area holding the whole span, -1 when none does. A retired area
+  // was handed on to a later frame, which now owns its writes.
   function int find_area(longint unsigned low, longint unsigned high);
-    foreach (areas[i]) if (low >= areas[i].base && high < areas[i].base + areas[i].size) return i;
-    return -1;
+    int found;
+    found = -1;
+    foreach (areas[i])
+    if (!areas[i].retired && low >= areas[i].base && high < areas[i].base + areas[i].size)
+      found = i;
+    return found;
+  endfunction
+
+  // Any area, retired or not, holding the whole span, for reads
+  function int find_read_area(longint unsigned low, longint unsigned high);
+    int found;
+    found = -1;
+    foreach (areas[i])
+    if (areas[i].kind != AREA_FINAL && low >= areas[i].base && high < areas[i].base + areas[i].size)
+      found = i;
+    return found;
   endfunction
 
   // The camera's area starting closest below an address, for messages
@@ -189,11 +257,18 @@ module usk_tb_axi_mem (
     );
   endfunction
 
+  // Hand every area of a kind that overlaps a span on to a later frame
+  function void retire_overlaps(int kind, longint unsigned base, longint unsigned size);
+    foreach (areas[i])
+    if (areas[i].kind == kind && areas[i].base < base + size && base < areas[i].base + areas[i].size)
+      areas[i].retired = 1;
+  endfunction
+
   // Drop the data of a checked area, keeping it closed to later writes
   function void release_area(int index);
     longint unsigned first;
     longint unsigned last;
-    if (!areas.exists(index)) return;
+    if (!areas.exists(index) || areas[index].retired) return;
     first = areas[index].base >> 4;
     last  = (areas[index].base + areas[index].size - 1) >> 4;
     for (longint unsigned word = first; word <= last; word++) begin
@@ -250,6 +325,32 @@ module usk_tb_axi_mem (
     if ((awaddr >> 12) != (last >> 12))
       fail($sformatf("burst at %h of %0d beats crosses 4 KB", awaddr, awlen + 1));
     c = awid;
+
+    // Final images of relabel jobs
+    if (relabel_id >= 0 && int'(awid) == relabel_id) begin
+      a.area = find_area(awaddr, last);
+      if (awlen >= relabel_max_beats)
+        fail($sformatf(
+             "relabel burst at %h of %0d beats, more than %0d", awaddr, awlen + 1, relabel_max_beats
+             ));
+      if (a.area < 0 || areas[a.area].kind != AREA_FINAL) begin
+        fail($sformatf(
+             "relabel write at %h of %0d beats outside every final image", awaddr, awlen + 1));
+        a.area = -1;
+        return;
+      end
+      if (areas[a.area].forbidden)
+        fail($sformatf(
+             "relabel write at %h in the %s, which must not be written", awaddr, areas[a.area].name
+             ));
+      else if (areas[a.area].closed)
+        fail($sformatf(
+             "relabel write at %h in the %s after its job ended", awaddr, areas[a.area].name));
+      areas[a.area].last_aw = cycle;
+      areas[a.area].bursts++;
+      areas[a.area].outstanding++;
+      return;
+    end
     if (c > 3) begin
       fail($sformatf("AWID %0d names no camera", awid));
       return;
@@ -257,6 +358,11 @@ module usk_tb_axi_mem (
 
     // Label image and remap writes
     a.area = find_area(awaddr, last);
+    if (a.area >= 0 && areas[a.area].kind == AREA_FINAL) begin
+      fail($sformatf("AWID %0d writes %h in the %s", awid, awaddr, areas[a.area].name));
+      a.area = -1;
+      return;
+    end
     if (a.area >= 0) begin
       if (areas[a.area].camera != c)
         fail($sformatf(
@@ -330,7 +436,7 @@ module usk_tb_axi_mem (
     offset = addr - areas[index].base;
     for (int j = 0; j < 16; j++) begin
       if (!strb[j]) continue;
-      if (areas[index].kind == AREA_IMAGE) begin
+      if (areas[index].kind == AREA_IMAGE || areas[index].kind == AREA_FINAL) begin
         column = (offset + j) % areas[index].stride;
         if (column >= areas[index].row_bytes) begin
           fail($sformatf(
@@ -373,7 +479,8 @@ module usk_tb_axi_mem (
         w_strb.delete();
         w_counts.delete();
         w_times.delete();
-        w_open = 0;
+        w_open         = 0;
+        relabel_w_open = 0;
         pending.delete();
         outstanding = 0;
         b_area      = -1;
@@ -416,6 +523,10 @@ module usk_tb_axi_mem (
           outstanding++;
         end
 
+        // A relabel burst is buffered before its address, so its beats follow
+        // one another without a gap in WVALID
+        if (relabel_w_open && !wvalid) fail("WVALID low inside a relabel burst");
+
         // Data, a burst ends at WLAST
         if (wvalid && wready) begin
           w_data.push_back(wdata);
@@ -428,6 +539,9 @@ module usk_tb_axi_mem (
             w_open = 0;
           end
         end
+
+        relabel_w_open = relabel_id >= 0 && w_open > 0 && w_counts.size() == 0 &&
+            aw_queue.size() > 0 && int'(aw_queue[0].id) == relabel_id;
 
         // Burst complete once both halves are in
         while (aw_queue.size() > 0 && w_counts.size() > 0) begin
@@ -510,6 +624,186 @@ module usk_tb_axi_mem (
     end
   end
 
+  // ===========================================================================
+  // Read channels
+  // ===========================================================================
+  typedef struct {
+    int              serial;
+    logic [3:0]      id;
+    longint unsigned addr;
+    int              len;
+    int              sent;
+    logic [1:0]      resp;
+    int              area;
+    longint unsigned due;
+  } ar_t;
+
+  ar_t         read_queue               [$];
+  int          read_serial = 0;
+  int          read_bursts = 0;
+  int          read_beats = 0;
+  int          read_error_responses = 0;
+  int          read_outstanding = 0;
+  int          read_id = -1;
+  int          r_current = -1;
+  logic        prev_arvalid;
+  logic        prev_arready;
+  logic [63:0] prev_ar;
+
+  function automatic logic [1:0] read_response_for(longint unsigned low, longint unsigned high);
+    if (read_error_bursts.exists(read_bursts)) return read_error_bursts[read_bursts];
+    foreach (read_error_ranges[i]) begin
+      if (low <= read_error_ranges[i].high && high >= read_error_ranges[i].low) begin
+        logic [1:0] resp;
+        resp = read_error_ranges[i].resp;
+        if (read_error_ranges[i].uses > 0) begin
+          read_error_ranges[i].uses--;
+          if (read_error_ranges[i].uses == 0) read_error_ranges.delete(i);
+        end
+        return resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic void check_ar(ref ar_t a);
+    longint unsigned last;
+    last = araddr + 16 * (longint'(arlen) + 1) - 1;
+    if (arsize != 3'd4) fail($sformatf("ARSIZE %0d", arsize));
+    if (arburst != 2'b01) fail($sformatf("ARBURST %0d", arburst));
+    if (arcache != 4'b0011) fail($sformatf("ARCACHE %b", arcache));
+    if (arprot != 3'b000) fail($sformatf("ARPROT %b", arprot));
+    if (araddr[3:0] != 0) fail($sformatf("ARADDR %h not 16-byte aligned", araddr));
+    if ((araddr >> 12) != (last >> 12))
+      fail($sformatf("read burst at %h of %0d beats crosses 4 KB", araddr, arlen + 1));
+    if (read_id >= 0 && int'(arid) != read_id) fail($sformatf("ARID %0d", arid));
+    a.area = find_read_area(araddr, last);
+    if (a.area < 0)
+      fail($sformatf(
+           "read burst at %h of %0d beats outside every label image and remap table",
+           araddr,
+           arlen + 1
+           ));
+    else begin
+      if (areas[a.area].reads == 0) areas[a.area].first_read = cycle;
+      areas[a.area].reads++;
+      areas[a.area].last_read = cycle;
+    end
+    a.resp = read_response_for(araddr, last);
+  endfunction
+
+  // A beat read from memory. Bytes that were never written read as noise.
+  function automatic logic [127:0] read_word(longint unsigned word);
+    logic [127:0] d;
+    for (int j = 0; j < 16; j++) begin
+      if (mem.exists(word) && wmask.exists(word) && wmask[word][j]) d[8*j+:8] = mem[word][8*j+:8];
+      else d[8*j+:8] = 8'($urandom_range(255, 0));
+    end
+    return d;
+  endfunction
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed + 29);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        if (prev_rst_n === 1'b0 && (arvalid !== 1'b0 || rready !== 1'b0))
+          fail("ARVALID or RREADY not low in reset");
+        read_queue.delete();
+        read_bursts      = 0;
+        read_outstanding = 0;
+        r_current        = -1;
+        arready      <= 1'b0;
+        rvalid       <= 1'b0;
+        rlast        <= 1'b0;
+        prev_arvalid <= 1'b0;
+      end else begin
+        if ($isunknown(arvalid) || $isunknown(rready)) fail("ARVALID or RREADY unknown");
+
+        // Stability while held
+        if (prev_arvalid && !prev_arready) begin
+          if (!arvalid) fail("ARVALID dropped before ARREADY");
+          else if ({arid, araddr, arlen, arsize, arburst, arcache, arprot} != prev_ar)
+            fail("AR changed before ARREADY");
+        end
+        prev_arvalid <= arvalid;
+        prev_arready <= arready;
+        prev_ar      <= {arid, araddr, arlen, arsize, arburst, arcache, arprot};
+
+        // Address
+        if (arvalid && arready) begin
+          ar_t a;
+          check_ar(a);
+          a.serial = read_serial++;
+          a.id     = arid;
+          a.addr   = araddr;
+          a.len    = int'(arlen) + 1;
+          a.sent   = 0;
+          a.due    = cycle + $urandom_range(read_latency_max, read_latency_min);
+          read_queue.push_back(a);
+          read_bursts++;
+          read_outstanding++;
+          if (a.resp != 2'b00) read_error_responses++;
+        end
+
+        // Beat taken
+        if (rvalid && rready) begin
+          rvalid <= 1'b0;
+          read_beats++;
+          foreach (read_queue[i]) begin
+            if (read_queue[i].serial == r_current) begin
+              read_queue[i].sent++;
+              if (read_queue[i].sent == read_queue[i].len) begin
+                read_queue.delete(i);
+                read_outstanding--;
+                r_current = -1;
+              end
+              break;
+            end
+          end
+        end
+
+        // Next beat: the oldest due burst of an ID, the open one first unless
+        // bursts may interleave
+        if (!rvalid || rready) begin
+          int eligible[ $];
+          bit seen_id [16];
+          int pick;
+          eligible.delete();
+          foreach (seen_id[i]) seen_id[i] = 0;
+          foreach (read_queue[i]) begin
+            if (!read_interleave && r_current >= 0 && read_queue[i].serial != r_current) continue;
+            if (!seen_id[read_queue[i].id] && read_queue[i].due <= cycle) eligible.push_back(i);
+            seen_id[read_queue[i].id] = 1;
+          end
+          if (eligible.size() > 0 && $urandom_range(99, 0) < r_valid_percent) begin
+            ar_t b;
+            pick      = eligible[$urandom_range(eligible.size()-1, 0)];
+            b         = read_queue[pick];
+            r_current = b.serial;
+            rvalid <= 1'b1;
+            rid    <= b.id;
+            rresp  <= b.resp;
+            rlast  <= b.sent + 1 == b.len;
+            rdata  <= b.resp == 2'b00 ? read_word((b.addr >> 4) + b.sent) : {4{32'($urandom())}};
+          end
+        end
+
+        arready <= $urandom_range(99, 0) < ar_ready_percent;
+      end
+    end
+  end
+
+  initial begin
+    arready = 1'b0;
+    rvalid  = 1'b0;
+    rid     = '0;
+    rdata   = '0;
+    rresp   = '0;
+    rlast   = 1'b0;
+  end
+
   initial begin
     awready    = 1'b0;
     wready     = 1'b0;
@@ -557,7 +851,7 @@ module usk_tb_axi_mem (
 
   function bit quiet();
     return aw_queue.size() == 0 && w_counts.size() == 0 && w_open == 0 && pending.size() == 0 &&
-        !bvalid;
+        !bvalid && read_queue.size() == 0 && !rvalid;
   endfunction
 
 endmodule

@@ -30,6 +30,7 @@ package usk_tb_pkg;
   // Kinds of memory area the memory model checks
   localparam int AREA_IMAGE = 1;
   localparam int AREA_REMAP = 2;
+  localparam int AREA_FINAL = 3;
   localparam int ERR_RESTART_DROP = 15;
 
   typedef enum int {
