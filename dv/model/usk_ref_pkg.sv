@@ -34,6 +34,10 @@ package usk_ref_pkg;
   localparam longint LIMG_MAX_IDS = 65535;
   localparam bit [15:0] LIMG_NONE = 16'hFFFF;
 
+  // Final image codes of pixels that name no record
+  localparam bit [15:0] FINAL_DROPPED = 16'hFFFF;
+  localparam bit [15:0] FINAL_BACKGROUND = 16'hFFFE;
+
   // Frame-end status bits
   localparam int ST_TRUNCATED = 0;
   localparam int ST_OVERFLOWED = 1;
@@ -80,6 +84,7 @@ package usk_ref_pkg;
     longint unsigned       area_max                    = 0;
     bit                    border_remove               = 0;
     bit                    label_image                 = 0;
+    bit                    relabel                     = 0;
     int unsigned           sobel_shift                 = 0;
     bit              [8:0] morph_mask   [   2];
     int unsigned           morph_mode   [   2];
@@ -112,6 +117,7 @@ package usk_ref_pkg;
       c.area_max      = area_max;
       c.border_remove = border_remove;
       c.label_image   = label_image;
+      c.relabel       = relabel;
       c.sobel_shift   = sobel_shift;
       foreach (morph_mask[k]) begin
         c.morph_mask[k] = morph_mask[k];
@@ -844,6 +850,60 @@ package usk_ref_pkg;
       poison_may.delete();
       foreach (kept[i]) poison_may.push_back(0);
       poison_limit = 0;
+    endfunction
+
+    // Final image of a relabel job. Each provisional ID is mapped to the ring
+    // index of its component's record, matched by content among the records
+    // as published, and pixels of background and of dropped components get
+    // their own codes. A pixel whose ID its component does not own, or a
+    // kept component whose record is not found, is counted in the result.
+    function int final_image(input usk_ref_comp_t recs[$], input bit [15:0] provisional[],
+                             input bit check_gray, output bit [15:0] final_pixels[]);
+      int         w;
+      int         rows;
+      int         faults;
+      int         record_of[int];
+      int         id_comp  [int];
+      int         used     [int];
+      bit [511:0] key;
+      w            = ctx.width;
+      rows         = frame_end.last_row + 1;
+      faults       = 0;
+      final_pixels = new[w * rows];
+
+      // Record of every kept component, the first unused one of equal content
+      foreach (kept_index[i]) begin
+        record_of[i] = -1;
+        if (kept_index[i] < 0) continue;
+        key = pack_comp(kept[kept_index[i]]);
+        if (!check_gray) key[148:87] = '0;
+        foreach (recs[r]) begin
+          bit [511:0] seen;
+          seen = pack_comp(recs[r]);
+          if (!check_gray) seen[148:87] = '0;
+          if (seen == key && !used.exists(r)) begin
+            record_of[i] = r;
+            used[r]      = 1;
+            break;
+          end
+        end
+        if (record_of[i] < 0) faults++;
+      end
+
+      for (int p = 0; p < w * rows; p++) begin
+        int i;
+        if (!fg_map[p]) begin
+          final_pixels[p] = FINAL_BACKGROUND;
+          continue;
+        end
+        i = comp_map[p];
+        if (id_comp.exists(provisional[p]) && id_comp[provisional[p]] != i) faults++;
+        id_comp[provisional[p]] = i;
+        if (kept_index[i] < 0) final_pixels[p] = FINAL_DROPPED;
+        else if (record_of[i] < 0) final_pixels[p] = FINAL_DROPPED;
+        else final_pixels[p] = 16'(record_of[i]);
+      end
+      return faults;
     endfunction
 
     // An injection that may take effect while this frame is processed. The
