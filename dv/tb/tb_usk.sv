@@ -148,17 +148,6 @@ module tb_usk;
   logic [  3:0] irq_cam;
   logic         irq_err;
 
-  // No reader on the bus yet
-  assign m_axi_arid    = '0;
-  assign m_axi_araddr  = '0;
-  assign m_axi_arlen   = '0;
-  assign m_axi_arsize  = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot  = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready  = 1'b0;
-
   usk_top dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -195,6 +184,21 @@ module tb_usk;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .irq_cam      (irq_cam),
       .irq_err      (irq_err)
   );
