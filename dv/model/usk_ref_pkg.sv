@@ -14,6 +14,9 @@
 `ifndef USK_LABEL_IMAGE
 `define USK_LABEL_IMAGE 1
 `endif
+`ifndef USK_RELABEL
+`define USK_RELABEL 1
+`endif
 
 package usk_ref_pkg;
 
@@ -24,19 +27,20 @@ package usk_ref_pkg;
   localparam bit MORPH_BUILT = `USK_MORPH != 0;
   localparam bit STATS_BUILT = `USK_GRAY_STATS != 0;
   localparam bit LIMG_BUILT = `USK_LABEL_IMAGE != 0;
+  localparam bit RELABEL_BUILT = LIMG_BUILT && `USK_RELABEL != 0;
   localparam int HIST_BINS = 256;
   localparam int HIST_RECORDS = STATS_BUILT ? HIST_BINS / 16 : 0;
   localparam int STAGES_3X3 = (GRAY_BUILT ? 1 : 0) + (MORPH_BUILT ? 2 : 0);
   localparam int SOURCES = 5;
   localparam int ROIS = 8;
 
-  // Label image: IDs 0 to 65,534, and the code of a pixel without one
-  localparam longint LIMG_MAX_IDS = 65535;
+  // Label image: IDs 0 to 65,533, and the code of a pixel without one
+  localparam longint LIMG_MAX_IDS = 65534;
   localparam bit [15:0] LIMG_NONE = 16'hFFFF;
 
   // Final image codes of pixels that name no record
-  localparam bit [15:0] FINAL_DROPPED = 16'hFFFF;
-  localparam bit [15:0] FINAL_BACKGROUND = 16'hFFFE;
+  localparam bit [15:0] FINAL_BACKGROUND = 16'hFFFF;
+  localparam bit [15:0] FINAL_DROPPED = 16'hFFFE;
 
   // Frame-end status bits
   localparam int ST_TRUNCATED = 0;

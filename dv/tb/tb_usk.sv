@@ -433,7 +433,7 @@ module tb_usk;
     apb.wr(set_reg(c, s, SET_ROI_ENABLE), 32'(ctx.roi_enable));
     apb.wr(set_reg(c, s, SET_AREA_MIN), 32'(ctx.area_min));
     apb.wr(set_reg(c, s, SET_AREA_MAX), 32'(ctx.area_max));
-    apb.wr(set_reg(c, s, SET_OPTIONS), {30'b0, ctx.label_image, ctx.border_remove});
+    apb.wr(set_reg(c, s, SET_OPTIONS), {29'b0, ctx.relabel, ctx.label_image, ctx.border_remove});
     sets[c][s] = ctx.copy();
   endtask
 
@@ -1133,6 +1133,7 @@ module tb_usk;
         fail($sformatf(
              "camera %0d: %0d records published without a frame end", c, pending_slots[c].size()));
     end
+    if (RELABEL_BUILT) relabel_drain(400_000, "end");
     expect_reg(REG_STATUS, 32'hf, 0, "STATUS slots at the end");
     apb.rd(REG_ERRLOG_COUNT, data);
     if (data[7:0] != 0) begin
@@ -1150,6 +1151,7 @@ module tb_usk;
   `include "usk_tb_tests_rate.svh"
   `include "usk_tb_tests_errs.svh"
   `include "usk_tb_tests_release.svh"
+  `include "usk_tb_tests_relabel.svh"
 
   // ===========================================================================
   // Test entries
@@ -1199,6 +1201,16 @@ module tb_usk;
   task automatic run_limg_slverr();     /*verilator no_inline_task*/ test_limg_slverr();    endtask
   task automatic run_limg_regs();       /*verilator no_inline_task*/ test_limg_regs();      endtask
   task automatic run_limg_drop();       /*verilator no_inline_task*/ test_limg_drop();      endtask
+  task automatic run_relabel_alternate(); /*verilator no_inline_task*/ test_relabel_alternate(); endtask
+  task automatic run_relabel_cams();    /*verilator no_inline_task*/ test_relabel_cams();   endtask
+  task automatic run_relabel_queue();   /*verilator no_inline_task*/ test_relabel_queue();  endtask
+  task automatic run_relabel_reuse();   /*verilator no_inline_task*/ test_relabel_reuse();  endtask
+  task automatic run_relabel_overlap(); /*verilator no_inline_task*/ test_relabel_overlap(); endtask
+  task automatic run_relabel_bank();    /*verilator no_inline_task*/ test_relabel_bank();   endtask
+  task automatic run_relabel_rate();    /*verilator no_inline_task*/ test_relabel_rate();   endtask
+  task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
+  task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
+  task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
 
   // ===========================================================================
   // Main
@@ -1227,6 +1239,7 @@ module tb_usk;
         ring_reader(cc);
       join_none
     end
+    if ($test$plusargs("relabel=")) relabel_start();
 
     case (test_name)
       "smoke":          run_smoke();
@@ -1271,6 +1284,16 @@ module tb_usk;
       "limg_slverr":    run_limg_slverr();
       "limg_regs":      run_limg_regs();
       "limg_drop":      run_limg_drop();
+      "relabel_alternate": run_relabel_alternate();
+      "relabel_cams":   run_relabel_cams();
+      "relabel_queue":  run_relabel_queue();
+      "relabel_reuse":  run_relabel_reuse();
+      "relabel_overlap": run_relabel_overlap();
+      "relabel_bank":   run_relabel_bank();
+      "relabel_rate":   run_relabel_rate();
+      "relabel_errors": run_relabel_errors();
+      "relabel_ids":    run_relabel_ids();
+      "relabel_reset":  run_relabel_reset();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once

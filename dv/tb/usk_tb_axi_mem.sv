@@ -58,6 +58,9 @@ module usk_tb_axi_mem (
   // AXI ID of relabel writes, and the longest burst they may use
   int          relabel_id = -1;
   int unsigned relabel_max_beats = 16;
+  int unsigned relabel_max_writes = 8;
+  int unsigned relabel_max_reads = 4;
+  int unsigned relabel_boundary = 256;
 
   typedef struct {
     longint unsigned low;
@@ -90,6 +93,9 @@ module usk_tb_axi_mem (
     bit              forbidden;
     bit              retired;
     int              reads;
+    longint unsigned read_beats;
+    longint unsigned write_beats;
+    longint unsigned first_aw;
     longint unsigned first_read;
     longint unsigned last_read;
     int              outstanding;
@@ -122,19 +128,19 @@ module usk_tb_axi_mem (
     longint unsigned due;
   } resp_t;
 
-  logic            [127:0] mem                 [longint unsigned];
-  logic            [ 15:0] wmask               [longint unsigned];
-  longint unsigned         written_at          [longint unsigned];
-  bit                      fresh               [longint unsigned];
+  logic            [127:0] mem                     [longint unsigned];
+  logic            [ 15:0] wmask                   [longint unsigned];
+  longint unsigned         written_at              [longint unsigned];
+  bit                      fresh                   [longint unsigned];
 
   // Write data: beats of whole bursts, then the burst in progress
-  aw_t                     aw_queue            [$];
-  logic            [127:0] w_data              [$];
-  logic            [ 15:0] w_strb              [$];
-  int                      w_counts            [$];
-  longint unsigned         w_times             [$];
+  aw_t                     aw_queue                [$];
+  logic            [127:0] w_data                  [$];
+  logic            [ 15:0] w_strb                  [$];
+  int                      w_counts                [$];
+  longint unsigned         w_times                 [$];
   int                      w_open = 0;
-  resp_t                   pending             [$];
+  resp_t                   pending                 [$];
   int                      b_area = -1;
   longint unsigned         cycle = 0;
   int                      errors = 0;
@@ -143,6 +149,10 @@ module usk_tb_axi_mem (
   int                      error_responses = 0;
   event                    w_mid_burst;
   bit                      relabel_w_open = 0;
+  int                      relabel_writes_open = 0;
+  // Cycles of relabel read and write addresses, for the end of an abort
+  longint unsigned         relabel_ar_times        [$];
+  longint unsigned         relabel_aw_times        [$];
 
   logic                    prev_awvalid;
   logic                    prev_awready;
@@ -205,6 +215,9 @@ module usk_tb_axi_mem (
     a.forbidden      = 0;
     a.retired        = 0;
     a.reads          = 0;
+    a.read_beats     = 0;
+    a.write_beats    = 0;
+    a.first_aw       = 0;
     a.first_read     = 0;
     a.last_read      = 0;
     a.outstanding    = 0;
@@ -333,12 +346,27 @@ module usk_tb_axi_mem (
         fail($sformatf(
              "relabel burst at %h of %0d beats, more than %0d", awaddr, awlen + 1, relabel_max_beats
              ));
+      if (awaddr / relabel_boundary != last / relabel_boundary)
+        fail($sformatf(
+             "relabel burst at %h of %0d beats crosses %0d bytes",
+             awaddr,
+             awlen + 1,
+             relabel_boundary
+             ));
+      if (relabel_writes_open >= relabel_max_writes)
+        fail($sformatf(
+             "relabel burst at %h with %0d final-image bursts outstanding",
+             awaddr,
+             relabel_writes_open
+             ));
       if (a.area < 0 || areas[a.area].kind != AREA_FINAL) begin
         fail($sformatf(
              "relabel write at %h of %0d beats outside every final image", awaddr, awlen + 1));
         a.area = -1;
         return;
       end
+      if (areas[a.area].bursts == 0) areas[a.area].first_aw = cycle;
+      areas[a.area].write_beats += longint'(awlen) + 1;
       if (areas[a.area].forbidden)
         fail($sformatf(
              "relabel write at %h in the %s, which must not be written", awaddr, areas[a.area].name
@@ -386,6 +414,7 @@ module usk_tb_axi_mem (
              awaddr,
              areas[a.area].name
              ));
+      if (areas[a.area].bursts == 0) areas[a.area].first_aw = cycle;
       areas[a.area].last_aw = cycle;
       areas[a.area].bursts++;
       areas[a.area].outstanding++;
@@ -434,6 +463,15 @@ module usk_tb_axi_mem (
     logic            [127:0] keep;
     word   = addr >> 4;
     offset = addr - areas[index].base;
+    if (areas[index].kind == AREA_FINAL)
+      for (int j = 0; j < 16; j++)
+      if (!strb[j] && (offset + j) % areas[index].stride < areas[index].row_bytes)
+        fail($sformatf(
+             "%s: strobe of byte %0d of row %0d clear",
+             areas[index].name,
+             (offset + j) % areas[index].stride,
+             (offset + j) / areas[index].stride
+             ));
     for (int j = 0; j < 16; j++) begin
       if (!strb[j]) continue;
       if (areas[index].kind == AREA_IMAGE || areas[index].kind == AREA_FINAL) begin
@@ -479,8 +517,9 @@ module usk_tb_axi_mem (
         w_strb.delete();
         w_counts.delete();
         w_times.delete();
-        w_open         = 0;
-        relabel_w_open = 0;
+        w_open              = 0;
+        relabel_w_open      = 0;
+        relabel_writes_open = 0;
         pending.delete();
         outstanding = 0;
         b_area      = -1;
@@ -515,6 +554,11 @@ module usk_tb_axi_mem (
         if (awvalid && awready) begin
           aw_t a;
           check_aw(a);
+          if (relabel_id >= 0 && int'(awid) == relabel_id) begin
+            relabel_writes_open++;
+            relabel_aw_times.push_back(cycle);
+            if (relabel_aw_times.size() > 200_000) void'(relabel_aw_times.pop_front());
+          end
           a.id   = awid;
           a.addr = awaddr;
           a.len  = int'(awlen) + 1;
@@ -587,6 +631,8 @@ module usk_tb_axi_mem (
         // Response, oldest first within an ID; an area notes when its last one is taken
         if (bvalid && bready) begin
           bvalid <= 1'b0;
+          if (relabel_id >= 0 && int'(bid) == relabel_id && relabel_writes_open > 0)
+            relabel_writes_open--;
           if (b_area >= 0 && areas.exists(b_area)) begin
             areas[b_area].outstanding--;
             areas[b_area].last_resp = cycle;
@@ -638,13 +684,23 @@ module usk_tb_axi_mem (
     longint unsigned due;
   } ar_t;
 
-  ar_t         read_queue               [$];
-  int          read_serial = 0;
-  int          read_bursts = 0;
-  int          read_beats = 0;
-  int          read_error_responses = 0;
-  int          read_outstanding = 0;
-  int          read_id = -1;
+  ar_t read_queue               [$];
+  int  read_serial = 0;
+  int  read_bursts = 0;
+  int  read_beats = 0;
+  int  read_error_responses = 0;
+  int  read_outstanding = 0;
+  int  read_id = -1;
+
+  function automatic int relabel_addresses_between(longint unsigned low, longint unsigned high);
+    int count;
+    count = 0;
+    foreach (relabel_ar_times[i])
+    if (relabel_ar_times[i] > low && relabel_ar_times[i] < high) count++;
+    foreach (relabel_aw_times[i])
+    if (relabel_aw_times[i] > low && relabel_aw_times[i] < high) count++;
+    return count;
+  endfunction
   int          r_current = -1;
   logic        prev_arvalid;
   logic        prev_arready;
@@ -677,6 +733,15 @@ module usk_tb_axi_mem (
     if ((araddr >> 12) != (last >> 12))
       fail($sformatf("read burst at %h of %0d beats crosses 4 KB", araddr, arlen + 1));
     if (read_id >= 0 && int'(arid) != read_id) fail($sformatf("ARID %0d", arid));
+    if (read_id >= 0 && arlen >= relabel_max_beats)
+      fail($sformatf(
+           "read burst at %h of %0d beats, more than %0d", araddr, arlen + 1, relabel_max_beats));
+    if (read_id >= 0 && araddr / relabel_boundary != last / relabel_boundary)
+      fail($sformatf(
+           "read burst at %h of %0d beats crosses %0d bytes", araddr, arlen + 1, relabel_boundary));
+    if (read_id >= 0 && read_outstanding >= relabel_max_reads)
+      fail($sformatf("read burst at %h with %0d read bursts outstanding", araddr, read_outstanding
+           ));
     a.area = find_read_area(araddr, last);
     if (a.area < 0)
       fail($sformatf(
@@ -687,6 +752,16 @@ module usk_tb_axi_mem (
     else begin
       if (areas[a.area].reads == 0) areas[a.area].first_read = cycle;
       areas[a.area].reads++;
+      areas[a.area].read_beats += longint'(arlen) + 1;
+      if (areas[a.area].kind == AREA_IMAGE &&
+          (araddr - areas[a.area].base) % areas[a.area].stride + 16 * (longint'(arlen) + 1) >
+          (areas[a.area].row_bytes + 15) / 16 * 16)
+        fail($sformatf(
+             "read burst at %h of %0d beats past the pixels of its row in the %s",
+             araddr,
+             arlen + 1,
+             areas[a.area].name
+             ));
       areas[a.area].last_read = cycle;
     end
     a.resp = read_response_for(araddr, last);
@@ -735,6 +810,8 @@ module usk_tb_axi_mem (
         if (arvalid && arready) begin
           ar_t a;
           check_ar(a);
+          relabel_ar_times.push_back(cycle);
+          if (relabel_ar_times.size() > 200_000) void'(relabel_ar_times.pop_front());
           a.serial = read_serial++;
           a.id     = arid;
           a.addr   = araddr;

@@ -27,6 +27,13 @@ module usk_tb_cover (
     input logic [  1:0] m_axi_bresp,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
+    input logic [  3:0] m_axi_arid,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
     input logic [  3:0] irq_cam,
     input logic         irq_err
 );
@@ -176,12 +183,56 @@ module usk_tb_cover (
     }
   endgroup
 
-  cg_error_log            error_cover = new();
-  cg_shape                shape_cover = new();
-  cg_frame                frame_cover = new();
-  cg_switch               switch_cover = new();
-  cg_in_flight            flight_cover = new();
-  cg_ring                 ring_cover = new();
+  // Outcome of a job as its status gives it, 8 for a dropped one and 9 for a
+  // job done at full width
+  covergroup cg_relabel_outcome with function sample (int outcome);
+    cp_outcome: coverpoint outcome {
+      bins done = {1};
+      bins aborted = {2};
+      bins bus_error = {3};
+      bins invalid = {4};
+      bins dropped = {8};
+      bins done_full_width = {9};
+    }
+  endgroup
+
+  covergroup cg_relabel with function sample (relabel_e relabel_kind);
+    cp_kind: coverpoint relabel_kind {
+      bins abort_queued = {RELABEL_ABORT_QUEUED};
+      bins abort_running = {RELABEL_ABORT_RUNNING};
+      bins adjacent_kept = {RELABEL_ADJACENT_KEPT};
+      bins shared_remap = {RELABEL_SHARED_REMAP};
+      bins image_on_remap = {RELABEL_IMAGE_ON_REMAP};
+      bins other_camera = {RELABEL_OTHER_CAMERA};
+      bins read_slverr = {RELABEL_READ_SLVERR};
+      bins read_decerr = {RELABEL_READ_DECERR};
+      bins write_slverr = {RELABEL_WRITE_SLVERR};
+      bins write_decerr = {RELABEL_WRITE_DECERR};
+      bins ids_at_limit = {RELABEL_IDS_AT_LIMIT};
+      bins ids_over_limit = {RELABEL_IDS_OVER_LIMIT};
+      bins same_bank = {RELABEL_SAME_BANK};
+      bins full_rate = {RELABEL_FULL_RATE};
+      bins reset_mid_job = {RELABEL_RESET_MID_JOB};
+    }
+  endgroup
+
+  cg_error_log       error_cover = new();
+  cg_shape           shape_cover = new();
+  cg_frame           frame_cover = new();
+  cg_switch          switch_cover = new();
+  cg_in_flight       flight_cover = new();
+  cg_ring            ring_cover = new();
+  cg_relabel_outcome relabel_outcome_cover = new();
+  cg_relabel         relabel_cover = new();
+
+  function void relabel_outcome(int outcome, int unsigned width);
+    relabel_outcome_cover.sample(outcome);
+    if (outcome == 1 && width == usk_pkg::MAX_WIDTH) relabel_outcome_cover.sample(9);
+  endfunction
+
+  function void relabel_case(relabel_e relabel_kind);
+    relabel_cover.sample(relabel_kind);
+  endfunction
 
   // ===========================================================================
   // Bus events
@@ -238,6 +289,33 @@ module usk_tb_cover (
 
   c_reset_writes_open :
   cover property (@(posedge clk) rst_n ##1 !rst_n && writes_open > 0);
+
+  // Read bursts open at the last cycle before reset, and read backpressure
+  int reads_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) reads_open <= 0;
+    else
+      reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready) -
+          int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+  end
+
+  c_reset_reads_open :
+  cover property (@(posedge clk) rst_n ##1 !rst_n && reads_open > 0);
+
+  c_ar_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
+
+  c_r_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready);
+
+  c_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready &&
+                  m_axi_rresp == 2'b10);
+
+  c_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready &&
+                  m_axi_rresp == 2'b11);
 
   c_apb_first_cycle :
   cover property (@(posedge clk) !rst_n ##1 rst_n && psel && !penable);
@@ -765,6 +843,13 @@ bind tb_usk usk_tb_cover u_cover (
     .m_axi_bresp  (m_axi_bresp),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
     .irq_cam      (irq_cam),
     .irq_err      (irq_err)
 );

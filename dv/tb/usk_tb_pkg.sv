@@ -33,6 +33,25 @@ package usk_tb_pkg;
   localparam int AREA_FINAL = 3;
   localparam int ERR_RESTART_DROP = 15;
 
+  // Relabel cases the tests reach, for the cover points
+  typedef enum int {
+    RELABEL_ABORT_QUEUED,
+    RELABEL_ABORT_RUNNING,
+    RELABEL_ADJACENT_KEPT,
+    RELABEL_SHARED_REMAP,
+    RELABEL_IMAGE_ON_REMAP,
+    RELABEL_OTHER_CAMERA,
+    RELABEL_READ_SLVERR,
+    RELABEL_READ_DECERR,
+    RELABEL_WRITE_SLVERR,
+    RELABEL_WRITE_DECERR,
+    RELABEL_IDS_AT_LIMIT,
+    RELABEL_IDS_OVER_LIMIT,
+    RELABEL_SAME_BANK,
+    RELABEL_FULL_RATE,
+    RELABEL_RESET_MID_JOB
+  } relabel_e;
+
   typedef enum int {
     FAULT_NONE,
     FAULT_SHORT,
@@ -63,50 +82,69 @@ package usk_tb_pkg;
     usk_ref_ctx             ctx;
     int unsigned            width;
     int unsigned            height;
-    bit              [11:0] gray         [];
+    bit              [11:0] gray                  [];
 
     // Protocol fault, at line fault_row after fault_beats beats of that line
-    fault_e                 fault                  = FAULT_NONE;
-    int unsigned            fault_row              = 0;
-    int unsigned            fault_beats            = 0;
-    int unsigned            fault_cycles           = 0;
-    bit                     send_rest              = 0;
+    fault_e                 fault                            = FAULT_NONE;
+    int unsigned            fault_row                        = 0;
+    int unsigned            fault_beats                      = 0;
+    int unsigned            fault_cycles                     = 0;
+    bit                     send_rest                        = 0;
 
     // Blanking in cycles
-    int unsigned            hblank_min             = 32;
-    int unsigned            hblank_max             = 48;
-    int unsigned            vblank                 = 40;
-    int unsigned            gap_percent            = 0;
+    int unsigned            hblank_min                       = 32;
+    int unsigned            hblank_max                       = 48;
+    int unsigned            vblank                           = 40;
+    int unsigned            gap_percent                      = 0;
 
     // Hold the first beat until released, for set switches
-    bit                     hold                   = 0;
-    bit                     release_start          = 0;
+    bit                     hold                             = 0;
+    bit                     release_start                    = 0;
 
     // Filled by the camera and the scoreboard
-    bit                     started                = 0;
-    bit                     sent                   = 0;
-    longint unsigned        beat_time    [];
-    bit                     commits                = 1;
-    bit                     may_drop               = 0;
-    bit                     must_drop              = 0;
-    bit                     ecc_tolerant           = 0;
+    bit                     started                          = 0;
+    bit                     sent                             = 0;
+    longint unsigned        beat_time             [];
+    bit                     commits                          = 1;
+    bit                     may_drop                         = 0;
+    bit                     must_drop                        = 0;
+    bit                     ecc_tolerant                     = 0;
     // Injection armed while the frame runs, memory -1 for none
-    int                     inject_memory          = -1;
-    bit                     inject_double          = 0;
-    int                     poisoned               = 0;
+    int                     inject_memory                    = -1;
+    bit                     inject_double                    = 0;
+    int                     poisoned                         = 0;
     usk_ref_frame           model;
-    bit                     have_scipy             = 0;
-    string                  name                   = "";
-    longint                 scipy        [$ ][20];
+    bit                     have_scipy                       = 0;
+    string                  name                             = "";
+    longint                 scipy                 [$ ] [20];
     longint unsigned        scipy_fg;
 
     // Label image and remap areas given to the frame, -1 without them
-    bit                     limg_on                = 0;
-    longint unsigned        limg_base              = 0;
-    longint unsigned        limg_stride            = 0;
-    longint unsigned        remap_base             = 0;
-    int                     limg_area              = -1;
-    int                     remap_area             = -1;
+    bit                     limg_on                          = 0;
+    longint unsigned        limg_base                        = 0;
+    longint unsigned        limg_stride                      = 0;
+    longint unsigned        remap_base                       = 0;
+    int                     limg_area                        = -1;
+    int                     remap_area                       = -1;
+    // A later frame writes over the areas, so only the frame-end record is checked
+    bit                     limg_overwritten                 = 0;
+
+    // Relabel job: final image area, the outcomes allowed, and what was seen
+    bit                     relabel_on                       = 0;
+    longint unsigned        final_base                       = 0;
+    longint unsigned        final_stride                     = 0;
+    int                     final_area                       = -1;
+    int unsigned            relabel_allowed                  = 0;
+    bit                     relabel_published                = 0;
+    bit                     relabel_ended                    = 0;
+    int                     relabel_outcome                  = -1;
+    longint unsigned        relabel_end_time                 = 0;
+    bit                     relabel_checked                  = 0;
+    bit                     relabel_queued_aborted           = 0;
+    usk_tb_frame            relabel_overwriter               = null;
+    int                     relabel_resp                     = 0;
+    longint unsigned        ids_seen                         = 0;
+    usk_ref_comp_t          published             [$ ];
 
     function new(int unsigned camera, int unsigned set, usk_ref_ctx ctx);
       this.camera = camera;

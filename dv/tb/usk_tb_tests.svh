@@ -11,6 +11,7 @@ function automatic usk_ref_ctx make_ctx(int unsigned width, int unsigned height)
   ctx.width       = width;
   ctx.height      = height;
   ctx.label_image = limg_pick();
+  ctx.relabel     = relabel_pick(ctx.label_image);
   return ctx;
 endfunction
 
@@ -241,11 +242,10 @@ task automatic limg_prepare(usk_tb_frame job);
   row_bytes = 2 * job.width;
   stride    = (row_bytes + 63) / 64 * 64;
   if ($urandom_range(1, 0)) stride += 64 * $urandom_range(3, 1);
-  job.limg_stride = stride;
-  job.limg_base   = limg_alloc(c, stride * job.height);
-  job.remap_base  = limg_alloc(c, REMAP_BYTES);
+  relabel_place(job, stride);
+  stride = job.limg_stride;
 
-  start           = cycle;
+  start  = cycle;
   forever begin
     apb.rd(cam_reg(c, CAM_SEQ), seq);
     if (seq[15:0] == 16'(job.seq) || !rst_n) break;
@@ -256,6 +256,9 @@ task automatic limg_prepare(usk_tb_frame job);
     repeat (4) @(posedge clk);
   end
   limg_write_regs(c, job.limg_base, stride, job.remap_base);
+  if (job.relabel_on) relabel_write_regs(job);
+  relabel_retire(job.limg_base, stride * job.height);
+  relabel_retire(job.remap_base, REMAP_BYTES);
 
   job.limg_area = mem.add_area(
       AREA_IMAGE,
@@ -278,6 +281,7 @@ task automatic limg_prepare(usk_tb_frame job);
           "remap table of camera %0d seq %0d", c, job.seq)
   );
   if (job.model.min_ids > LIMG_MAX_IDS) expect_error(ERR_LIMG_FULL, c, job.seq, 0);
+  relabel_register(job);
   limg_jobs[c][job.seq] = job;
   if ($test$plusargs("limg_trace"))
     $display(
@@ -349,6 +353,10 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
   end
   limg_close(job, what);
   if (m.poison_limit > 0) return;
+  if (job.limg_overwritten) begin
+    if (job.relabel_on) relabel_published(job, recs, seen);
+    return;
+  end
   full  = m.min_ids > LIMG_MAX_IDS;
   shown = 0;
   wrong = 0;
@@ -532,9 +540,12 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
         ));
   if (wrong > 0) $display("[%0d] %s: %0d label-image faults", cycle, what, wrong);
 
-  mem.release_area(job.limg_area);
-  mem.release_area(job.remap_area);
   limg_frames++;
+  if (job.relabel_on) relabel_published(job, recs, seen);
+  else begin
+    mem.release_area(job.limg_area);
+    mem.release_area(job.remap_area);
+  end
 endfunction
 
 // Label image and remap table of a frame dropped for a full ring. Without its
