@@ -150,7 +150,10 @@ module usk_tb_axi_mem (
   event                    w_mid_burst;
   bit                      relabel_w_open = 0;
   int                      relabel_writes_open = 0;
-  // Cycles of relabel read and write addresses, for the end of an abort
+  // Cycles in which each relabel read and write address was first offered,
+  // for the end of an abort
+  longint unsigned         ar_valid_since = 0;
+  longint unsigned         aw_valid_since = 0;
   longint unsigned         relabel_ar_times        [$];
   longint unsigned         relabel_aw_times        [$];
 
@@ -303,6 +306,7 @@ module usk_tb_axi_mem (
     resp_t r;
     r.id   = id;
     r.resp = 2'b00;
+    r.area = -1;
     r.due  = cycle;
     pending.push_back(r);
   endfunction
@@ -543,6 +547,7 @@ module usk_tb_axi_mem (
           if (!wvalid) fail("WVALID dropped before WREADY");
           else if ({wdata, wstrb, wlast} != prev_w) fail("W changed before WREADY");
         end
+        if (awvalid && !(prev_awvalid && !prev_awready)) aw_valid_since = cycle;
         prev_awvalid <= awvalid;
         prev_awready <= awready;
         prev_wvalid  <= wvalid;
@@ -556,7 +561,7 @@ module usk_tb_axi_mem (
           check_aw(a);
           if (relabel_id >= 0 && int'(awid) == relabel_id) begin
             relabel_writes_open++;
-            relabel_aw_times.push_back(cycle);
+            relabel_aw_times.push_back(aw_valid_since);
             if (relabel_aw_times.size() > 200_000) void'(relabel_aw_times.pop_front());
           end
           a.id   = awid;
@@ -802,6 +807,7 @@ module usk_tb_axi_mem (
           else if ({arid, araddr, arlen, arsize, arburst, arcache, arprot} != prev_ar)
             fail("AR changed before ARREADY");
         end
+        if (arvalid && !(prev_arvalid && !prev_arready)) ar_valid_since = cycle;
         prev_arvalid <= arvalid;
         prev_arready <= arready;
         prev_ar      <= {arid, araddr, arlen, arsize, arburst, arcache, arprot};
@@ -810,7 +816,7 @@ module usk_tb_axi_mem (
         if (arvalid && arready) begin
           ar_t a;
           check_ar(a);
-          relabel_ar_times.push_back(cycle);
+          relabel_ar_times.push_back(ar_valid_since);
           if (relabel_ar_times.size() > 200_000) void'(relabel_ar_times.pop_front());
           a.serial = read_serial++;
           a.id     = arid;

@@ -845,7 +845,8 @@ task automatic test_relabel_reuse();
   relabel_fix(0, image, remap, 0, stride);
   ctx = relabel_ctx(128, 32, 1);
   relabel_send(0, 4, ctx, 1, "reused while queued", first, 1 << RL_ABORTED);
-  first.limg_overwritten = 1;
+  first.limg_overwritten       = 1;
+  first.relabel_queued_aborted = 1;
   relabel_wait_published(first, 200_000, "relabel_reuse");
   relabel_send(0, 4, ctx, 1, "reusing a queued job's area", second);
   first.relabel_overwriter = second;
@@ -1120,6 +1121,13 @@ task automatic test_relabel_errors();
   end
   for (int k = 0; k < CAMERAS; k++)
     expect_reg(cam_reg(k, CAM_DROPS), '1, 0, "CAM_DROPS after relabel errors");
+
+  // A response with the relabel ID and no final-image burst outstanding
+  while (!(mem.quiet())) @(posedge clk);
+  repeat (50) @(posedge clk);
+  mem.send_stray(4'(RELABEL_AXI_ID));
+  expect_error(ERR_STRAY_RESP, RELABEL_AXI_ID % 4, 0, RELABEL_AXI_ID);
+  repeat (200) @(posedge clk);
   relabel_end("relabel_errors");
 endtask
 
