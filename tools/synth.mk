@@ -65,10 +65,11 @@ SYN_LIST_gray_stage    := rtl/morph/usk_row_window.sv -f rtl/gray.f
 SYN_LIST_morph         := -f rtl/morph.f
 SYN_LIST_histogram     := -f rtl/hist.f
 SYN_LIST_label_image   := rtl/ingress/usk_ingress_pkg.sv -f rtl/limg.f
+SYN_LIST_relabel       := rtl/ingress/usk_ingress_pkg.sv -f rtl/relabel.f
 
 SYN_UNITS := ingress context classifier run_encoder labeler equiv_table label_core \
              feature_store completion record_dma regs error_log gray_stage morph \
-             histogram label_image
+             histogram label_image relabel
 
 syn_wrapper = $(wildcard syn/wrappers/usk_$(1)_syn.sv)
 syn_top     = $(if $(call syn_wrapper,$(1)),usk_$(1)_syn,usk_$(1))
