@@ -24,7 +24,8 @@ PNR_DEFS     ?= USK_MAX_WIDTH=2048 USK_LABELS=2048
 PNR_TARGET   ?= finish
 PNR_TABLE    := syn/pnr/pnr_table.py
 PNR_BLOCKS   ?= label_core feature_store completion ingress gray_stage morph histogram \
-                label_image context classifier run_encoder record_dma regs error_log
+                label_image context classifier run_encoder record_dma regs error_log \
+                relabel
 
 # Options of laypnr itself, passed to the flow as its variables. The port
 # delays of syn/usk_top.sdc refer to the virtual clock clk_io, which the hook
