@@ -1088,8 +1088,10 @@ A job is protected against later frames by these rules:
 
 The later frame is written normally and never waits for the job. An abort
 takes effect within 16 cycles of that AW handshake. From then on the job
-issues no read or write address, its outstanding read data is taken and
+offers no new read or write address, its outstanding read data is taken and
 discarded, and its final-image bursts whose address was issued are completed.
+A read address already offered stays offered until it is taken, as AXI4
+requires, and the job ends only after that.
 A job that runs into an error response stops in the same way. The outcomes
 are listed below.
 

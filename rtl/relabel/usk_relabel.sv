@@ -101,6 +101,7 @@ module usk_relabel
   logic                             write_finished;
   logic                             write_drained;
   logic                             map_busy;
+  logic                             read_offered;
   logic                             quick_end;
   usk_relabel_outcome_e             job_outcome;
   logic                 [      1:0] job_resp;
@@ -140,7 +141,8 @@ module usk_relabel
   end
 
   // A job end waits a cycle behind a drop, so that the log takes one entry
-  // per cycle.
+  // per cycle. A stopped job also keeps a read address that is offered until
+  // it is taken, as AXI4 asks, but not the data that follows.
   always_comb begin
     end_now     = 1'b0;
     end_outcome = job_outcome;
@@ -153,7 +155,7 @@ module usk_relabel
       end else if (finish) begin
         end_now     = 1'b1;
         end_outcome = RELABEL_DONE;
-      end else if (state == JOB_STOP && write_drained && !map_busy) begin
+      end else if (state == JOB_STOP && write_drained && !map_busy && !read_offered) begin
         end_now = 1'b1;
       end
     end
@@ -209,7 +211,8 @@ module usk_relabel
       .out_ready  (rd_ready),
       .out_data   (rd_data),
       .error_valid(read_error),
-      .error_resp (read_resp)
+      .error_resp (read_resp),
+      .offered    (read_offered)
   );
 
   usk_relabel_map u_map (

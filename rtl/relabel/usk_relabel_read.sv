@@ -23,7 +23,8 @@ module usk_relabel_read
     input  logic                  out_ready,
     output usk_relabel_rd_t       out_data,
     output logic                  error_valid,
-    output logic            [1:0] error_resp
+    output logic            [1:0] error_resp,
+    output logic                  offered
 );
 
   localparam int unsigned RESERVE_W = $clog2(READ_BUFFER + 1);
@@ -137,6 +138,7 @@ module usk_relabel_read
   end
 
   assign axi_rd.arvalid = arvalid_q && rst_n;
+  assign offered        = arvalid_q;
   assign axi_rd.arid    = RELABEL_ID;
   assign axi_rd.arsize  = SIZE_16B;
   assign axi_rd.arburst = BURST_INCR;
