@@ -41,6 +41,7 @@ UNITS = [
     ("morph",         r"rtl/morph/",                               "morph",          "morph"),
     ("histogram",     r"rtl/hist/",                                "-",              "-"),
     ("label_image",   r"rtl/limg/",                                "limg",           "-"),
+    ("relabel",       r"rtl/relabel/",                             "top_relabel_alternate", "-"),
 ]
 
 EXCLUDED_DIRS = ("rtl/pkg/", "rtl/if/", "rtl/chk/", "rtl/top/")
