@@ -695,7 +695,8 @@ task automatic test_smoke();
     8'($clog2(MAX_HEIGHT)),
     8'($clog2(MAX_WIDTH)),
     8'($clog2(`USK_LABELS)),
-    4'b0,
+    3'b0,
+    1'(usk_pkg::RELABEL),
     1'(`USK_LABEL_IMAGE),
     1'(`USK_GRAY_STATS),
     1'(`USK_MORPH),
@@ -762,7 +763,7 @@ task automatic test_smoke();
   expect_reg(cam_reg(3, RING_BASE_HI), '1, {24'b0, ring_base[3][39:32]}, "RING_BASE_HI");
   expect_reg(cam_reg(3, RING_SIZE), '1, ring_size[3], "RING_SIZE");
   apb.wr(cam_reg(3, CAM_IRQ_EN), '1);
-  expect_reg(cam_reg(3, CAM_IRQ_EN), '1, 32'hF, "CAM_IRQ_EN");
+  expect_reg(cam_reg(3, CAM_IRQ_EN), '1, usk_pkg::RELABEL ? 32'h1F : 32'hF, "CAM_IRQ_EN");
   apb.wr(cam_reg(3, CAM_IRQ_EN), 0);
   expect_reg(REG_ERR_IRQ_EN, '1, 32'h3, "ERR_IRQ_EN");
 
