@@ -1022,9 +1022,13 @@ their RID is not checked. The engine accepts every R beat it asked for without
 waiting on its write side, because it issues a read only when its buffer has
 room for the whole burst. At most eight final-image bursts are outstanding.
 The address of a final-image burst is issued only when every beat of it is
-buffered, so the burst holds the write data channel for at most 16 cycles.
+buffered, and the next one only when the data of the last has been sent, so
+final-image data holds the write data channel for at most 16 beats at a
+time.
 Final-image writes have the lowest priority on the write channels, below
-records, the label image and the remap table. Their responses carry BID 4
+records, the label image and the remap table. A final-image address is
+offered only after no record, label-image or remap burst has waited for an
+address for 32 cycles. Their responses carry BID 4
 and touch no ring. A response with BID 4 while no final-image burst is
 outstanding is a stray response (section 7.2).
 
@@ -1415,9 +1419,9 @@ times plus 256 cycles of the cycle its component's last pixel enters the run
 encoder. Records beyond the bus bandwidth queue, and a full queue holds back
 the labeler and then the input, without losing a record.
 
-The relabel engine never holds the labeling path. A final-image burst that
-has taken the write data channel holds it for at most 16 cycles, which is the
-only lag it adds to records, label image and remap bursts, and these hold
+The relabel engine never holds the labeling path. Final-image data holds the
+write data channel for at most 16 beats at a time (section 7.5), which is the
+only lag it adds to records, label image and remap bursts, and these take
 the write channels ahead of it otherwise.
 
 12.1 Frame Switch

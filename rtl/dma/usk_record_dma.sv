@@ -5,9 +5,10 @@
 module usk_record_dma
   import usk_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING = 16,
-    parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned LIMG_PORTS  = 2
+    parameter int unsigned OUTSTANDING  = 16,
+    parameter int unsigned QUEUE_DEPTH  = 4,
+    parameter int unsigned LIMG_PORTS   = 2,
+    parameter int unsigned RELABEL_IDLE = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -215,9 +216,26 @@ module usk_record_dma
   end
 
   // The relabel engine counts its own responses, so its bursts are not
-  // tracked here and need no room.
+  // tracked here and need no room. Its bursts wait until no other writer
+  // has asked for the channels for RELABEL_IDLE cycles. A lower priority
+  // alone let them take every short gap between label-image bursts, and
+  // each one then held the label image for up to 16 beats.
   if (RELABEL) begin : g_relabel_writer
-    assign arb_aw_valid[RELABEL_WRITER] = relabel_aw_valid;
+    localparam int unsigned IDLE_W = $clog2(RELABEL_IDLE + 1);
+
+    logic [IDLE_W-1:0] idle;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        idle <= '0;
+      end else if (rec_aw_valid || |limg_aw_valid) begin
+        idle <= '0;
+      end else if (idle != IDLE_W'(RELABEL_IDLE)) begin
+        idle <= idle + 1'b1;
+      end
+    end
+
+    assign arb_aw_valid[RELABEL_WRITER] = relabel_aw_valid && idle == IDLE_W'(RELABEL_IDLE);
     assign arb_aw_id[RELABEL_WRITER]    = RELABEL_ID;
     assign arb_aw_addr[RELABEL_WRITER]  = relabel_aw_addr;
     assign arb_aw_len[RELABEL_WRITER]   = relabel_aw_len;

@@ -88,6 +88,7 @@ module usk_relabel_write
   // A burst is claimed from the buffered beats when its address is loaded,
   // so it never waits on the mapping stage once it has the channel.
   logic                     active;
+  logic                     burst_valid;
   logic [   AXI_ADDR_W-1:0] addr;
   logic [   AXI_ADDR_W-1:0] row_addr;
   logic [       LEFT_W-1:0] left;
@@ -104,7 +105,10 @@ module usk_relabel_write
   assign len = burst_beats(addr, left);
   assign aw_take = aw_valid && aw_ready;
 
-  assign load = active && !stop && !aw_valid && SPACE_W'(len) <= unclaimed &&
+  // Only one burst at a time waits for the write data channel. Several
+  // granted back to back would queue their data ahead of the records and the
+  // label image, which have priority.
+  assign load = active && !stop && !aw_valid && !burst_valid && SPACE_W'(len) <= unclaimed &&
       outstanding < OUTSTANDING_W'(WRITES);
 
   always_ff @(posedge clk) begin
@@ -167,7 +171,6 @@ module usk_relabel_write
   // ===========================================================================
   // Write data
   // ===========================================================================
-  logic                     burst_valid;
   logic [      BURST_W-1:0] burst_beats_head;
   logic [      BURST_W-1:0] beat;
   logic [   AXI_STRB_W-1:0] last_strb;
