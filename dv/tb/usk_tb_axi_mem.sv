@@ -155,7 +155,9 @@ module usk_tb_axi_mem (
   longint unsigned         ar_valid_since = 0;
   longint unsigned         aw_valid_since = 0;
   longint unsigned         relabel_ar_times        [$];
+  longint unsigned         relabel_ar_addrs        [$];
   longint unsigned         relabel_aw_times        [$];
+  longint unsigned         relabel_aw_addrs        [$];
 
   logic                    prev_awvalid;
   logic                    prev_awready;
@@ -246,13 +248,22 @@ module usk_tb_axi_mem (
   endfunction
 
   // Any area, retired or not, holding the whole span, for reads
+  // A read goes to the newest area holding it whose frame began writing it
+  // more than 16 cycles before the read was offered. Until then an older
+  // job's reads of the same addresses may still be on their way.
   function int find_read_area(longint unsigned low, longint unsigned high);
     int found;
-    found = -1;
-    foreach (areas[i])
-    if (areas[i].kind != AREA_FINAL && low >= areas[i].base && high < areas[i].base + areas[i].size)
+    int settled;
+    found   = -1;
+    settled = -1;
+    foreach (areas[i]) begin
+      if (areas[i].kind == AREA_FINAL || low < areas[i].base ||
+          high >= areas[i].base + areas[i].size)
+        continue;
       found = i;
-    return found;
+      if (areas[i].first_aw != 0 && ar_valid_since > areas[i].first_aw + 16) settled = i;
+    end
+    return settled >= 0 ? settled : found;
   endfunction
 
   // The camera's area starting closest below an address, for messages
@@ -562,7 +573,11 @@ module usk_tb_axi_mem (
           if (relabel_id >= 0 && int'(awid) == relabel_id) begin
             relabel_writes_open++;
             relabel_aw_times.push_back(aw_valid_since);
-            if (relabel_aw_times.size() > 200_000) void'(relabel_aw_times.pop_front());
+            relabel_aw_addrs.push_back(awaddr);
+            if (relabel_aw_times.size() > 200_000) begin
+              void'(relabel_aw_times.pop_front());
+              void'(relabel_aw_addrs.pop_front());
+            end
           end
           a.id   = awid;
           a.addr = awaddr;
@@ -697,13 +712,27 @@ module usk_tb_axi_mem (
   int  read_outstanding = 0;
   int  read_id = -1;
 
-  function automatic int relabel_addresses_between(longint unsigned low, longint unsigned high);
+  // Relabel addresses first offered between two cycles inside the spans of
+  // one job's areas
+  function automatic int relabel_addresses_between(longint unsigned low, longint unsigned high,
+                                                   int read_areas[$], int write_area);
     int count;
     count = 0;
-    foreach (relabel_ar_times[i])
-    if (relabel_ar_times[i] > low && relabel_ar_times[i] < high) count++;
+    foreach (relabel_ar_times[i]) begin
+      if (relabel_ar_times[i] <= low || relabel_ar_times[i] >= high) continue;
+      foreach (read_areas[k])
+      if (areas.exists(
+              read_areas[k]
+          ) && relabel_ar_addrs[i] >= areas[read_areas[k]].base &&
+              relabel_ar_addrs[i] < areas[read_areas[k]].base + areas[read_areas[k]].size)
+        count++;
+    end
     foreach (relabel_aw_times[i])
-    if (relabel_aw_times[i] > low && relabel_aw_times[i] < high) count++;
+    if (relabel_aw_times[i] > low && relabel_aw_times[i] < high && areas.exists(
+            write_area
+        ) && relabel_aw_addrs[i] >= areas[write_area].base &&
+            relabel_aw_addrs[i] < areas[write_area].base + areas[write_area].size)
+      count++;
     return count;
   endfunction
   int          r_current = -1;
@@ -817,7 +846,11 @@ module usk_tb_axi_mem (
           ar_t a;
           check_ar(a);
           relabel_ar_times.push_back(ar_valid_since);
-          if (relabel_ar_times.size() > 200_000) void'(relabel_ar_times.pop_front());
+          relabel_ar_addrs.push_back(araddr);
+          if (relabel_ar_times.size() > 200_000) begin
+            void'(relabel_ar_times.pop_front());
+            void'(relabel_ar_addrs.pop_front());
+          end
           a.serial = read_serial++;
           a.id     = arid;
           a.addr   = araddr;

@@ -262,7 +262,12 @@ function automatic void relabel_check_abort(usk_tb_frame job);
   first = 0;
   foreach (hit[k]) if (hit[k] != 0 && (first == 0 || hit[k] < first)) first = hit[k];
   if (first == 0 || job.relabel_end_time < first + ABORT_CYCLES + 40) return;
-  late = mem.relabel_addresses_between(first + ABORT_CYCLES, job.relabel_end_time - 40);
+  late = mem.relabel_addresses_between(
+      first + ABORT_CYCLES,
+      job.relabel_end_time - 40,
+      '{job.limg_area, job.remap_area},
+      job.final_area
+  );
   if (late != 0)
     fail($sformatf(
          "%s: %0d relabel addresses after cycle %0d, %0d cycles past the overwrite",
@@ -720,17 +725,19 @@ task automatic test_relabel_cams();
   for (int c = 0; c < CAMERAS; c++) begin
     automatic int cc = c;
     fork
-      for (int k = 0; k < frames; k++) begin
-        usk_ref_ctx  ctx;
-        usk_tb_frame job;
-        ctx = relabel_ctx($urandom_range(160, 4), $urandom_range(24, 1), 1'($urandom_range(1, 0)));
-        if ($urandom_range(3, 0) == 0) ctx.label_image = 0;
-        ctx.area_min = $urandom_range(1, 0);
-        relabel_send(cc, 1 + k % 7, ctx, $urandom_range(6, 0), "cams", job,
-                     (1 << RL_DONE) | (1 << RL_DROPPED));
-        job.vblank = 16;
+      begin
+        for (int k = 0; k < frames; k++) begin
+          usk_ref_ctx  ctx;
+          usk_tb_frame job;
+          ctx =
+              relabel_ctx($urandom_range(160, 4), $urandom_range(24, 1), 1'($urandom_range(1, 0)));
+          if ($urandom_range(3, 0) == 0) ctx.label_image = 0;
+          ctx.area_min = $urandom_range(1, 0);
+          relabel_send(cc, 1 + k % 7, ctx, $urandom_range(6, 0), "cams", job,
+                       (1 << RL_DONE) | (1 << RL_DROPPED));
+        end
+        active--;
       end
-      active--;
     join_none
   end
   while (active > 0) @(posedge clk);
@@ -773,6 +780,9 @@ task automatic test_relabel_queue();
          drops[1],
          expected_drops
          ));
+  apb.wr(cam_reg(0, RELABEL_DROPS), 0);
+  expect_reg(cam_reg(0, RELABEL_DROPS), '1, 0, "RELABEL_DROPS after a write");
+  expect_reg(cam_reg(1, RELABEL_DROPS), '1, drops[1], "RELABEL_DROPS of the other camera");
   mem.ar_ready_percent = 100;
   relabel_end("relabel_queue");
 endtask
@@ -983,11 +993,11 @@ task automatic test_relabel_bank();
     rate    = real'(job.width * (height - 2 * margin)) / real'(last - first);
     overall = real'(job.width * job.height) / real'(mem.areas[job.final_area].last_resp - start);
     $display(
-        "[%0d] relabel_bank %s %0dx%0d: %0d IDs, table read in %0d cycles, %0.2f pixels per clock over rows %0d to %0d, %0.2f over the pass to its last response",
+        "[%0d] relabel_bank %s %0dx%0d: %0d IDs, table read in %0d cycles, %0.3f pixels per clock over rows %0d to %0d, %0.3f over the pass to its last response",
         cycle, job.name, job.width, job.height, job.model.min_ids, start - load, rate, margin,
         height - margin - 1, overall);
     if (rate < 4.0)
-      fail($sformatf("relabel_bank %s: %0.2f pixels per clock, target at least 4", job.name, rate));
+      fail($sformatf("relabel_bank %s: %0.3f pixels per clock, target at least 4", job.name, rate));
     else if (p == 0 && job.relabel_outcome == RL_DONE) u_cover.relabel_case(RELABEL_SAME_BANK);
     wait_done(100_000, "relabel_bank");
   end
@@ -997,18 +1007,20 @@ endtask
 // ===========================================================================
 // 7 review case E4: relabeling under full-rate labeling
 // ===========================================================================
-// Frames of 8,192 pixels back to back, each relabeled while the next one is
-// labeled with its label image on. No input stall, every record within the
-// latency bound.
+// Frames of 8,192 pixels back to back with the label image on, first with
+// relabeling off and then with each frame relabeled while the next one is
+// labeled. The patterns keep records and label image within the bus, so
+// neither pass may stall the input, and every record is held to the latency
+// bound.
 task automatic test_relabel_rate();
   int              height;
   int              frames;
   int unsigned     bound;
   usk_ref_ctx      ctx;
-  usk_tb_frame     jobs   [$];
-  longint unsigned stalls;
+  longint unsigned stalls [2];
+  longint unsigned latency[2];
 
-  height = 24;
+  height = 16;
   frames = 4;
   void'($value$plusargs("rate_height=%d", height));
   void'($value$plusargs("frames=%d", frames));
@@ -1018,45 +1030,53 @@ task automatic test_relabel_rate();
   measure_latency    = 1;
   encoder_beat_times = 1;
   bound              = 2 * (MAX_WIDTH / 4 + 32) + 256;
-  stalls             = cam_stalls(0);
-  for (int k = 0; k < frames; k++) begin
-    usk_tb_frame job;
-    ctx = relabel_ctx(MAX_WIDTH, height, 1);
-    program_set(0, 1 + k % 4, ctx);
-    select_set(0, 1 + k % 4);
-    job = new_frame(0, 1 + k % 4);
-    case (k % 4)
-      0:       rate_comb(job);
-      1:       rate_checker(job);
-      2:       job.fill_blobs(MAX_WIDTH * height / 60);
-      default: rate_comb_two_sided(job);
-    endcase
-    job.hblank_min = 32;
-    job.hblank_max = 32;
-    job.vblank     = 64;
-    job.name       = $sformatf("full rate frame %0d", k);
-    send(job);
-    jobs.push_back(job);
+  for (int on = 0; on < 2; on++) begin
+    stalls[on] = cam_stalls(0);
+    for (int k = 0; k < frames; k++) begin
+      usk_tb_frame job;
+      ctx = relabel_ctx(MAX_WIDTH, height, on);
+      program_set(0, 1 + k % 4, ctx);
+      select_set(0, 1 + k % 4);
+      job = new_frame(0, 1 + k % 4);
+      case (k % 4)
+        0:       rate_comb(job);
+        1:       rate_checker(job);
+        2:       rate_comb_two_sided(job);
+        default: job.fill_blobs(MAX_WIDTH * height / 400);
+      endcase
+      job.hblank_min = 32;
+      job.hblank_max = 32;
+      job.vblank     = 64;
+      job.name       = $sformatf("full rate frame %0d, relabel %0d", k, on);
+      send(job);
+    end
+    wait_done(longint'(frames) * height * (MAX_WIDTH / 4 + 64) + 400_000, "relabel_rate");
+    stalls[on]  = cam_stalls(0) - stalls[on];
+    latency[on] = latency_max;
+    $display(
+        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles, latency max %0d mean %0d against %0d",
+        cycle, frames, MAX_WIDTH, height, on, stalls[on], latency_max,
+        latency_count ? latency_sum / latency_count : 0, bound);
+    latency_max   = 0;
+    latency_sum   = 0;
+    latency_count = 0;
   end
-  wait_done(longint'(frames) * height * (MAX_WIDTH / 4 + 64) + 400_000, "relabel_rate");
-  stalls = cam_stalls(0) - stalls;
-  $display(
-      "[%0d] relabel_rate: %0d frames of %0dx%0d, %0d input stall cycles, latency max %0d mean %0d against %0d",
-      cycle, frames, MAX_WIDTH, height, stalls, latency_max,
-      latency_count ? latency_sum / latency_count : 0, bound);
-  foreach (jobs[k])
-    if (jobs[k].relabel_ended && jobs[k].relabel_end_time > 0)
-      $display("[%0d] relabel_rate: job %0d ended at %0d", cycle, k, jobs[k].relabel_end_time);
-  if (stalls != 0)
-    fail($sformatf("relabel_rate: %0d input stall cycles with relabeling on, none allowed", stalls
-         ));
-  else u_cover.relabel_case(RELABEL_FULL_RATE);
-  if (latency_max > bound)
-    fail($sformatf(
-         "relabel_rate: a record is written %0d cycles after its last pixel entered the run encoder, beyond %0d",
-         latency_max,
-         bound
-         ));
+  for (int on = 0; on < 2; on++) begin
+    if (stalls[on] != 0)
+      fail($sformatf(
+           "relabel_rate: %0d input stall cycles with relabeling %s, none allowed",
+           stalls[on],
+           on ? "on" : "off"
+           ));
+    if (latency[on] > bound)
+      fail($sformatf(
+           "relabel_rate: a record is written %0d cycles after its last pixel entered the run encoder with relabeling %s, beyond %0d",
+           latency[on],
+           on ? "on" : "off",
+           bound
+           ));
+  end
+  if (stalls[1] == 0 && latency[1] <= bound) u_cover.relabel_case(RELABEL_FULL_RATE);
   measure_latency    = 0;
   encoder_beat_times = 0;
   relabel_end("relabel_rate");
