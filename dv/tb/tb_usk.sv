@@ -1133,12 +1133,7 @@ module tb_usk;
         fail($sformatf(
              "camera %0d: %0d records published without a frame end", c, pending_slots[c].size()));
     end
-    if (RELABEL_BUILT) begin
-      relabel_drain(400_000, "end");
-      if (relabel_images > 0)
-        $display("[%0d] %0d final images checked, %0d pixels, %0d jobs done, %0d dropped", cycle,
-                 relabel_images, relabel_pixels, relabel_seen[RL_DONE], relabel_seen[RL_DROPPED]);
-    end
+    if (RELABEL_BUILT) relabel_final();
     expect_reg(REG_STATUS, 32'hf, 0, "STATUS slots at the end");
     apb.rd(REG_ERRLOG_COUNT, data);
     if (data[7:0] != 0) begin

@@ -87,9 +87,14 @@ function automatic void relabel_place(usk_tb_frame job, longint unsigned stride)
   else job.remap_base = limg_alloc(c, REMAP_BYTES);
   job.relabel_on = RELABEL_BUILT && job.limg_on && job.ctx.relabel;
   if (!job.relabel_on) return;
-  job.final_stride = stride;
-  if (relabel_fixed_final[c] != 0) job.final_base = relabel_fixed_final[c];
-  else job.final_base = limg_alloc(c, stride * job.height);
+  // The final image gets a stride of its own
+  if (relabel_fixed_final[c] != 0) begin
+    job.final_stride = stride + 64;
+    job.final_base   = relabel_fixed_final[c];
+  end else begin
+    job.final_stride = stride + 64 * $urandom_range(2, 0);
+    job.final_base   = limg_alloc(c, job.final_stride * job.height);
+  end
 endfunction
 
 function automatic void relabel_retire(longint unsigned base, longint unsigned size);
@@ -573,7 +578,8 @@ task automatic relabel_send(int c, int s, usk_ref_ctx ctx, int pattern, string n
     3:       job.fill_spiral();
     4:       job.fill_u_recycle();
     5:       job.fill_comb();
-    default: job.fill_random(8);
+    6:       job.fill_random(8);
+    default: job.fill_random(0);
   endcase
   job.hblank_min      = 32;
   job.hblank_max      = 80;
@@ -581,6 +587,20 @@ task automatic relabel_send(int c, int s, usk_ref_ctx ctx, int pattern, string n
   job.relabel_allowed = allowed;
   job.name            = $sformatf("%s %0dx%0d pattern %0d", name, job.width, job.height, pattern);
   send(job);
+endtask
+
+// Jobs left at the end of any test
+task automatic relabel_final();
+  relabel_drain(400_000, "end");
+  if (relabel_images > 0)
+    $display(
+        "[%0d] %0d final images checked, %0d pixels, %0d jobs done, %0d dropped",
+        cycle,
+        relabel_images,
+        relabel_pixels,
+        relabel_seen[RL_DONE],
+        relabel_seen[RL_DROPPED]
+    );
 endtask
 
 // Relabel on where the label image is, as +relabel= says, else off
@@ -693,7 +713,7 @@ task automatic test_relabel_alternate();
   for (int a = 0; a < 2; a++) begin
     image[a]       = limg_alloc(0, stride * 48);
     remap[a]       = limg_alloc(0, REMAP_BYTES);
-    final_image[a] = limg_alloc(0, stride * 48);
+    final_image[a] = limg_alloc(0, (stride + 64) * 48);
   end
   relabel_bus_noise(40);
   for (int k = 0; k < frames; k++) begin
@@ -703,7 +723,21 @@ task automatic test_relabel_alternate();
     ctx          = relabel_ctx($urandom_range(256, 4), $urandom_range(48, 1), 1);
     ctx.area_min = $urandom_range(2, 0);
     if (k % 5 == 4) ctx.border_remove = 1;
-    relabel_send(0, 1 + k % 2, ctx, k % 7, "alternate", job);
+    if (k == 5) begin
+      // A short line cuts the frame, so the pass ends at its last row
+      ctx.width  = 200;
+      ctx.height = 40;
+      if (selected[0] == 1 + k % 2) wait_committed(0);
+      program_set(0, 1 + k % 2, ctx);
+      select_set(0, 1 + k % 2);
+      job = new_frame(0, 1 + k % 2);
+      job.fill_blobs(60);
+      job.fault       = FAULT_SHORT;
+      job.fault_row   = 23;
+      job.fault_beats = 17;
+      job.name        = "alternate, cut by a short line";
+      send(job);
+    end else relabel_send(0, 1 + k % 2, ctx, k % 8, "alternate", job);
     jobs.push_back(job);
   end
   relabel_end("relabel_alternate");
@@ -1017,8 +1051,11 @@ task automatic test_relabel_rate();
   int              frames;
   int unsigned     bound;
   usk_ref_ctx      ctx;
-  longint unsigned stalls [2];
-  longint unsigned latency[2];
+  longint unsigned stalls    [2];
+  longint unsigned latency   [2];
+  usk_tb_frame     jobs      [$];
+  longint unsigned mark;
+  string           per_frame;
 
   height = 16;
   frames = 4;
@@ -1049,13 +1086,24 @@ task automatic test_relabel_rate();
       job.vblank     = 64;
       job.name       = $sformatf("full rate frame %0d, relabel %0d", k, on);
       send(job);
+      jobs.push_back(job);
     end
+
+    // Stalls while each frame is taken
+    per_frame = "";
+    mark      = stalls[on];
+    foreach (jobs[k]) begin
+      wait_sent(jobs[k], longint'(height) * (MAX_WIDTH / 4 + 64) * 4 + 400_000, "relabel_rate");
+      per_frame = {per_frame, $sformatf(" %0d", cam_stalls(0) - mark)};
+      mark      = cam_stalls(0);
+    end
+    jobs.delete();
     wait_done(longint'(frames) * height * (MAX_WIDTH / 4 + 64) + 400_000, "relabel_rate");
     stalls[on]  = cam_stalls(0) - stalls[on];
     latency[on] = latency_max;
     $display(
-        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles, latency max %0d mean %0d against %0d",
-        cycle, frames, MAX_WIDTH, height, on, stalls[on], latency_max,
+        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d",
+        cycle, frames, MAX_WIDTH, height, on, stalls[on], per_frame, latency_max,
         latency_count ? latency_sum / latency_count : 0, bound);
     latency_max   = 0;
     latency_sum   = 0;
