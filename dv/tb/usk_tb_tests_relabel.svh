@@ -1043,9 +1043,10 @@ endtask
 // ===========================================================================
 // Frames of 8,192 pixels back to back with the label image on, first with
 // relabeling off and then with each frame relabeled while the next one is
-// labeled. The patterns keep records and label image within the bus, so
-// neither pass may stall the input, and every record is held to the latency
-// bound.
+// labeled. The patterns keep records and label image within the bus, and
+// leave out the two-sided comb and empty rows, which stall the label image
+// on their own. Neither pass may stall the input, and every record is held
+// to the latency bound.
 task automatic test_relabel_rate();
   int              height;
   int              frames;
@@ -1078,7 +1079,7 @@ task automatic test_relabel_rate();
       case (k % 4)
         0:       rate_comb(job);
         1:       rate_checker(job);
-        2:       rate_comb_two_sided(job);
+        2:       job.fill_spiral();
         default: job.fill_blobs(MAX_WIDTH * height / 400);
       endcase
       job.hblank_min = 32;
