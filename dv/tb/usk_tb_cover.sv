@@ -183,15 +183,16 @@ module usk_tb_cover (
     }
   endgroup
 
-  // Outcome of a job as its status gives it, 8 for a dropped one and 9 for a
-  // job done at full width
+  // Outcome of a job as RELABEL_STATUS gives it, and 9 for a job done at
+  // full width
   covergroup cg_relabel_outcome with function sample (int outcome);
     cp_outcome: coverpoint outcome {
       bins done = {1};
-      bins aborted = {2};
-      bins bus_error = {3};
+      bins dropped = {2};
+      bins aborted = {3};
       bins invalid = {4};
-      bins dropped = {8};
+      bins read_error = {5};
+      bins write_error = {6};
       bins done_full_width = {9};
     }
   endgroup
