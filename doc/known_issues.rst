@@ -340,3 +340,27 @@ own.
        ``top_rel_faults`` then took 21 processor seconds with the mark, and
        17 and then 7.5 from a copy of the cache without it. The marks are
        not cleared.
+   * - Record latency with relabeling at full rate
+     - test ``top_relabel_rate`` sends four frames of 8,192 x 16 pixels (comb,
+       checkerboard and blobs) with the label image on, 32 cycles of line
+       blanking and the write channels ready 70% of the time, first with
+       relabeling off and then on. Both passes had no input stall, and all
+       four final images were correct. The largest record latency was 7,866
+       cycles with relabeling off and 8,831 with it on (means 3,891 and
+       4,341), against 4,416. The bound is missed without the engine, by the
+       label image at this bus load, and the engine adds about 1,000 cycles
+       to the largest latency. Before final-image bursts waited for 32 idle
+       cycles of the other writers and went one at a time, the same test
+       stalled the input 85,607 cycles.
+   * - Relabel overlap test layout
+     - test ``top_relabel_overlap`` fails in its shared-remap case on pixels
+       of the second frame's label image, whose last row holds remap entries.
+       The case places that image 19,456 bytes past the first, which runs
+       past the block allocated for the images and onto the shared remap
+       area, so the frame's own remap table overwrites it. The relabel engine
+       writes only final images and was not seen to write there. The test's
+       layout was not changed here.
+   * - Error-log proof harness
+     - The error log takes a sixth source, the relabel engine, on ports with
+       a default that leaves it idle. The formal harness of the error log and
+       its formal checker still describe five sources and were not rerun.
