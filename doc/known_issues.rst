@@ -364,3 +364,19 @@ own.
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and
        its formal checker still describe five sources and were not rerun.
+   * - Layout of the relabel engine
+     - At 2,048 pixels the relabel engine (``make pnr-block BLOCK=relabel
+       PNR_CORES=2``) has 46,298 cells and 38 macros on 230,577 um2, all nets
+       routed and no DRC violation. It meets setup at both corners (34.3 ps
+       slow, 207.2 ps fast) and hold between registers at both, but misses
+       hold at the fast corner on four outputs driven with little logic
+       from registers (``w_last`` by 87.6 ps, ``axi_rd.rready``, ``w_valid``
+       and ``axi_rd.arvalid``), which falls under the port timing item. The
+       routed netlist was proved equal to the synthesized one (``make pnr-eq
+       BLOCK=relabel``).
+   * - Full-size synthesis with the relabel engine
+     - ``make synth SYN_BUILD=default`` was started twice with the engine in
+       and stopped both times, once killed for memory and once to free the
+       machine, so the default build's timing at full size with the engine
+       is not measured. The engine alone meets 575 MHz (``make synth-unit
+       UNIT=relabel``, 24,268 cells, 7.3 ps to spare).
