@@ -918,7 +918,9 @@ task automatic relabel_overlap_case(string name, int c2, longint signed image_of
 
   height               = 24;
   stride               = 2 * 192 + 128;
-  image                = limg_alloc(0, stride * height * 4) + 2 * stride * height;
+  // Room for six images, so a later image shifted by up to two and a half
+  // images stays clear of the next area
+  image                = limg_alloc(0, stride * height * 6) + 2 * stride * height;
   remap                = limg_alloc(0, 2 * REMAP_BYTES);
   mem.ar_ready_percent = 0;
   relabel_unfix();
