@@ -7,9 +7,10 @@ Ustka-CCL Design Review Findings
 
 The plan was reviewed before design work by readers who had no part in it
 and who worked concrete cases through it. A second review and a review of the
-fixes followed. Each finding below names the failing case, its severity, the
-fix now in the design, and the test or run that covers it. The status column
-says what ``make test`` showed for that test in this release.
+fixes followed, and the relabel engine was reviewed in the same way when it
+was added (E1 to E6). Each finding below names the failing case, its
+severity, the fix now in the design, and the test or run that covers it. The
+status column says what ``make test`` showed for that test in this release.
 
 2 Findings
 ==========
@@ -306,4 +307,62 @@ The table below lists every finding.
      - The rule uses the cut row and column, so every flagged component
        completes only after padded data reaches the labeler.
      - ``top_faults`` and ``top_stages_cuts`` against the reference model
+     - Passes
+   * - E1
+     - Serious
+     - Frames N and N + 1 of one camera share an image base. N + 1 writes row
+       0 before N's remap table is published, so N's job, queued later, maps
+       N + 1's IDs through N's table and reports success.
+     - The overwrite check also runs when a job is queued, and such a job is
+       queued as aborted.
+     - ``top_relabel_reuse``: back to back at one base, under a running job
+       and under a queued job, outcome and log checked
+     - Passes
+   * - E2
+     - Serious
+     - Image bases 1 MiB apart with 5,120 rows of 10,240 bytes, or two image
+       areas sharing one remap area. An exact base compare misses both, and a
+       corrupted image is reported as a success.
+     - Address ranges of the image and remap areas are compared, with the
+       addresses copied at commit.
+     - ``top_relabel_overlap``: partial overlaps, adjacent areas, a shared
+       remap area, an image over a remap table, another camera
+     - Passes
+   * - E3
+     - Serious
+     - One-pixel teeth whose IDs share their low bits fall in one bank of a
+       single-port table, so each beat needs four reads of one bank.
+     - Two copies of the relabel table, so each bank serves two reads per
+       clock, and at most four IDs per beat.
+     - ``top_relabel_bank``: same-bank teeth and random pixels, rate
+       measured
+     - Passes. The same-bank teeth relabel at 4.00 pixels per clock over the
+       middle rows, and random pixels at 5.88
+   * - E4
+     - Serious
+     - The later frame's first image write waited for an aborted job's
+       reads, and a 256-beat relabel burst held the write data channel for
+       256 cycles while the label image backed up.
+     - No wait, late read data is discarded, and relabel bursts are at most
+       16 beats, issued only when buffered.
+     - ``top_relabel_rate`` (zero input stalls and record latency at width
+       8,192), ``top_relabel_reuse`` (no stall behind an aborted job)
+     - No input stall with relabeling on or off. The latency bound is
+       missed in both passes, 8,831 cycles with relabeling on and 7,866 with
+       it off, so the test fails (known issue)
+   * - E5
+     - Serious
+     - DECERR on a final-image write halted the camera's ring or was logged
+       without camera and sequence number, and the job reported success.
+     - Relabel writes have their own AXI ID and response count, and an error
+       ends the job with an error outcome and touches no ring.
+     - ``top_relabel_errors``: SLVERR and DECERR on image reads, remap reads
+       and final writes, rings checked
+     - Passes
+   * - E6
+     - Minor
+     - A valid frame of 65,535 IDs leaves no code for background beside the
+       dropped code.
+     - The label image is invalid above 65,534 IDs.
+     - ``top_relabel_ids``: 65,534 and 65,535 IDs
      - Passes

@@ -340,3 +340,14 @@ own.
        ``top_rel_faults`` then took 21 processor seconds with the mark, and
        17 and then 7.5 from a copy of the cache without it. The marks are
        not cleared.
+   * - Record latency beside full-rate relabeling
+     - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
+       high back to back with the label image on (comb, checkerboard, spiral
+       and 327 blobs), first with relabeling off and then with each frame
+       relabeled while the next one is labeled, under 70% bus backpressure
+       (review E4). Neither pass stalls the input. A record leaves up to
+       7,866 cycles after its last pixel entered the run encoder with
+       relabeling off and up to 8,831 with it on, against 4,416, so the
+       bound is missed with the engine idle as well. A run with a two-sided
+       comb in place of the spiral kept it at 3,213 with relabeling off. The
+       frame that causes it was not found.

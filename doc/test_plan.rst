@@ -169,10 +169,36 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        the reference model, a comb of scattered IDs joined by one bar with
        zero input stalls (review S6), IDs 0 and 2 of one blob merged while
        ID 1 completes first and a speck dropped by the filter (review F2),
-       more than 65,535 IDs, SLVERR inside a label image, a frame dropped
+       more than 65,534 IDs, SLVERR inside a label image, a frame dropped
        for a full ring, registers in both builds, frame ends that arrive
        after the next frame's first row, and frames with no foreground
      - ``limg*``, ``dma_limg_random``, ``top_limg_*``, ``top_default_*``
+   * - Relabel engine
+     - Every final image checked pixel by pixel against the reference model,
+       which maps each provisional ID to the ring index of its component's
+       record, with the read and write beats of every job counted against
+       the specification. One camera alternating two areas, with an empty
+       frame and a frame cut by a short line, and four cameras with
+       relabeling on in some sets, under random backpressure and latency on
+       all five channels. A full queue, with three jobs dropped, reported and
+       counted. An area reused by the next frame back to back, under a
+       running job and under a queued job, aborted with no relabel address
+       later than 16 cycles after the overwriting burst (review E1). Image
+       ranges overlapping by part of a frame, adjacent above and below
+       without an abort, a shared remap area, an image over a remap table
+       and another camera's image (review E2). Teeth whose four IDs in every
+       beat share one bank, with the rate measured against four pixels per
+       clock (review E3). Four frames 8,192 wide back to back with the label
+       image on, first with relabeling off and then with each frame
+       relabeled while the next one is labeled, each pass held to zero input
+       stalls and the record latency bound (review E4). SLVERR and DECERR on
+       a label-image read, a remap read and a final-image write, with no ring
+       halted and the next job done, and a stray response with the relabel
+       ID (review E5). 65,534 IDs relabeled and 65,535 IDs reported invalid
+       with no access (review E6). Reset in the middle of a job, with an
+       access in the first cycle after it. Random frames with relabeling in
+       half of the sets
+     - ``top_relabel_*``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames
        of every camera are dropped while the others publish, with the frames
@@ -346,6 +372,45 @@ gives each cover point, its case and tests that hit it.
    * - ``c_apb_first_cycle``, ``c_stream_first_cycle``
      - An APB setup phase and a stream beat in the first cycle after reset
      - ``top_reset``, ``top_reset_burst``, ``top_default_reset_burst``
+   * - ``cg_relabel_outcome.cp_outcome.done``, ``dropped``, ``aborted``,
+       ``invalid``, ``read_error``, ``write_error``
+     - A relabel job ending with each outcome, after the job was checked
+     - ``top_relabel_alternate``, ``top_relabel_reuse``,
+       ``top_relabel_errors``, ``top_relabel_ids``, ``top_relabel_queue``
+   * - ``cg_relabel_outcome.cp_outcome.done_full_width``
+     - A job done on a frame 8,192 pixels wide
+     - ``top_relabel_rate``, ``top_relabel_ids``
+   * - ``cg_relabel.cp_kind.abort_queued``, ``abort_running``
+     - A job aborted by the next frame at its base, while queued and while
+       reading (review E1)
+     - ``top_relabel_reuse``
+   * - ``cg_relabel.cp_kind.adjacent_kept``, ``shared_remap``,
+       ``image_on_remap``, ``other_camera``
+     - A later image right next to a job's image without an abort, and an
+       abort by a shared remap area, by an image over the remap table and by
+       another camera's image (review E2)
+     - ``top_relabel_overlap``
+   * - ``cg_relabel.cp_kind.same_bank``, ``full_rate``
+     - The same-bank teeth relabeled at four pixels per clock or more (review
+       E3), and relabeling beside full-rate labeling with no input stall
+       (review E4)
+     - ``top_relabel_bank``, ``top_relabel_rate``
+   * - ``cg_relabel.cp_kind.read_slverr``, ``read_decerr``,
+       ``write_slverr``, ``write_decerr``
+     - Each error response on a relabel read and write, ended with the
+       matching outcome (review E5)
+     - ``top_relabel_errors``
+   * - ``cg_relabel.cp_kind.ids_at_limit``, ``ids_over_limit``
+     - 65,534 IDs relabeled and 65,535 IDs reported invalid (review E6)
+     - ``top_relabel_ids``
+   * - ``cg_relabel.cp_kind.reset_mid_job``, ``c_reset_reads_open``
+     - ``rst_n`` falls while a job writes its final image, and while read
+       bursts are open
+     - ``top_relabel_reset``
+   * - ``c_ar_held``, ``c_r_held``, ``c_read_slverr``, ``c_read_decerr``
+     - Read address and data held by backpressure, and each read error
+       response taken
+     - ``top_relabel_alternate``, ``top_relabel_errors``
    * - ``c_w1c_err_collision``, ``c_w1c_cam_collision``
      - A W1C write that clears every enabled bit of ERR_IRQ or CAM_IRQ takes
        effect in the cycle hardware sets a bit, seen as the interrupt high
