@@ -471,7 +471,9 @@ task automatic relabel_drain(longint unsigned limit, string what);
     repeat (50) @(posedge clk);
     apb.rd(REG_STATUS, status);
     if (status[6:4] == 0) begin
-      repeat (20) @(posedge clk);
+      // The watchers poll each status within a few dozen cycles, so a job
+      // still open after that ended between two of their polls
+      repeat (300) @(posedge clk);
       for (int c = 0; c < CAMERAS; c++) begin
         usk_tb_frame jobs[int];
         jobs = relabel_jobs[c];
