@@ -345,9 +345,16 @@ own.
        high back to back with the label image on (comb, checkerboard, spiral
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
-       (review E4). Neither pass stalls the input. A record leaves up to
-       7,866 cycles after its last pixel entered the run encoder with
-       relabeling off and up to 8,831 with it on, against 4,416, so the
-       bound is missed with the engine idle as well. A run with a two-sided
-       comb in place of the spiral kept it at 3,213 with relabeling off. The
-       frame that causes it was not found.
+       (review E4). Neither pass stalls the input, and all four final images
+       are correct. A record leaves up to 7,866 cycles after its last pixel
+       entered the run encoder with relabeling off and up to 8,831 with it on
+       (means 3,891 and 4,341), against 4,416, so the bound is missed with
+       the engine idle as well. A run with a two-sided comb in place of the
+       spiral kept it at 3,213 with relabeling off. The frame that causes it
+       was not found. Before final-image bursts waited for 32 idle cycles of
+       the other writers and went one at a time, relabeling stalled the input
+       of the same frames 40,672 cycles.
+   * - Error-log proof harness
+     - The error log takes a sixth source, the relabel engine, on ports with
+       a default that leaves it idle. The formal harness of the error log and
+       its formal checker still describe five sources and were not rerun.
