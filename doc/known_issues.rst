@@ -349,9 +349,10 @@ own.
        are correct. A record leaves up to 7,866 cycles after its last pixel
        entered the run encoder with relabeling off and up to 8,831 with it on
        (means 3,891 and 4,341), against 4,416, so the bound is missed with
-       the engine idle as well. A run with a two-sided comb in place of the
-       spiral kept it at 3,213 with relabeling off. The frame that causes it
-       was not found. Before final-image bursts waited for 32 idle cycles of
+       the engine idle as well. The same test with its first three frames
+       only (``+frames=3``, run by hand) kept the latency at 3,925 and 4,001,
+       so the frame of random blobs, the last of each pass and followed by
+       idle, is the one that misses it. Its cause was not found. Before final-image bursts waited for 32 idle cycles of
        the other writers and went one at a time, relabeling stalled the input
        of the same frames 40,672 cycles.
    * - Error-log proof harness
