@@ -340,26 +340,21 @@ own.
        ``top_rel_faults`` then took 21 processor seconds with the mark, and
        17 and then 7.5 from a copy of the cache without it. The marks are
        not cleared.
-   * - Record latency with relabeling at full rate
-     - test ``top_relabel_rate`` sends four frames of 8,192 x 16 pixels (comb,
-       checkerboard and blobs) with the label image on, 32 cycles of line
-       blanking and the write channels ready 70% of the time, first with
-       relabeling off and then on. Both passes had no input stall, and all
-       four final images were correct. The largest record latency was 7,866
-       cycles with relabeling off and 8,831 with it on (means 3,891 and
-       4,341), against 4,416. The bound is missed without the engine, by the
-       label image at this bus load, and the engine adds about 1,000 cycles
-       to the largest latency. Before final-image bursts waited for 32 idle
-       cycles of the other writers and went one at a time, the same test
-       stalled the input 85,607 cycles.
-   * - Relabel overlap test layout
-     - test ``top_relabel_overlap`` fails in its shared-remap case on pixels
-       of the second frame's label image, whose last row holds remap entries.
-       The case places that image 19,456 bytes past the first, which runs
-       past the block allocated for the images and onto the shared remap
-       area, so the frame's own remap table overwrites it. The relabel engine
-       writes only final images and was not seen to write there. The test's
-       layout was not changed here.
+   * - Record latency beside full-rate relabeling
+     - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
+       high back to back with the label image on (comb, checkerboard, spiral
+       and 327 blobs), first with relabeling off and then with each frame
+       relabeled while the next one is labeled, under 70% bus backpressure
+       (review E4). Neither pass stalls the input, and all four final images
+       are correct. A record leaves up to 7,866 cycles after its last pixel
+       entered the run encoder with relabeling off and up to 8,831 with it on
+       (means 3,891 and 4,341), against 4,416, so the bound is missed with
+       the engine idle as well. The same test with its first three frames
+       only (``+frames=3``, run by hand) kept the latency at 3,925 and 4,001,
+       so the frame of random blobs, the last of each pass and followed by
+       idle, is the one that misses it. Its cause was not found. Before final-image bursts waited for 32 idle cycles of
+       the other writers and went one at a time, relabeling stalled the input
+       of the same frames 40,672 cycles.
    * - Error-log proof harness
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and

@@ -471,7 +471,9 @@ task automatic relabel_drain(longint unsigned limit, string what);
     repeat (50) @(posedge clk);
     apb.rd(REG_STATUS, status);
     if (status[6:4] == 0) begin
-      repeat (20) @(posedge clk);
+      // The watchers poll each status within a few dozen cycles, so a job
+      // still open after that ended between two of their polls
+      repeat (300) @(posedge clk);
       for (int c = 0; c < CAMERAS; c++) begin
         usk_tb_frame jobs[int];
         jobs = relabel_jobs[c];
@@ -918,7 +920,9 @@ task automatic relabel_overlap_case(string name, int c2, longint signed image_of
 
   height               = 24;
   stride               = 2 * 192 + 128;
-  image                = limg_alloc(0, stride * height * 4) + 2 * stride * height;
+  // Room for six images, so a later image shifted by up to two and a half
+  // images stays clear of the next area
+  image                = limg_alloc(0, stride * height * 6) + 2 * stride * height;
   remap                = limg_alloc(0, 2 * REMAP_BYTES);
   mem.ar_ready_percent = 0;
   relabel_unfix();
