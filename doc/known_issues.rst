@@ -367,8 +367,10 @@ own.
        hold at the fast corner on four outputs driven with little logic
        from registers (``w_last`` by 87.6 ps, ``axi_rd.rready``, ``w_valid``
        and ``axi_rd.arvalid``), which falls under the port timing item. The
-       routed netlist was proved equal to the synthesized one (``make pnr-eq
-       BLOCK=relabel``).
+       routed netlist was proved equal to the synthesized one, but the proof
+       of the synthesized netlist against the RTL ran out of its 900-second
+       budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
+       near 45), so the block has no RTL proof.
    * - Full-size synthesis with the relabel engine
      - ``make synth SYN_BUILD=default`` was started twice with the engine in
        and stopped both times, once killed for memory and once to free the
