@@ -377,3 +377,10 @@ own.
        machine, so the default build's timing at full size with the engine
        is not measured. The engine alone meets 575 MHz (``make synth-unit
        UNIT=relabel``, 24,268 cells, 7.3 ps to spare).
+   * - Relabel engine mutants
+     - Of the engine's three rows, M042 is killed by ``top_relabel_alternate``
+       (cycle watchdog). M041 (read data never taken) made the test's own
+       cycle checks fail, but the run reached the wall-clock limit first, so
+       it counts as a timeout and not a kill. M043 survives. It sets the
+       relabel flag of a start event, which only publication events read, so
+       it looks equivalent, but no proof was run.
