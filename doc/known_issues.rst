@@ -324,3 +324,47 @@ own.
        check of its compiled code against a plain run cut 11 to 17 percent
        but was not taken, because it is a check. These figures were taken
        at a load average of 25 to 50 on the eight-core machine.
+   * - Record latency beside full-rate relabeling
+     - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
+       high back to back with the label image on (comb, checkerboard, spiral
+       and 327 blobs), first with relabeling off and then with each frame
+       relabeled while the next one is labeled, under 70% bus backpressure
+       (review E4). Neither pass stalls the input, and all four final images
+       are correct. A record leaves up to 7,866 cycles after its last pixel
+       entered the run encoder with relabeling off and up to 8,831 with it on
+       (means 3,891 and 4,341), against 4,416, so the bound is missed with
+       the engine idle as well. The same test with its first three frames
+       only (``+frames=3``, run by hand) kept the latency at 3,925 and 4,001,
+       so the frame of random blobs, the last of each pass and followed by
+       idle, is the one that misses it. Its cause was not found. Before final-image bursts waited for 32 idle cycles of
+       the other writers and went one at a time, relabeling stalled the input
+       of the same frames 40,672 cycles.
+   * - Error-log proof harness
+     - The error log takes a sixth source, the relabel engine, on ports with
+       a default that leaves it idle. The formal harness of the error log and
+       its formal checker still describe five sources and were not rerun.
+   * - Layout of the relabel engine
+     - At 2,048 pixels the relabel engine (``make pnr-block BLOCK=relabel
+       PNR_CORES=2``) has 46,298 cells and 38 macros on 230,577 um2, all nets
+       routed and no DRC violation. It meets setup at both corners (34.3 ps
+       slow, 207.2 ps fast) and hold between registers at both, but misses
+       hold at the fast corner on four outputs driven with little logic
+       from registers (``w_last`` by 87.6 ps, ``axi_rd.rready``, ``w_valid``
+       and ``axi_rd.arvalid``), which falls under the port timing item. The
+       routed netlist was proved equal to the synthesized one, but the proof
+       of the synthesized netlist against the RTL ran out of its 900-second
+       budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
+       near 45), so the block has no RTL proof.
+   * - Full-size synthesis with the relabel engine
+     - ``make synth SYN_BUILD=default`` was started twice with the engine in
+       and stopped both times, once killed for memory and once to free the
+       machine, so the default build's timing at full size with the engine
+       is not measured. The engine alone meets 575 MHz (``make synth-unit
+       UNIT=relabel``, 24,268 cells, 7.3 ps to spare).
+   * - Relabel engine mutants
+     - Of the engine's three rows, M042 is killed by ``top_relabel_alternate``
+       (cycle watchdog). M041 (read data never taken) made the test's own
+       cycle checks fail, but the run reached the wall-clock limit first, so
+       it counts as a timeout and not a kill. M043 survives. It sets the
+       relabel flag of a start event, which only publication events read, so
+       it looks equivalent, but no proof was run.

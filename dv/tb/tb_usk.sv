@@ -130,6 +130,21 @@ module tb_usk;
   logic [  1:0] m_axi_bresp;
   logic         m_axi_bvalid;
   logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
   logic [  3:0] irq_cam;
   logic         irq_err;
 
@@ -169,6 +184,21 @@ module tb_usk;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .irq_cam      (irq_cam),
       .irq_err      (irq_err)
   );
@@ -256,7 +286,22 @@ module tb_usk;
       .bid    (m_axi_bid),
       .bresp  (m_axi_bresp),
       .bvalid (m_axi_bvalid),
-      .bready (m_axi_bready)
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
   );
 
   // ===========================================================================
@@ -388,7 +433,7 @@ module tb_usk;
     apb.wr(set_reg(c, s, SET_ROI_ENABLE), 32'(ctx.roi_enable));
     apb.wr(set_reg(c, s, SET_AREA_MIN), 32'(ctx.area_min));
     apb.wr(set_reg(c, s, SET_AREA_MAX), 32'(ctx.area_max));
-    apb.wr(set_reg(c, s, SET_OPTIONS), {30'b0, ctx.label_image, ctx.border_remove});
+    apb.wr(set_reg(c, s, SET_OPTIONS), {29'b0, ctx.relabel, ctx.label_image, ctx.border_remove});
     sets[c][s] = ctx.copy();
   endtask
 
@@ -1088,6 +1133,7 @@ module tb_usk;
         fail($sformatf(
              "camera %0d: %0d records published without a frame end", c, pending_slots[c].size()));
     end
+    if (RELABEL_BUILT) relabel_final();
     expect_reg(REG_STATUS, 32'hf, 0, "STATUS slots at the end");
     apb.rd(REG_ERRLOG_COUNT, data);
     if (data[7:0] != 0) begin
@@ -1105,6 +1151,7 @@ module tb_usk;
   `include "usk_tb_tests_rate.svh"
   `include "usk_tb_tests_errs.svh"
   `include "usk_tb_tests_release.svh"
+  `include "usk_tb_tests_relabel.svh"
 
   // ===========================================================================
   // Test entries
@@ -1155,6 +1202,16 @@ module tb_usk;
   task automatic run_limg_late_end();   /*verilator no_inline_task*/ test_limg_late_end();  endtask
   task automatic run_limg_regs();       /*verilator no_inline_task*/ test_limg_regs();      endtask
   task automatic run_limg_drop();       /*verilator no_inline_task*/ test_limg_drop();      endtask
+  task automatic run_relabel_alternate(); /*verilator no_inline_task*/ test_relabel_alternate(); endtask
+  task automatic run_relabel_cams();    /*verilator no_inline_task*/ test_relabel_cams();   endtask
+  task automatic run_relabel_queue();   /*verilator no_inline_task*/ test_relabel_queue();  endtask
+  task automatic run_relabel_reuse();   /*verilator no_inline_task*/ test_relabel_reuse();  endtask
+  task automatic run_relabel_overlap(); /*verilator no_inline_task*/ test_relabel_overlap(); endtask
+  task automatic run_relabel_bank();    /*verilator no_inline_task*/ test_relabel_bank();   endtask
+  task automatic run_relabel_rate();    /*verilator no_inline_task*/ test_relabel_rate();   endtask
+  task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
+  task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
+  task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
 
   // ===========================================================================
   // Main
@@ -1183,6 +1240,7 @@ module tb_usk;
         ring_reader(cc);
       join_none
     end
+    if ($test$plusargs("relabel=")) relabel_start();
 
     case (test_name)
       "smoke":          run_smoke();
@@ -1228,6 +1286,16 @@ module tb_usk;
       "limg_late_end":  run_limg_late_end();
       "limg_regs":      run_limg_regs();
       "limg_drop":      run_limg_drop();
+      "relabel_alternate": run_relabel_alternate();
+      "relabel_cams":   run_relabel_cams();
+      "relabel_queue":  run_relabel_queue();
+      "relabel_reuse":  run_relabel_reuse();
+      "relabel_overlap": run_relabel_overlap();
+      "relabel_bank":   run_relabel_bank();
+      "relabel_rate":   run_relabel_rate();
+      "relabel_errors": run_relabel_errors();
+      "relabel_ids":    run_relabel_ids();
+      "relabel_reset":  run_relabel_reset();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once

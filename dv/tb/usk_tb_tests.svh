@@ -11,6 +11,7 @@ function automatic usk_ref_ctx make_ctx(int unsigned width, int unsigned height)
   ctx.width       = width;
   ctx.height      = height;
   ctx.label_image = limg_pick();
+  ctx.relabel     = relabel_pick(ctx.label_image);
   return ctx;
 endfunction
 
@@ -255,11 +256,10 @@ task automatic limg_prepare(usk_tb_frame job);
   row_bytes = 2 * job.width;
   stride    = (row_bytes + 63) / 64 * 64;
   if ($urandom_range(1, 0)) stride += 64 * $urandom_range(3, 1);
-  job.limg_stride = stride;
-  job.limg_base   = limg_alloc(c, stride * job.height);
-  job.remap_base  = limg_alloc(c, REMAP_BYTES);
+  relabel_place(job, stride);
+  stride = job.limg_stride;
 
-  start           = cycle;
+  start  = cycle;
   forever begin
     apb.rd(cam_reg(c, CAM_SEQ), seq);
     if (seq[15:0] == 16'(job.seq) || !rst_n) break;
@@ -270,6 +270,9 @@ task automatic limg_prepare(usk_tb_frame job);
     repeat (4) @(posedge clk);
   end
   limg_write_regs(c, job.limg_base, stride, job.remap_base);
+  if (job.relabel_on) relabel_write_regs(job);
+  relabel_retire(job.limg_base, stride * job.height);
+  relabel_retire(job.remap_base, REMAP_BYTES);
 
   job.limg_area = mem.add_area(
       AREA_IMAGE,
@@ -292,6 +295,7 @@ task automatic limg_prepare(usk_tb_frame job);
           "remap table of camera %0d seq %0d", c, job.seq)
   );
   if (job.model.min_ids > LIMG_MAX_IDS) expect_error(ERR_LIMG_FULL, c, job.seq, 0);
+  relabel_register(job);
   limg_jobs[c][job.seq] = job;
   if ($test$plusargs("limg_trace"))
     $display(
@@ -363,6 +367,10 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
   end
   limg_close(job, what);
   if (m.poison_limit > 0) return;
+  if (job.limg_overwritten) begin
+    if (job.relabel_on) relabel_published(job, recs, seen);
+    return;
+  end
   full  = m.min_ids > LIMG_MAX_IDS;
   shown = 0;
   wrong = 0;
@@ -546,9 +554,12 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
         ));
   if (wrong > 0) $display("[%0d] %s: %0d label-image faults", cycle, what, wrong);
 
-  mem.release_area(job.limg_area);
-  mem.release_area(job.remap_area);
   limg_frames++;
+  if (job.relabel_on) relabel_published(job, recs, seen);
+  else begin
+    mem.release_area(job.limg_area);
+    mem.release_area(job.remap_area);
+  end
 endfunction
 
 // Label image and remap table of a frame dropped for a full ring. Without its
@@ -698,13 +709,14 @@ task automatic test_smoke();
     8'($clog2(MAX_HEIGHT)),
     8'($clog2(MAX_WIDTH)),
     8'($clog2(`USK_LABELS)),
-    4'b0,
+    3'b0,
+    1'(usk_pkg::RELABEL),
     1'(`USK_LABEL_IMAGE),
     1'(`USK_GRAY_STATS),
     1'(`USK_MORPH),
     1'(`USK_GRAY_STAGE)
   };
-  expect_reg(REG_ID, '1, 32'h5553_0100, "ID");
+  expect_reg(REG_ID, '1, 32'h5553_0101, "ID");
   expect_reg(REG_BUILD, '1, build, "BUILD");
   expect_reg(REG_CTRL, '1, 32'h1, "CTRL");
 
@@ -721,7 +733,7 @@ task automatic test_smoke();
     if (!err) fail("label image register answered OKAY without the label image");
   end
   apb.wr(REG_ID, 32'h0);
-  expect_reg(REG_ID, '1, 32'h5553_0100, "ID after a write");
+  expect_reg(REG_ID, '1, 32'h5553_0101, "ID after a write");
 
   // Set registers read back, reserved bits as zero
   apb.wr(set_reg(3, 7, SET_FRAME_SIZE), 32'h0123_0456);
@@ -765,7 +777,7 @@ task automatic test_smoke();
   expect_reg(cam_reg(3, RING_BASE_HI), '1, {24'b0, ring_base[3][39:32]}, "RING_BASE_HI");
   expect_reg(cam_reg(3, RING_SIZE), '1, ring_size[3], "RING_SIZE");
   apb.wr(cam_reg(3, CAM_IRQ_EN), '1);
-  expect_reg(cam_reg(3, CAM_IRQ_EN), '1, 32'hF, "CAM_IRQ_EN");
+  expect_reg(cam_reg(3, CAM_IRQ_EN), '1, usk_pkg::RELABEL ? 32'h1F : 32'hF, "CAM_IRQ_EN");
   apb.wr(cam_reg(3, CAM_IRQ_EN), 0);
   expect_reg(REG_ERR_IRQ_EN, '1, 32'h3, "ERR_IRQ_EN");
 
@@ -1358,7 +1370,7 @@ task automatic test_reset();
   cam_push(job);
   rst_n <= 1'b1;
   apb.read(REG_ID, data, err);
-  if (err || data !== 32'h5553_0100)
+  if (err || data !== 32'h5553_0101)
     fail($sformatf("read in the first cycle after reset gave %h, error %0d", data, err));
   fork
     begin

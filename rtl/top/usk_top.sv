@@ -44,6 +44,22 @@ module usk_top
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
 
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
     output logic [CAMERAS-1:0] irq_cam,
     output logic               irq_err
 );
@@ -132,6 +148,10 @@ module usk_top
       .rst_n(rst_n)
   );
   usk_err_if ecc_err (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  usk_err_if relabel_err (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -415,28 +435,64 @@ module usk_top
     assign limg_done       = '0;
   end
 
+  // Relabel engine beside the record DMA
+  usk_relabel_stat_t [       CAMERAS-1:0] relabel_stat;
+  logic              [RELABEL_JOBS_W-1:0] relabel_jobs;
+  logic                                   publish_valid;
+  logic              [        SLOT_W-1:0] publish_slot;
+  logic                                   limg_start_valid;
+  logic              [        SLOT_W-1:0] limg_start_slot;
+  logic                                   relabel_aw_valid;
+  logic                                   relabel_aw_ready;
+  logic              [    AXI_ADDR_W-1:0] relabel_aw_addr;
+  logic              [               7:0] relabel_aw_len;
+  logic                                   relabel_w_valid;
+  logic                                   relabel_w_ready;
+  logic              [    AXI_DATA_W-1:0] relabel_w_data;
+  logic              [    AXI_STRB_W-1:0] relabel_w_strb;
+  logic                                   relabel_w_last;
+  logic                                   relabel_b_expect;
+  logic                                   relabel_b_valid;
+  logic              [               1:0] relabel_b_resp;
+
   usk_record_dma u_record_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec          (rec),
-      .axi          (axi),
-      .cam_cfg      (cam_cfg),
-      .cam_stat     (cam_stat),
-      .cam_trunc_pub(cam_trunc_pub),
-      .slots        (slots),
-      .err          (dma_err),
-      .limg_aw_valid(limg_aw_valid),
-      .limg_aw_ready(limg_aw_ready),
-      .limg_aw_id   (limg_aw_id),
-      .limg_aw_addr (limg_aw_addr),
-      .limg_aw_len  (limg_aw_len),
-      .limg_aw_slot (limg_aw_slot),
-      .limg_w_valid (limg_w_valid),
-      .limg_w_ready (limg_w_ready),
-      .limg_w_data  (limg_w_data),
-      .limg_w_strb  (limg_w_strb),
-      .limg_w_last  (limg_w_last),
-      .limg_done    (limg_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rec             (rec),
+      .axi             (axi),
+      .cam_cfg         (cam_cfg),
+      .cam_stat        (cam_stat),
+      .cam_trunc_pub   (cam_trunc_pub),
+      .slots           (slots),
+      .err             (dma_err),
+      .limg_aw_valid   (limg_aw_valid),
+      .limg_aw_ready   (limg_aw_ready),
+      .limg_aw_id      (limg_aw_id),
+      .limg_aw_addr    (limg_aw_addr),
+      .limg_aw_len     (limg_aw_len),
+      .limg_aw_slot    (limg_aw_slot),
+      .limg_w_valid    (limg_w_valid),
+      .limg_w_ready    (limg_w_ready),
+      .limg_w_data     (limg_w_data),
+      .limg_w_strb     (limg_w_strb),
+      .limg_w_last     (limg_w_last),
+      .limg_done       (limg_done),
+      .publish_valid   (publish_valid),
+      .publish_slot    (publish_slot),
+      .limg_start_valid(limg_start_valid),
+      .limg_start_slot (limg_start_slot),
+      .relabel_aw_valid(relabel_aw_valid),
+      .relabel_aw_ready(relabel_aw_ready),
+      .relabel_aw_addr (relabel_aw_addr),
+      .relabel_aw_len  (relabel_aw_len),
+      .relabel_w_valid (relabel_w_valid),
+      .relabel_w_ready (relabel_w_ready),
+      .relabel_w_data  (relabel_w_data),
+      .relabel_w_strb  (relabel_w_strb),
+      .relabel_w_last  (relabel_w_last),
+      .relabel_b_expect(relabel_b_expect),
+      .relabel_b_valid (relabel_b_valid),
+      .relabel_b_resp  (relabel_b_resp)
   );
 
   assign m_axi_awid    = axi.awid;
@@ -457,6 +513,93 @@ module usk_top
   assign axi.bresp     = m_axi_bresp;
   assign axi.bvalid    = m_axi_bvalid;
   assign m_axi_bready  = axi.bready;
+
+  // ===========================================================================
+  // Relabel engine
+  // ===========================================================================
+
+  if (RELABEL) begin : g_relabel
+    usk_axi_rd_if axi_rd (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    usk_relabel u_relabel (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .slots           (slots),
+        .rec             (rec),
+        .release_valid   (slots.release_valid),
+        .release_slot    (slots.release_slot),
+        .publish_valid   (publish_valid),
+        .publish_slot    (publish_slot),
+        .limg_start_valid(limg_start_valid),
+        .limg_start_slot (limg_start_slot),
+        .axi_rd          (axi_rd),
+        .aw_valid        (relabel_aw_valid),
+        .aw_ready        (relabel_aw_ready),
+        .aw_addr         (relabel_aw_addr),
+        .aw_len          (relabel_aw_len),
+        .w_valid         (relabel_w_valid),
+        .w_ready         (relabel_w_ready),
+        .w_data          (relabel_w_data),
+        .w_strb          (relabel_w_strb),
+        .w_last          (relabel_w_last),
+        .b_valid         (relabel_b_valid),
+        .b_resp          (relabel_b_resp),
+        .b_expect        (relabel_b_expect),
+        .stat            (relabel_stat),
+        .jobs_held       (relabel_jobs),
+        .err             (relabel_err)
+    );
+
+    assign m_axi_arid     = axi_rd.arid;
+    assign m_axi_araddr   = axi_rd.araddr;
+    assign m_axi_arlen    = axi_rd.arlen;
+    assign m_axi_arsize   = axi_rd.arsize;
+    assign m_axi_arburst  = axi_rd.arburst;
+    assign m_axi_arcache  = axi_rd.arcache;
+    assign m_axi_arprot   = axi_rd.arprot;
+    assign m_axi_arvalid  = axi_rd.arvalid;
+    assign axi_rd.arready = m_axi_arready;
+    assign axi_rd.rid     = m_axi_rid;
+    assign axi_rd.rdata   = m_axi_rdata;
+    assign axi_rd.rresp   = m_axi_rresp;
+    assign axi_rd.rlast   = m_axi_rlast;
+    assign axi_rd.rvalid  = m_axi_rvalid;
+    assign m_axi_rready   = axi_rd.rready;
+  end else begin : g_no_relabel
+    assign m_axi_arid        = '0;
+    assign m_axi_araddr      = '0;
+    assign m_axi_arlen       = '0;
+    assign m_axi_arsize      = '0;
+    assign m_axi_arburst     = '0;
+    assign m_axi_arcache     = '0;
+    assign m_axi_arprot      = '0;
+    assign m_axi_arvalid     = 1'b0;
+    assign m_axi_rready      = 1'b0;
+    assign relabel_aw_valid  = 1'b0;
+    assign relabel_aw_addr   = '0;
+    assign relabel_aw_len    = '0;
+    assign relabel_w_valid   = 1'b0;
+    assign relabel_w_data    = '0;
+    assign relabel_w_strb    = '0;
+    assign relabel_w_last    = 1'b0;
+    assign relabel_b_expect  = 1'b0;
+    assign relabel_stat      = '0;
+    assign relabel_jobs      = '0;
+    assign relabel_err.valid = 1'b0;
+    assign relabel_err.err   = '0;
+
+    // The read channels and the DMA's relabel hooks have no user without the
+    // engine
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_read;
+    assign unused_read = ^{publish_valid, publish_slot, limg_start_valid, limg_start_slot,
+                           relabel_aw_ready, relabel_w_ready, relabel_b_valid, relabel_b_resp, m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
+                           m_axi_rvalid};
+    // verilator lint_on UNUSEDSIGNAL
+  end
 
   // ===========================================================================
   // ECC events
@@ -545,6 +688,8 @@ module usk_top
       .log_head_valid(log_head_valid),
       .log_irq_status(log_irq_status),
       .slot_busy     (slot_busy),
+      .relabel_jobs  (relabel_jobs),
+      .relabel_stat  (relabel_stat),
       .cam_cfg       (cam_cfg),
       .cam_stat      (cam_stat),
       .frame_start   (frame_start),
@@ -567,6 +712,8 @@ module usk_top
       .completion_err(completion_err),
       .dma_err       (dma_err),
       .ecc_err       (ecc_err),
+      .relabel_valid (relabel_err.valid),
+      .relabel_entry (relabel_err.err),
       .labeler_lost  (labeler_lost),
       .pop           (log_pop),
       .irq_clear     (log_irq_clear),
