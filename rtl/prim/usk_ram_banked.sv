@@ -182,14 +182,37 @@ module usk_ram_banked #(
     end
 
     // Newest queued match
+    // Every port compares its own row, and the port that owns the bank picks
+    // its one-hot match only in front of the data mux. This keeps the read
+    // enables, which the callers decide late, off the row compares.
+    logic [READS-1:0][QUEUE-1:0] port_newest;
+    logic [QUEUE-1:0]            newest;
+
     always_comb begin
-      forward_hit[b]  = 1'b0;
-      forward_data[b] = queue[0].data;
-      for (int i = 0; i < QUEUE; i++) begin
-        if (count_t'(i) < queue_count[b] && queue[i].row == bank_read_row[b]) begin
-          forward_hit[b]  = 1'b1;
-          forward_data[b] = queue[i].data;
+      for (int p = 0; p < READS; p++) begin
+        logic above;
+        above = 1'b0;
+        for (int i = QUEUE - 1; i >= 0; i--) begin
+          logic match;
+          match             = count_t'(i) < queue_count[b] && queue[i].row == read_row[p];
+          port_newest[p][i] = match && !above;
+          above             = above || match;
         end
+      end
+    end
+
+    always_comb begin
+      newest = port_newest[0];
+      for (int p = READS - 1; p >= 0; p--) begin
+        if (re[p] && read_bank[p] == bank_t'(b)) newest = port_newest[p];
+      end
+    end
+
+    always_comb begin
+      forward_hit[b]  = |newest;
+      forward_data[b] = '0;
+      for (int i = 0; i < QUEUE; i++) begin
+        forward_data[b] = forward_data[b] | (queue[i].data & {WIDTH{newest[i]}});
       end
     end
 
