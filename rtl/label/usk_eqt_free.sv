@@ -296,7 +296,10 @@ module usk_eqt_free
         if (fresh) virgin_next[list] <= virgin_next[list] + CNT_W'(1);
         if (pop[list]) head[list] <= head[list] + PTR_W'(1);
         if (push[list]) tail[list] <= tail[list] + PTR_W'(1);
-        stored[list] <= stored[list] + CNT_W'(push[list]) - CNT_W'(pop[list]);
+
+        // Push and pop settle late, so they pick a precomputed count
+        if (push[list] && !pop[list]) stored[list] <= stored[list] + CNT_W'(1);
+        else if (pop[list] && !push[list]) stored[list] <= stored[list] - CNT_W'(1);
       end
     end
   end
