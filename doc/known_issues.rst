@@ -266,9 +266,18 @@ own.
        miss of 93.8 ps on ``featop.data``. The worst path now runs between
        registers, from the labeler's upper-run stage (``u_upper.stage_run``)
        to a forwarding register of the table's root copies, and the next
-       ones end in the table's free lists and root answer cache. The estimate of the layout-size synthesis met
-       every path of the block by 23.7 ps or more, and the layout before the
-       change met its paths between registers by 32.4 ps. The outputs miss
+       ones end in the table's free lists and root answer cache. The estimate
+       of the layout-size synthesis met every path of the block by 23.7 ps or
+       more, and the layout before the change met its paths between registers
+       by 32.4 ps. Since then the banked RAM compares each read port's own
+       row for forwarding, so the read enables, which the lookups decide
+       through the answer cache, only choose the match in front of the data
+       mux, and the free lists pick their next stored count after push and
+       pop are known. The layout-size synthesis of this RTL meets by 45.6 ps,
+       with 545,593 cells, and its worst path runs from the flatten to the
+       table's error flags (first step of ``make pnr-block
+       BLOCK=label_core``). The block was not laid out again on this RTL, so
+       the figures above are the last measured ones. The outputs miss
        as well, ``runs.ready`` by 61.3 ps, on a path that holds about 400 ps
        of the buffers that hold repair added, and ``featop.data``, which now
        leaves its register with no logic behind it, by up to 33.7 ps. Both
