@@ -2,8 +2,17 @@
 // usk_feat_pkg.sv : feature store record, operations and arithmetic
 // =============================================================================
 
+`ifndef USK_FEAT_TRIM
+`define USK_FEAT_TRIM 0
+`endif
+
 package usk_feat_pkg;
   import usk_pkg::*;
+
+  // A trimmed build keeps only the fields that the filter reads, the area
+  // and the bounding box, and holds the rest at 0. It is meant for proofs,
+  // and no shipped build sets it.
+  localparam bit FEAT_TRIM = `USK_FEAT_TRIM;
 
   // ===========================================================================
   // Bank array geometry
@@ -136,6 +145,18 @@ package usk_feat_pkg;
     return f;
   endfunction
 
+  // Fields of a trimmed build
+  function automatic usk_feat_t feat_trim(input usk_feat_t f);
+    usk_feat_t t;
+    t       = '0;
+    t.area  = f.area;
+    t.x_min = f.x_min;
+    t.x_max = f.x_max;
+    t.y_min = f.y_min;
+    t.y_max = f.y_max;
+    return FEAT_TRIM ? t : f;
+  endfunction
+
   // Record as stored, and back
   function automatic usk_fstore_t frec_store(input usk_frec_t r);
     usk_frec_lean_t l;
@@ -160,6 +181,7 @@ package usk_feat_pkg;
       r.last_end = l.last_end;
       r.feat     = feat_full(l.feat);
     end
+    r.feat = feat_trim(r.feat);
     return r;
   endfunction
 
@@ -195,13 +217,15 @@ package usk_feat_pkg;
       d.pid       = l.pid;
       d.pid_count = l.pid_count;
     end
+    d.feat = feat_trim(d.feat);
     return d;
   endfunction
 
-  // Gray fields at 0 when they are not built
+  // Gray fields at 0 when they are not built, and the trimmed ones
   function automatic usk_frec_t frec_gray_clear(input usk_frec_t r);
     usk_frec_t o;
-    o = r;
+    o      = r;
+    o.feat = feat_trim(o.feat);
     if (!GRAY_STATS) begin
       o.feat.gray_sum = '0;
       o.feat.gray_min = '0;
