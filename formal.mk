@@ -45,6 +45,13 @@ formal-deep:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby deep
 
+# Induction proofs of the table's root copies, forest, flatten and root
+# lookups, outside CI
+.PHONY: formal-slow
+formal-slow:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/eqt formal/eqt.sby copy forest word flat root
+
 # Proofs that the surviving mutants are equivalent to the design
 .PHONY: formal-mutants
 formal-mutants:

@@ -82,7 +82,8 @@
 #    and forest, then word, then flat, then root, and none assumes a
 #    property of a later task, so the assumptions form no cycle. With
 #    bitwuzla the copy, forest, word, flat and root tasks took 205, 128,
-#    193, 228 and 392 processor-seconds.
+#    193, 228 and 392 processor-seconds, so they are left out of the
+#    default tasks and run by make formal-slow.
 #  - The table task cuts the free list's outputs as the release task does
 #    and is bounded. With the bmc task it checks every property of the
 #    table, the root lookups' included, on the whole table without helper
@@ -95,11 +96,11 @@ free: default
 release: default
 table: default
 link: default
-copy: default
-forest: default
-word: default
-flat: default
-root: default
+copy
+forest
+word
+flat
+root
 
 [options]
 bmc: mode bmc
