@@ -134,17 +134,17 @@ own.
        there at the labels that each merge, lookup and flatten log read
        names, the answer cache in every cycle, and the copies' words, the
        root array entries and the lookup read stage through the reads and
-       answers, not at every label in every cycle. The eight unbounded table tasks of ``make formal-eqt``
-       took 24 processor-minutes together, of which the copy, forest, word,
-       flat and root tasks added 19, above the 15 that were planned for
-       them. Each task was run once more on a copy with its property made
-       false. The copy task's copy failed from reset at step 8, and a planted
-       fault (the oldest queued write taken instead of the newest) broke its
-       proof. The copies of the forest, word, flat and root tasks failed only
-       in the induction step, so these runs do not show that the conditions
-       of those properties are reached from reset, and a bounded run of the
-       flat setup was stopped at depth 12, before the flatten's first root
-       array write.
+       answers, not at every label in every cycle. The eight unbounded table
+       tasks took 24 processor-minutes together, of which the copy, forest,
+       word, flat and root tasks added 19, so those five run outside CI (``make
+       formal-slow``). Each task was run once more on a copy with its property
+       made false. The copy task's copy failed from reset at step 8, and a
+       planted fault (the oldest queued write taken instead of the newest)
+       broke its proof. The copies of the forest, word, flat and root tasks
+       failed only in the induction step, so these runs do not show that the
+       conditions of those properties are reached from reset, and a bounded
+       run of the flat setup was stopped at depth 12, before the flatten's
+       first root array write.
        The labeling proof and the feature-store proof meet at the feature
        operation stream, whose rules ``formal/usk_feat_rules.sv`` holds once.
        The labeling proof asserts them of the labeler and the table and assumes
