@@ -4,21 +4,25 @@
 
 // CHECK sets the direction of the rules. "assert" holds the labeler to them
 // and takes the completion's frees as given, "assume" takes the stream as
-// given and holds the completion to its frees, and "sim" checks both with
-// concurrent assertions in the simulator.
+// given and holds the completion to its frees, "sim" checks both with
+// concurrent assertions in the simulator, and "none" only gives the label
+// states.
 module usk_feat_rules
   import usk_pkg::*;
 #(
     parameter string CHECK = "sim"
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      featop_valid,
-    input logic                      featop_ready,
-    input usk_featop_t               featop_data,
-    input logic                      free_valid,
-    input logic                      free_ready,
-    input logic        [LABEL_W-1:0] free_label
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  featop_valid,
+    input  logic                                  featop_ready,
+    input  usk_featop_t                           featop_data,
+    input  logic                                  free_valid,
+    input  logic                                  free_ready,
+    input  logic        [LABEL_W-1:0]             free_label,
+    output logic        [ LABELS-1:0]             open,
+    output logic        [ LABELS-1:0][SLOT_W-1:0] frame,
+    output logic        [ LABELS-1:0]             closed
 );
 
   // ===========================================================================
@@ -26,11 +30,8 @@ module usk_feat_rules
   // ===========================================================================
   // open: fresh add seen, not yet merged away or closed. closed: closed and
   // not yet freed. frame: the slot of the label's fresh add.
-  logic                          take;
-  logic                          free_take;
-  logic [LABELS-1:0]             open;
-  logic [LABELS-1:0]             closed;
-  logic [LABELS-1:0][SLOT_W-1:0] frame;
+  logic take;
+  logic free_take;
 
   assign take      = featop_valid && featop_ready;
   assign free_take = free_valid && free_ready;
@@ -234,6 +235,11 @@ module usk_feat_rules
         p_free_closed : assert (free_ok);
       end
     end
+
+  end else if (CHECK == "none") begin : g_none
+    // Label states only, for a checker that compares them with its own
+    logic unused_ok;
+    assign unused_ok = hold_ok ^ (^add_ok) ^ (^merge_ok) ^ (^close_ok) ^ end_ok ^ clean ^ free_ok;
 
   end else begin : g_sim
     default clocking @(posedge clk);

@@ -24,6 +24,15 @@ module usk_feat_track
     output logic           [ LABELS-1:0]              owed,
     output logic           [ LABELS-1:0]              owed_here,
     output logic           [ LABELS-1:0]              recorded,
+    output logic           [ LABELS-1:0]              open,
+    output logic           [ SLOT_W-1:0]              frame           [LABELS],
+    output logic           [ SLOT_W-1:0]              owed_slot       [LABELS],
+    output logic           [  SUM_W-1:0]              label_area      [LABELS],
+    output logic           [  SUM_W-1:0]              close_area      [LABELS],
+    output logic           [  SLOTS-1:0]              ended,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] counted,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] live_area,
+    output logic           [  SLOTS-1:0][  SUM_W-1:0] owed_area,
     output logic           [  SLOTS-1:0][  SUM_W-1:0] expect_area,
     output logic           [  SLOTS-1:0][TOTAL_W-1:0] expect_count,
     output logic           [  SLOTS-1:0][ AREA_W-1:0] expect_unlabeled,
@@ -79,6 +88,8 @@ module usk_feat_track
     end
   end
 
+  assign counted = run_area;
+
   always_ff @(posedge clk) begin
     if (featop_take && featop_data.frame_end_valid) begin
       expect_area[end_slot]      <= run_area_next[end_slot];
@@ -88,12 +99,99 @@ module usk_feat_track
   end
 
   // ===========================================================================
+  // Label areas
+  // ===========================================================================
+  // Each open label holds the area of its runs and of the labels merged into
+  // it, in the order of the operation's lanes. A close moves the area to
+  // close_area, where it waits for the label's record. live_area and
+  // owed_area are the per-slot sums of both, kept by their changes.
+  // The arrays are copied only in cycles that change them, because a copy of
+  // every label in every evaluation slows the simulator down several times.
+  always_ff @(posedge clk) begin : update
+    logic [LABELS-1:0]            open_v;
+    logic [SLOT_W-1:0]            frame_v[LABELS];
+    logic [ SUM_W-1:0]            area_v [LABELS];
+    logic [ SUM_W-1:0]            close_v[LABELS];
+    logic [ SLOTS-1:0][SUM_W-1:0] live_v;
+    logic [ SLOTS-1:0][SUM_W-1:0] owed_v;
+
+    if (featop_take || done_take) begin
+      open_v  = open;
+      frame_v = frame;
+      area_v  = label_area;
+      close_v = close_area;
+      live_v  = live_area;
+      owed_v  = owed_area;
+
+      // A fresh label starts empty whichever lane takes it fresh
+      for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+        if (featop_take && featop_data.add_valid[i] && featop_data.add[i].fresh) begin
+          open_v[featop_data.add[i].label]  = 1'b1;
+          frame_v[featop_data.add[i].label] = featop_data.add[i].slot;
+          area_v[featop_data.add[i].label]  = '0;
+        end
+      end
+
+      for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+        if (featop_take && featop_data.add_valid[i]) begin
+          area_v[featop_data.add[i].label] = area_v[featop_data.add[i].label] +
+              SUM_W'(featop_data.add[i].area);
+          live_v[featop_data.add[i].slot] = live_v[featop_data.add[i].slot] +
+              SUM_W'(featop_data.add[i].area);
+        end
+      end
+
+      for (int i = 0; i < FEAT_MERGE_LANES; i++) begin
+        if (featop_take && featop_data.merge_valid[i]) begin
+          area_v[featop_data.merge[i].winner] = area_v[featop_data.merge[i].winner] +
+              area_v[featop_data.merge[i].loser];
+          area_v[featop_data.merge[i].loser] = '0;
+          open_v[featop_data.merge[i].loser] = 1'b0;
+        end
+      end
+
+      for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+        if (featop_take && featop_data.close_valid[i]) begin
+          close_v[featop_data.close[i].label] = area_v[featop_data.close[i].label];
+          live_v[featop_data.close[i].slot] = live_v[featop_data.close[i].slot] -
+              area_v[featop_data.close[i].label];
+          owed_v[featop_data.close[i].slot] = owed_v[featop_data.close[i].slot] +
+              area_v[featop_data.close[i].label];
+          area_v[featop_data.close[i].label] = '0;
+          open_v[featop_data.close[i].label] = 1'b0;
+        end
+      end
+
+      if (done_take && !done_data.frame_end) begin
+        owed_v[owed_slot[done_data.label]] = owed_v[owed_slot[done_data.label]] -
+            close_area[done_data.label];
+      end
+
+      open       <= open_v;
+      frame      <= frame_v;
+      label_area <= area_v;
+      close_area <= close_v;
+      live_area  <= live_v;
+      owed_area  <= owed_v;
+    end
+
+    if (!rst_n) begin
+      open       <= '0;
+      label_area <= '{default: '0};
+      live_area  <= '0;
+      owed_area  <= '0;
+      ended      <= '0;
+    end else begin
+      if (featop_take && featop_data.frame_end_valid) ended[end_slot] <= 1'b1;
+      if (done_take && done_data.frame_end) ended[done_data.slot] <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Labels
   // ===========================================================================
   // owed: closed and waiting for its record. recorded: record out, waiting to
   // be freed.
-  logic [LABELS-1:0][SLOT_W-1:0] owed_slot;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed     <= '0;
@@ -152,7 +250,7 @@ module usk_feat_track
     end else begin
       if (done_take) begin
         if (done_data.frame_end) done_area[done_data.slot] <= '0;
-        else done_area[done_data.slot] <= done_area[done_data.slot] + done_data.feat.area;
+        else done_area[done_data.slot] <= done_area[done_data.slot] + SUM_W'(done_data.feat.area);
       end
       if (rec_end) begin
         queue_area[rec_data.slot]  <= '0;
