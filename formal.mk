@@ -45,6 +45,18 @@ formal-deep:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/label formal/label.sby deep
 
+# Area sum of the feature store by induction, not yet decided
+.PHONY: formal-feat-sum
+formal-feat-sum:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby sum
+
+# Record properties of the feature store to depth 40, outside CI
+.PHONY: formal-feat-deep
+formal-feat-deep:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby deep
+
 # Induction proofs of the table's root copies, forest, flatten and root
 # lookups, outside CI
 .PHONY: formal-slow

@@ -174,34 +174,47 @@ own.
        31, which takes in the first merge and the first frame end but not the
        first close, in 1,066 s of abc bmc3, and was stopped after step 32 had
        run for 13 minutes. The feature-store proof (feature store and
-       completion, 16 labels, the area and border filters off) is bounded at
-       depth 11 (``make formal-feat``, task ``bmc``, 185 processor seconds). A
-       frame end with no component reaches the completion at step 11. In runs
-       on the completion before its skid change, the frame-end checks (every
-       closed component recorded before its frame end, the area sum, the queued
-       and filtered counts) kept abc bmc3 on step 11 for 15 minutes and yices
-       for 3 minutes, when the runs were stopped, and abc bmc3 had not finished
-       step 11 after 5 minutes in a trial with one lane of each kind and every
-       consumer ready. These checks are therefore never exercised, and one
-       record per component and the area sum are not proved. Without them (task
-       ``records``) the proof is bounded at depth 19 (186 processor seconds): a
-       record is written only for a closed component not yet recorded, and a
-       label is freed only after its record. This takes in the first component
-       dones, at steps 17 and 18, and abc bmc3 had not finished step 19, the
-       first free, after 7 minutes. The covers reach the first merge at step 2,
-       the second frame-end record, of two empty frames, at step 15, the first
-       free at step 19, the first component record at step 20 and a frame-end
-       record after two component records at step 22 (``make
-       formal-cover-feat``). That run was stopped after 21 minutes, during step
-       23, without reaching the end record of a second frame with a merge. The
-       record queue's RAM is replaced by a stand-in that keeps its first 32
-       words and reads any value above them. It is exact for every task,
-       because at most one record is pushed a cycle and no task of
-       ``formal/feat.sby`` is deeper than 32 steps. No helper invariants were
-       written for the store's pipeline, so neither property was tried with
-       induction. The processor seconds were measured at a load average of 13
-       to 30 on the eight-core machine. The FIFO, error log and context proofs
-       are unbounded, and the record DMA proof is bounded at depth 14.
+       completion, 16 labels, the area and border filters off) runs on a
+       trimmed build (``USK_FEAT_TRIM``) whose records hold only the area and
+       the bounding box, so the other fields, the label image and the gray
+       statistics are not covered. It is split at the records that leave the
+       store. The area sum is stated in its invariant form for 1-induction with
+       the store and the completion cut away (``make formal-feat-sum``): for a
+       watched slot, the pixels counted so far equal the areas of the open
+       labels, of the closed labels that wait for their records and of the
+       records written, and at each frame end the record areas equal the
+       frame's pixels. The solvers have not decided it, so the area sum is not
+       proved and the task is not run in CI. With every slot at once, the
+       induction step ran 16 minutes with bitwuzla (3.5 processor-minutes) and
+       8 with yices, and abc pdr ran 9 minutes, with the sums cut to 8 bits
+       bitwuzla ran 11 minutes and abc pdr 11, and with one watched slot
+       bitwuzla ran 5 minutes (0.5 processor-minutes), each without an answer
+       when stopped, at a load average of 40 to 66 on the eight-core machine. A
+       bounded run of the same setup from reset, with the frame-end sum made
+       false, did not finish step 2 in 8 minutes, so the sums over labels
+       appear to be what the solvers cannot handle. The ``top_twins_*`` tests
+       check the sum and its helper invariants in every cycle, except the sums
+       over labels, the open labels of an ended frame and the label slots of
+       the stream rules, which they check at frame ends. The task takes the
+       record properties as given, and those are bounded only: every record is
+       of a closed label not yet recorded, in its slot, with the area of its
+       runs and merged labels, a frame end follows every record of its frame,
+       and a label is freed only after its record (task ``bmc`` at depth 11,
+       task ``records`` without the frame-end checks at depth 19, and ``make
+       formal-feat-deep`` at depth 40 outside CI). No run of these tasks on the
+       trimmed build has been completed, so their processor times are not
+       known. Before the trim, with fewer properties, they took 185 and 186
+       processor seconds. No helper invariants were written for the store's
+       pipeline, so the record properties were not tried with k-induction or
+       abc pdr, and one record per component is not proved unbounded. The
+       covers of two whole frames with a merge, a close and a free in each
+       (``make formal-cover-feat``, ``c_two_frames_full``) were not run, so it
+       is not known whether depth 40 covers them. The records that leave the
+       record queue are checked against the frame's areas and closes only in
+       the ``top_twins_*`` tests. The labeling side of the same claims, with
+       ghost label states against the table with merge sets, is not written.
+       The FIFO, error log and context proofs are unbounded, and the record DMA
+       proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal``. On a clean
        clone with an empty HOME it passed in 37.0 minutes on an eight-core

@@ -1,52 +1,81 @@
 # =============================================================================
-# feat.sby : feature store and completion at 16 labels, bounded
+# feat.sby : feature store and completion at 16 labels
 # =============================================================================
 # The store is driven by any operation stream that keeps the rules of
-# usk_feat_rules, which label.sby proves of the labeler and the table. The
-# completion must in turn offer only closed labels, which label.sby assumes.
-# A slot is named again only after the frame-end record of its last frame has
-# left, as the record DMA releases it. The build matches label.sby, so the
-# operation fields are the same. Every slot's context is zero, so the area
-# and border filters are off.
+# usk_feat_rules, which label.sby checks of the labeler and the table, and
+# the completion must in turn offer only closed labels. A slot is named
+# again only after the frame-end record of its last frame has left the
+# queue, as the record DMA releases it. Every slot's context is zero, so
+# the area and border filters are off. The build is trimmed
+# (USK_FEAT_TRIM), so a record holds only the area and the bounding box,
+# which the filter reads. The other fields, the label image and the gray
+# statistics are not covered here.
 #
-# Task bmc checks every property to depth 11. A frame end with no component
-# reaches the completion at step 11, and from there the frame-end checks
-# stall abc bmc3 and yices alike, so they are never exercised. Task records
-# leaves them out and reaches depth 19, which takes in the first component
-# dones at steps 17 and 18 but stops before the first free at step 19, on
-# which abc bmc3 had not finished after 7 minutes. The cover task reaches
-# the first merge at step 2, the second frame-end record, of two empty
-# frames, at step 15, the first free at step 19, the first component record
-# at step 20 and a frame-end record after two component records at step 22.
-# It had not reached the end record of a second frame with a merge when it
-# was stopped during step 23.
+# The claim is split at the records that leave the store. Task sum states
+# by 1-induction, with the store and the completion cut away, that the
+# pixels counted in a frame always equal the areas of its open labels, of
+# its closed labels that wait for their records and of its records, and so
+# that at the frame end the areas of the frame's records add up to its
+# pixels. It watches one slot, chosen freely and then held, and takes the
+# record properties as given: every record is of a closed label not yet
+# recorded, in that label's slot, with the area of its runs and of the
+# labels merged into it, a frame-end record comes after every record of
+# its frame, and a label is freed only after its record. The solvers have
+# not decided it, as the sums over labels are hard for them, so it is left
+# out of the default tasks and run by make formal-feat-sum.
+#
+# Those record properties are checked on the store and the completion in
+# bounded form only. Task bmc checks them all to depth 11, when the first
+# frame end reaches the completion. Task records leaves out the frame-end
+# checks and reaches depth 19. Task deep checks them all to depth 40,
+# outside CI, and has not yet been run. The record queue's RAM stand-in keeps its first 32 words and
+# is exact for these depths, because at most one record is pushed a cycle
+# and none before step 11.
 
 [tasks]
+sum
 bmc: default
 records: default
+deep
 cover
 
 [options]
+sum: mode prove
+sum: depth 1
 bmc: mode bmc
 bmc: depth 11
 records: mode bmc
 records: depth 19
+deep: mode bmc
+deep: depth 40
 cover: mode cover
-cover: depth 32
+cover: depth 40
 
 [engines]
+sum: smtbmc bitwuzla
 bmc: abc bmc3
 records: abc bmc3
+deep: abc bmc3
 cover: smtbmc yices
 
 [script]
 # SECDED stand-ins keep the parity trees out of the solver, as nothing is
-# injected. The RAM stand-in keeps the first 32 words of the record queue,
-# which no bounded run here fills, and is exact for every smaller RAM.
+# injected. The RAM stand-in keeps the first 32 words of the record queue.
 # Memories become flops so that unread fields drop out.
-~records: read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_limg_if.sv usk_err_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_burst.sv usk_feat_delta.sv usk_feat_dispatch.sv usk_feat_sched.sv usk_feat_banks.sv usk_feat_apply.sv usk_feat_acc.sv usk_feat_retire.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_rules.sv usk_feat_track.sv usk_feat_prop.sv usk_feat_fv.sv 
-records: read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FV_SKIP_FRAME_END usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_limg_if.sv usk_err_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_burst.sv usk_feat_delta.sv usk_feat_dispatch.sv usk_feat_sched.sv usk_feat_banks.sv usk_feat_apply.sv usk_feat_acc.sv usk_feat_retire.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_rules.sv usk_feat_track.sv usk_feat_prop.sv usk_feat_fv.sv 
+read_slang --top usk_feat_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK_LABELS=16 -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 -DUSK_FEAT_TRIM=1 usk_pkg.sv usk_featop_if.sv usk_done_if.sv usk_rec_if.sv usk_free_if.sv usk_slot_if.sv usk_limg_if.sv usk_err_if.sv usk_ram_sp_macro.sv usk_ram_sp.sv usk_ram_1r1w_macro.sv usk_ram_1r1w.sv usk_secded_enc.sv usk_secded_dec.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_lfsr.sv usk_feat_pkg.sv usk_feat_burst.sv usk_feat_delta.sv usk_feat_dispatch.sv usk_feat_sched.sv usk_feat_banks.sv usk_feat_apply.sv usk_feat_acc.sv usk_feat_retire.sv usk_feature_store.sv usk_comp_format.sv usk_completion.sv usk_feat_rules.sv usk_feat_track.sv usk_feat_prop.sv usk_feat_fv.sv
+sum: proc
+sum: cutpoint w:featop.ready w:done.valid w:done.data w:rec.valid w:rec.data w:free.valid w:free.label
+sum: opt_clean
 prep -top usk_feat_fv
+sum: chformal -assert2assume c:*p_done_owed c:*p_done_slot c:*p_done_area_label c:*p_done_all c:*p_done_ended c:*p_ended_pending c:*p_free_recorded c:*p_free_closed
+sum: chformal -assert -remove c:*p_done_unlabeled c:*p_queue_area c:*p_queue_count
+sum: chformal -cover -remove
+bmc: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area
+bmc: chformal -cover -remove
+records: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area c:*p_done_all c:*p_done_ended c:*p_done_unlabeled c:*p_queue_count
+records: chformal -cover -remove
+deep: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area
+deep: chformal -cover -remove
 memory_map
 opt -fast
 techmap

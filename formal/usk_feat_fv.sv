@@ -5,15 +5,16 @@
 module usk_feat_fv
   import usk_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        op_valid,
-    input usk_featop_t op,
-    input logic        rec_ready,
-    input logic        run_ready,
-    input logic        link_ready,
-    input logic        limg_done_ready,
-    input logic        free_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     op_valid,
+    input usk_featop_t              op,
+    input logic                     rec_ready,
+    input logic                     run_ready,
+    input logic                     link_ready,
+    input logic                     limg_done_ready,
+    input logic                     free_ready,
+    input logic        [SLOT_W-1:0] watch
 );
 
   // Reset in the first cycle
@@ -23,6 +24,15 @@ module usk_feat_fv
 
   always_comb begin
     if (initial_cycle) assume (!rst_n);
+  end
+
+  // The area sum is stated for one slot, chosen freely and then held
+  logic [SLOT_W-1:0] watch_q;
+
+  always_ff @(posedge clk) watch_q <= watch;
+
+  always_comb begin
+    if (!initial_cycle) assume (watch == watch_q);
   end
 
   // ===========================================================================
@@ -83,7 +93,10 @@ module usk_feat_fv
   // ===========================================================================
   // Any stream that keeps the rules that the labeling proof shows the
   // labeler keeps. The completion must offer only closed labels in turn.
-  logic take;
+  logic                          take;
+  logic [LABELS-1:0]             rules_open;
+  logic [LABELS-1:0][SLOT_W-1:0] rules_frame;
+  logic [LABELS-1:0]             rules_closed;
 
   assign take = featop.valid && featop.ready;
 
@@ -97,7 +110,10 @@ module usk_feat_fv
       .featop_data (featop.data),
       .free_valid  (free.valid),
       .free_ready  (free.ready),
-      .free_label  (free.label)
+      .free_label  (free.label),
+      .open        (rules_open),
+      .frame       (rules_frame),
+      .closed      (rules_closed)
   );
 
   // A slot is taken again only after the frame-end record of its last frame
@@ -160,16 +176,21 @@ module usk_feat_fv
   );
 
   usk_feat_prop u_prop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .featop_take(take),
-      .featop_data(op),
-      .done_take  (done.valid && done.ready),
-      .done_data  (done.data),
-      .rec_take   (rec.valid && rec.ready),
-      .rec_data   (rec.data),
-      .free_take  (free.valid && free.ready),
-      .free_label (free.label)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .featop_take (take),
+      .featop_data (op),
+      .done_take   (done.valid && done.ready),
+      .done_data   (done.data),
+      .rec_take    (rec.valid && rec.ready),
+      .rec_data    (rec.data),
+      .free_take   (free.valid && free.ready),
+      .free_label  (free.label),
+      .end_pending (end_pending),
+      .watch       (watch),
+      .rules_open  (rules_open),
+      .rules_frame (rules_frame),
+      .rules_closed(rules_closed)
   );
 
 endmodule

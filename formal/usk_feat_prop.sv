@@ -4,25 +4,40 @@
 
 module usk_feat_prop
   import usk_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         featop_take,
-    input usk_featop_t                  featop_data,
-    input logic                         done_take,
-    input usk_done_t                    done_data,
-    input logic                         rec_take,
-    input usk_rec_entry_t               rec_data,
-    input logic                         free_take,
-    input logic           [LABEL_W-1:0] free_label
+#(
+    parameter int unsigned SUM_W = F_AREA_W
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     featop_take,
+    input usk_featop_t                              featop_data,
+    input logic                                     done_take,
+    input usk_done_t                                done_data,
+    input logic                                     rec_take,
+    input usk_rec_entry_t                           rec_data,
+    input logic                                     free_take,
+    input logic           [LABEL_W-1:0]             free_label,
+    input logic           [  SLOTS-1:0]             end_pending,
+    input logic           [ SLOT_W-1:0]             watch,
+    input logic           [ LABELS-1:0]             rules_open,
+    input logic           [ LABELS-1:0][SLOT_W-1:0] rules_frame,
+    input logic           [ LABELS-1:0]             rules_closed
 );
 
-  localparam int unsigned SUM_W = F_AREA_W;
   localparam int unsigned TOTAL_W = LABEL_W + 8;
 
   logic [LABELS-1:0]              owed;
   logic [LABELS-1:0]              owed_here;
   logic [LABELS-1:0]              recorded;
+  logic [LABELS-1:0]              open;
+  logic [SLOT_W-1:0]              frame            [LABELS];
+  logic [SLOT_W-1:0]              owed_slot        [LABELS];
+  logic [ SUM_W-1:0]              label_area       [LABELS];
+  logic [ SUM_W-1:0]              close_area       [LABELS];
+  logic [ SLOTS-1:0]              ended;
+  logic [ SLOTS-1:0][  SUM_W-1:0] counted;
+  logic [ SLOTS-1:0][  SUM_W-1:0] live_area;
+  logic [ SLOTS-1:0][  SUM_W-1:0] owed_area;
   logic [ SLOTS-1:0][  SUM_W-1:0] expect_area;
   logic [ SLOTS-1:0][TOTAL_W-1:0] expect_count;
   logic [ SLOTS-1:0][ AREA_W-1:0] expect_unlabeled;
@@ -53,6 +68,15 @@ module usk_feat_prop
       .owed            (owed),
       .owed_here       (owed_here),
       .recorded        (recorded),
+      .open            (open),
+      .frame           (frame),
+      .owed_slot       (owed_slot),
+      .label_area      (label_area),
+      .close_area      (close_area),
+      .ended           (ended),
+      .counted         (counted),
+      .live_area       (live_area),
+      .owed_area       (owed_area),
       .expect_area     (expect_area),
       .expect_count    (expect_count),
       .expect_unlabeled(expect_unlabeled),
@@ -65,22 +89,94 @@ module usk_feat_prop
   );
 
   // ===========================================================================
-  // Properties
+  // Records of the store
   // ===========================================================================
-  // The frame-end checks can be left out, so that a task can check the rest
-  // past the first frame end
   always_comb begin
     if (rst_n && done_take && !done_data.frame_end) begin
       p_done_owed : assert (owed[done_data.label]);
+      p_done_slot : assert (done_data.slot == owed_slot[done_data.label]);
+      p_done_area_label : assert (SUM_W'(done_data.feat.area) == close_area[done_data.label]);
     end
   end
 
-`ifndef USK_FV_SKIP_FRAME_END
   always_comb begin
     if (rst_n && done_take && done_data.frame_end) begin
       p_done_all : assert (owed_here == '0);
-      p_done_area : assert (done_area[done_data.slot] == expect_area[done_data.slot]);
+      p_done_ended : assert (ended[done_data.slot]);
       p_done_unlabeled : assert (done_data.end_info.unlabeled == expect_unlabeled[done_data.slot]);
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_ended
+    always_comb begin
+      if (rst_n) p_ended_pending : assert (!ended[s] || end_pending[s]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && free_take) p_free_recorded : assert (recorded[free_label]);
+  end
+
+  // ===========================================================================
+  // Area sum
+  // ===========================================================================
+  // The pixels counted in a frame always equal the areas of its open labels,
+  // of its closed labels that wait for their records and of its records.
+  // The sums over labels are what make the per-slot sums inductive. They are
+  // stated for one watched slot, chosen freely and then held, which states
+  // them for every slot.
+  logic [SUM_W-1:0] live_sum;
+  logic [SUM_W-1:0] owed_sum;
+  logic             ended_open;
+
+  always_comb begin
+    live_sum   = '0;
+    owed_sum   = '0;
+    ended_open = 1'b0;
+    for (int l = 0; l < LABELS; l++) begin
+      if (open[l] && frame[l] == watch) live_sum = live_sum + label_area[l];
+      if (owed[l] && owed_slot[l] == watch) owed_sum = owed_sum + close_area[l];
+      if (open[l] && frame[l] == watch && ended[watch]) ended_open = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_area_sum :
+      assert ((ended[watch] ? expect_area[watch] : counted[watch]) ==
+              live_area[watch] + owed_area[watch] + done_area[watch]);
+      h_live_sum : assert (live_area[watch] == live_sum);
+      h_owed_sum : assert (owed_area[watch] == owed_sum);
+      h_ended_open : assert (!ended_open);
+      h_ended_counted : assert (!ended[watch] || counted[watch] == '0);
+    end
+  end
+
+  // The open labels are those of the stream rules
+  always_comb begin
+    if (rst_n) h_rules_open : assert (open == rules_open);
+  end
+
+  // A label waiting for its record or for its free is closed in the rules,
+  // and never both
+  always_comb begin
+    if (rst_n) begin
+      h_rules_closed : assert ((owed | recorded) == rules_closed);
+      h_closed_open : assert ((rules_open & rules_closed) == '0);
+      h_owed_recorded : assert ((owed & recorded) == '0);
+    end
+  end
+
+  for (genvar l = 0; l < LABELS; l++) begin : g_label
+    always_comb begin
+      if (rst_n) h_rules_frame : assert (!open[l] || frame[l] == rules_frame[l]);
+    end
+  end
+
+  // The frame's record areas then add up to its pixels
+  always_comb begin
+    if (rst_n && done_take && done_data.frame_end && done_data.slot == watch) begin
+      p_done_area : assert (done_area[done_data.slot] == expect_area[done_data.slot]);
     end
   end
 
@@ -92,24 +188,22 @@ module usk_feat_prop
       assert (queue_count[rec_data.slot] + TOTAL_W'(rec_filtered) == expect_count[rec_data.slot]);
     end
   end
-`endif
-
-  always_comb begin
-    if (rst_n && free_take) p_free_recorded : assert (recorded[free_label]);
-  end
 
   // ===========================================================================
   // Reach
   // ===========================================================================
-  // Frames whose stream carried a merge, counted as their frame-end records
-  // leave the queue
+  // Frames with a merge, a close and a free of one of their labels, counted
+  // as their frame-end records leave the queue. A slot is named again only
+  // after that record, so the flags of a slot belong to one frame.
   logic [LABELS-1:0][SLOT_W-1:0] frame_of;
   logic [LABELS-1:0][SLOT_W-1:0] frame_now;
   logic [ SLOTS-1:0]             merged_now;
   logic [ SLOTS-1:0]             merged_frame;
-  logic [ SLOTS-1:0]             end_merged;
+  logic [ SLOTS-1:0]             closed_frame;
+  logic [ SLOTS-1:0]             freed_frame;
+  logic                          full_end;
   logic [       1:0]             ends_out;
-  logic [       1:0]             merged_out;
+  logic [       1:0]             full_out;
 
   always_comb begin
     frame_now = frame_of;
@@ -128,23 +222,30 @@ module usk_feat_prop
     if (featop_take) frame_of <= frame_now;
   end
 
+  assign full_end = rec_end && merged_frame[rec_data.slot] && closed_frame[rec_data.slot] &&
+      freed_frame[rec_data.slot];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merged_frame <= '0;
-      end_merged   <= '0;
+      closed_frame <= '0;
+      freed_frame  <= '0;
       ends_out     <= '0;
-      merged_out   <= '0;
+      full_out     <= '0;
     end else begin
       if (featop_take) begin
         merged_frame <= merged_now;
-        if (featop_data.frame_end_valid) begin
-          merged_frame[featop_data.frame_end.slot] <= 1'b0;
-          end_merged[featop_data.frame_end.slot]   <= merged_now[featop_data.frame_end.slot];
+        for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+          if (featop_data.close_valid[i]) closed_frame[featop_data.close[i].slot] <= 1'b1;
         end
       end
+      if (free_take) freed_frame[owed_slot[free_label]] <= 1'b1;
       if (rec_end) begin
+        merged_frame[rec_data.slot] <= 1'b0;
+        closed_frame[rec_data.slot] <= 1'b0;
+        freed_frame[rec_data.slot]  <= 1'b0;
         if (ends_out != 2'd3) ends_out <= ends_out + 1'b1;
-        if (end_merged[rec_data.slot] && merged_out != 2'd3) merged_out <= merged_out + 1'b1;
+        if (full_end && full_out != 2'd3) full_out <= full_out + 1'b1;
       end
     end
   end
@@ -156,7 +257,8 @@ module usk_feat_prop
       c_free : cover (free_take);
       c_frame_end : cover (rec_end && queue_count[rec_data.slot] > TOTAL_W'(1));
       c_frame_end_second : cover (rec_end && ends_out == 2'd1);
-      c_two_frames_merged : cover (rec_end && end_merged[rec_data.slot] && merged_out == 2'd1);
+      c_frame_full : cover (full_end);
+      c_two_frames_full : cover (full_end && full_out == 2'd1);
     end
   end
 
