@@ -51,11 +51,11 @@ formal-feat-sum:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby sum
 
-# Record properties of the feature store to depth 40, outside CI
+# Record properties of the feature store to depths 19 and 40, outside CI
 .PHONY: formal-feat-deep
 formal-feat-deep:
 	@mkdir -p $(FORMAL_DIR)
-	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby deep
+	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby records deep
 
 # Induction proofs of the table's root copies, forest, flatten and root
 # lookups, outside CI

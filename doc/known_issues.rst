@@ -200,21 +200,24 @@ own.
        of a closed label not yet recorded, in its slot, with the area of its
        runs and merged labels, a frame end follows every record of its frame,
        and a label is freed only after its record (task ``bmc`` at depth 11,
-       task ``records`` without the frame-end checks at depth 19, and ``make
-       formal-feat-deep`` at depth 40 outside CI). No run of these tasks on the
-       trimmed build has been completed, so their processor times are not
-       known. Before the trim, with fewer properties, they took 185 and 186
-       processor seconds. No helper invariants were written for the store's
-       pipeline, so the record properties were not tried with k-induction or
-       abc pdr, and one record per component is not proved unbounded. The
-       covers of two whole frames with a merge, a close and a free in each
-       (``make formal-cover-feat``, ``c_two_frames_full``) were not run, so it
-       is not known whether depth 40 covers them. The records that leave the
-       record queue are checked against the frame's areas and closes only in
-       the ``top_twins_*`` tests. The labeling side of the same claims, with
-       ghost label states against the table with merge sets, is not written.
-       The FIFO, error log and context proofs are unbounded, and the record DMA
-       proof is bounded at depth 14.
+       323 processor seconds, and outside CI task ``records`` without the
+       frame-end checks at depth 19 and task ``deep`` at depth 40, both by
+       ``make formal-feat-deep``). Task ``records`` fails at step 17: the first
+       component record's area differs from the reference area of its label
+       (``p_done_area_label``). It is not known yet whether the store or the
+       reference model's reading of the stream rules is wrong. The
+       ``top_twins_*`` tests pass the same check on the labeler's streams. Task
+       ``deep`` has not been run. No helper invariants were written for the
+       store's pipeline, so the record properties were not tried with
+       k-induction or abc pdr, and one record per component is not proved
+       unbounded. The covers of two whole frames with a merge, a close and a
+       free in each (``make formal-cover-feat``, ``c_two_frames_full``) were
+       not run, so it is not known whether depth 40 covers them. The records
+       that leave the record queue are checked against the frame's areas and
+       closes only in the ``top_twins_*`` tests. The labeling side of the same
+       claims, with ghost label states against the table with merge sets, is
+       not written. The FIFO, error log and context proofs are unbounded, and
+       the record DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal``. On a clean
        clone with an empty HOME it passed in 37.0 minutes on an eight-core
