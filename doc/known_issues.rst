@@ -84,17 +84,17 @@ own.
        there at the labels that each merge, lookup and flatten log read
        names, the answer cache in every cycle, and the copies' words, the
        root array entries and the lookup read stage through the reads and
-       answers, not at every label in every cycle. The eight unbounded table tasks of ``make formal-eqt``
-       took 24 processor-minutes together, of which the copy, forest, word,
-       flat and root tasks added 19, above the 15 that were planned for
-       them. Each task was run once more on a copy with its property made
-       false. The copy task's copy failed from reset at step 8, and a planted
-       fault (the oldest queued write taken instead of the newest) broke its
-       proof. The copies of the forest, word, flat and root tasks failed only
-       in the induction step, so these runs do not show that the conditions
-       of those properties are reached from reset, and a bounded run of the
-       flat setup was stopped at depth 12, before the flatten's first root
-       array write.
+       answers, not at every label in every cycle. The eight unbounded table
+       tasks took 24 processor-minutes together, of which the copy, forest,
+       word, flat and root tasks added 19, so those five run outside CI (``make
+       formal-slow``). Each task was run once more on a copy with its property
+       made false. The copy task's copy failed from reset at step 8, and a
+       planted fault (the oldest queued write taken instead of the newest)
+       broke its proof. The copies of the forest, word, flat and root tasks
+       failed only in the induction step, so these runs do not show that the
+       conditions of those properties are reached from reset, and a bounded
+       run of the flat setup was stopped at depth 12, before the flatten's
+       first root array write.
        The labeling proof and the feature-store proof meet at the feature
        operation stream, whose rules ``formal/usk_feat_rules.sv`` holds once.
        The labeling proof asserts them of the labeler and the table and assumes
@@ -124,34 +124,50 @@ own.
        31, which takes in the first merge and the first frame end but not the
        first close, in 1,066 s of abc bmc3, and was stopped after step 32 had
        run for 13 minutes. The feature-store proof (feature store and
-       completion, 16 labels, the area and border filters off) is bounded at
-       depth 11 (``make formal-feat``, task ``bmc``, 185 processor seconds). A
-       frame end with no component reaches the completion at step 11. In runs
-       on the completion before its skid change, the frame-end checks (every
-       closed component recorded before its frame end, the area sum, the queued
-       and filtered counts) kept abc bmc3 on step 11 for 15 minutes and yices
-       for 3 minutes, when the runs were stopped, and abc bmc3 had not finished
-       step 11 after 5 minutes in a trial with one lane of each kind and every
-       consumer ready. These checks are therefore never exercised, and one
-       record per component and the area sum are not proved. Without them (task
-       ``records``) the proof is bounded at depth 19 (186 processor seconds): a
-       record is written only for a closed component not yet recorded, and a
-       label is freed only after its record. This takes in the first component
-       dones, at steps 17 and 18, and abc bmc3 had not finished step 19, the
-       first free, after 7 minutes. The covers reach the first merge at step 2,
-       the second frame-end record, of two empty frames, at step 15, the first
-       free at step 19, the first component record at step 20 and a frame-end
-       record after two component records at step 22 (``make
-       formal-cover-feat``). That run was stopped after 21 minutes, during step
-       23, without reaching the end record of a second frame with a merge. The
-       record queue's RAM is replaced by a stand-in that keeps its first 32
-       words and reads any value above them. It is exact for every task,
-       because at most one record is pushed a cycle and no task of
-       ``formal/feat.sby`` is deeper than 32 steps. No helper invariants were
-       written for the store's pipeline, so neither property was tried with
-       induction. The processor seconds were measured at a load average of 13
-       to 30 on the eight-core machine. The FIFO, error log and context proofs
-       are unbounded, and the record DMA proof is bounded at depth 14.
+       completion, 16 labels, the area and border filters off) runs on a
+       trimmed build (``USK_FEAT_TRIM``) whose records hold only the area and
+       the bounding box, so the other fields, the label image and the gray
+       statistics are not covered. It is split at the records that leave the
+       store. The area sum is stated in its invariant form for 1-induction with
+       the store and the completion cut away (``make formal-feat-sum``): for a
+       watched slot, the pixels counted so far equal the areas of the open
+       labels, of the closed labels that wait for their records and of the
+       records written, and at each frame end the record areas equal the
+       frame's pixels. The solvers have not decided it, so the area sum is not
+       proved and the task is not run in CI. With every slot at once, the
+       induction step ran 16 minutes with bitwuzla (3.5 processor-minutes) and
+       8 with yices, and abc pdr ran 9 minutes, with the sums cut to 8 bits
+       bitwuzla ran 11 minutes and abc pdr 11, and with one watched slot
+       bitwuzla ran 5 minutes (0.5 processor-minutes), each without an answer
+       when stopped, at a load average of 40 to 66 on the eight-core machine. A
+       bounded run of the same setup from reset, with the frame-end sum made
+       false, did not finish step 2 in 8 minutes, so the sums over labels
+       appear to be what the solvers cannot handle. The ``top_twins_*`` tests
+       check the sum and its helper invariants in every cycle, except the sums
+       over labels, the open labels of an ended frame and the label slots of
+       the stream rules, which they check at frame ends. The task takes the
+       record properties as given, and those are bounded only: every record is
+       of a closed label not yet recorded, in its slot, with the area of its
+       runs and merged labels, a frame end follows every record of its frame,
+       and a label is freed only after its record (task ``bmc`` at depth 11,
+       323 processor seconds, and outside CI task ``records`` without the
+       frame-end checks at depth 19 and task ``deep`` at depth 40, both by
+       ``make formal-feat-deep``). Task ``records`` fails at step 17: the first
+       component record's area differs from the reference area of its label
+       (``p_done_area_label``). It is not known yet whether the store or the
+       reference model's reading of the stream rules is wrong. The
+       ``top_twins_*`` tests pass the same check on the labeler's streams. Task
+       ``deep`` has not been run. No helper invariants were written for the
+       store's pipeline, so the record properties were not tried with
+       k-induction or abc pdr, and one record per component is not proved
+       unbounded. The covers of two whole frames with a merge, a close and a
+       free in each (``make formal-cover-feat``, ``c_two_frames_full``) were
+       not run, so it is not known whether depth 40 covers them. The records
+       that leave the record queue are checked against the frame's areas and
+       closes only in the ``top_twins_*`` tests. The labeling side of the same
+       claims, with ghost label states against the table with merge sets, is
+       not written. The FIFO, error log and context proofs are unbounded, and
+       the record DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal`` and must take
        at most 100 processor-minutes, which it does not. On a clean clone
