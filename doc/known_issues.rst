@@ -387,9 +387,12 @@ own.
        is not measured. The engine alone meets 575 MHz (``make synth-unit
        UNIT=relabel``, 24,268 cells, 7.3 ps to spare).
    * - Relabel engine mutants
-     - Of the engine's three rows, M042 is killed by ``top_relabel_alternate``
-       (cycle watchdog). M041 (read data never taken) made the test's own
-       cycle checks fail, but the run reached the wall-clock limit first, so
-       it counts as a timeout and not a kill. M043 survives. It sets the
-       relabel flag of a start event, which only publication events read, so
-       it looks equivalent, but no proof was run.
+     - Of the engine's three rows, M041 and M042 are killed by
+       ``top_relabel_alternate`` through its cycle watchdog, which was set to
+       300,000 cycles (about seven times the test's own length) so that a
+       hung engine ends the run before the wall-clock limit. mutant ``M043``
+       survives. It sets the relabel flag of a start event, which only
+       publication events read (the flag is used only together with the
+       publication flag four stages later), so by reading it is equivalent,
+       but no equivalence proof was run and it is not waived. It is reported
+       by ``make mutants`` on a line of its own.
