@@ -1409,6 +1409,81 @@ densest rows of each frame, the worst row and the mean.
      - 511
      - 14
      - 13
+   * - ``top_default_rate_checker``
+     - Default, label image on
+     - Checkerboard, 8,192 x 256
+     - 255
+     - 25
+     - 9
+   * - ``top_default_rate_checker``
+     - Default, label image on
+     - Spirals, 8,192 x 128
+     - 2
+     - 9
+     - 9
+   * - ``top_default_rate_nest``
+     - Default, label image on
+     - Nested U shapes, 8,192 x 256
+     - 130
+     - 1,388
+     - 23
+   * - ``top_default_rate_dash``
+     - Default, label image on
+     - Dashes, 8,192 x 128
+     - 1
+     - 8
+     - 8
+   * - ``top_rate_comb``
+     - Minimal
+     - Comb, 8,192 x 256
+     - 255
+     - 9
+     - 8
+   * - ``top_rate_checker``
+     - Minimal
+     - Checkerboard, 8,192 x 256
+     - 255
+     - 9
+     - 9
+   * - ``top_rate_checker``
+     - Minimal
+     - Spirals, 8,192 x 128
+     - 2
+     - 9
+     - 9
+   * - ``top_rate_nest``
+     - Minimal
+     - Nested U shapes, 8,192 x 256
+     - 130
+     - 14
+     - 11
+   * - ``top_rate_comb2``
+     - Minimal
+     - Two-sided comb, 8,192 x 384
+     - 288
+     - 23
+     - 8
+   * - ``top_rate_dash``
+     - Minimal
+     - Dashes, 8,192 x 128
+     - 1
+     - 8
+     - 8
+   * - ``top_rate_gaps``
+     - Minimal
+     - Two bands of teeth with 16 empty rows, 8,192 x 64
+     - 46
+     - 9
+     - 8
+   * - ``top_rate_gaps``
+     - Minimal
+     - Teeth below 16 empty rows, 8,192 x 64
+     - 47
+     - 9
+     - 8
 
-The comb's densest rows therefore leave 18 of their 32 blanking cycles, and
-the input was never stalled.
+Every one of these tests ran with no input stall. The comb's densest rows
+leave 18 of their 32 blanking cycles. The worst rows of the checkerboard in
+the default build, of the two-sided comb and of the nested U shapes exceed
+16 cycles (known issue). The nested U shapes' arms merge many rows down, and
+a row that looks up a chain of merges waits for its flatten (section 12.2).

@@ -34,14 +34,21 @@ own.
        the count of section 12.2, chains of 63 merges would need five entries
        per clock with the feature store's wait removed, and chains of 31
        merges or fewer more than eight.
-   * - Row overhead in other builds and patterns
-     - The overhead of the densest row (interface specification, section
-       12.3) was measured after the row-start overlap only on the comb in
-       the default build with the label image on. The other rate tests print
-       it on every run, but their figures are not yet gathered in section
-       12.3. A probe outside the suite, on the first 12 rows of the comb,
-       found 5 of the 14 cycles in the feature store, whose bank queues were
-       full at one cluster of labels in one bank.
+   * - Row overhead above 16 cycles on some dense rows
+     - The densest row must leave 16 of its 32 blanking cycles (interface
+       specification, section 12.3). The comb meets it in the default build
+       with the label image on, at 14 cycles on its worst row. Other rate
+       tests print a worst densest row above 16 cycles, with a mean well
+       below: the checkerboard in the default build with the label image on
+       (``top_default_rate_checker``) 25 cycles against a mean of 9, the
+       nested U shapes in the same build (``top_default_rate_nest``) 1,388
+       against 23, and the two-sided comb in the minimal build
+       (``top_rate_comb2``) 23 against 8. These tests pass with no input
+       stall. Those rows were not traced, so which part of the row sequence
+       they lose is not known. A probe outside
+       the suite, on the first 12 rows of the comb, found 5 of its 14 cycles
+       in the feature store, whose bank queues were full at one cluster of
+       labels in one bank.
    * - Two-sided comb with the label image on
      - The label-image writer sends a beat of the image only once the next
        labeled run lies past it, and an empty row brings it no run. In the
