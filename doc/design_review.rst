@@ -7,10 +7,12 @@ Ustka-CCL Design Review Findings
 
 The plan was reviewed before design work by readers who had no part in it
 and who worked concrete cases through it. A second review and a review of the
-fixes followed, and the relabel engine was reviewed in the same way when it
+fixes followed. A change of the equivalence table to per-row merge sets was
+reviewed in the same way (M1 to M5), and so was the relabel engine when it
 was added (E1 to E6). Each finding below names the failing case, its
-severity, the fix now in the design, and the test or run that covers it. The
-status column says what ``make test`` showed for that test in this release.
+severity, the fix in the plan, and the test or run that covers it. The
+status column says what ``make test`` showed for that test in this release,
+or that the fix has not been built.
 
 2 Findings
 ==========
@@ -308,6 +310,57 @@ The table below lists every finding.
        completes only after padded data reaches the labeler.
      - ``top_faults`` and ``top_stages_cuts`` against the reference model
      - Passes
+   * - M1
+     - Serious
+     - A comb with teeth every 7 columns, a dot right of each tooth started
+       on one row and a dot left of it on the next. Each gap makes a set
+       owned by the right dot, which then meets the comb, so about 1,170
+       unions of depth one are logged. On the row below, a lookup of the
+       first left dot finds its set forwarded and waits about 585 cycles for
+       a newest-first flatten, with about 1,000 runs queued.
+     - A lookup follows forward pointers itself for up to two hops, and a
+       union keeps the set of greater height, so a path of three hops needs
+       eight sets in three levels of nesting.
+     - That comb over 256 rows in both builds with zero input stalls, and
+       the worst three-hop pattern of the interface specification repeated
+     - Not built. The table still flattens merge-log entries newest first
+       (known issue on the flatten rate)
+   * - M2
+     - Serious
+     - A row logs 2,047 merges in one log buffer. Two rows later a bar at
+       column 0 writes the same buffer, with the row start overlapped,
+       before the release walk of the first row has read it, so losers leak
+       or the merge is held.
+     - Merge logs, union logs and set tables rotate over three rows.
+     - Alternating half-row dot fields and bars, with every label back on the
+       free lists at frame end
+     - Not built
+   * - M3
+     - Serious
+     - Two bits flipped in a union-log entry on the flatten's read. The
+       forwarded set is never written, and a lookup waiting on it hangs
+       every camera or is released with a merged label as its root.
+     - Union-log and set-table entries are kept in two SECDED copies, and the
+       outcome of an error in both copies is specified with no hang.
+     - Injected double-bit errors in each copy of a union-log and a
+       set-table entry, and in both
+     - Not built
+   * - M4
+     - Minor
+     - After a staircase a, b, c, the table holds b for a, and a reaches c
+       only through its set's entry, so the invariant stated on the table
+       alone no longer holds literally.
+     - The flattened table is the composed map from label to set to root,
+       and the invariants are stated and proved on it.
+     - Table proofs on the composed map
+     - Not built
+   * - M5
+     - Minor
+     - The memory list lacked the set in merge-log entries, the second
+       copies, the forwarded flag and the owner map.
+     - Memory list corrected.
+     - None needed
+     - Not built, because the merge sets are not
    * - E1
      - Serious
      - Frames N and N + 1 of one camera share an image base. N + 1 writes row

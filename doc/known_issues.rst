@@ -33,7 +33,12 @@ own.
        between recover only 14 cycles each. The flatten was not widened. By
        the count of section 12.2, chains of 63 merges would need five entries
        per clock with the feature store's wait removed, and chains of 31
-       merges or fewer more than eight.
+       merges or fewer more than eight. The fix chosen is per-row merge sets,
+       in which a chain of any length only renames one set and the next row
+       reads each merged label's root from its set's entry, with a union log
+       flattened newest first and lookups that follow up to two forward hops
+       themselves (design review M1 to M5). It has not been built, so the
+       table, its proofs and the tests of those findings are unchanged.
    * - Row overhead above 16 cycles on some dense rows
      - The densest row must leave 16 of its 32 blanking cycles (interface
        specification, section 12.3). The comb meets it in the default build
