@@ -203,7 +203,7 @@ int limg_late_taken = 0;
 if (LIMG_BUILT) begin : g_limg_probe
   always @(posedge clk) begin
     if (int'(dut.g_label_image.u_label_image.u_writer.level) > limg_queue_peak)
-      limg_queue_peak <= int'(dut.g_label_image.u_label_image.u_writer.level);
+      limg_queue_peak = int'(dut.g_label_image.u_label_image.u_writer.level);
     limg_late_taken <= int'(dut.g_label_image.u_label_image.u_label_image_chk.late_taken);
   end
 end

@@ -205,7 +205,7 @@ module tb_feat;
     exp_done.push_back('{1, 0, slot, '{default: 0}, info, pid_next[slot], link_seq});
     if (limg_on(slot)) begin
       exp_runs.push_back('{1'b1, 1'b0, 1'b0, SLOT_W'(slot), info.last_row, '0, '0, '0});
-      if (pid_next[slot] > int'(PID_NONE)) limg_full_expected++;
+      if (pid_next[slot] > int'(PID_MAX_IDS)) limg_full_expected++;
     end
     pid_next[slot] = 0;
   endfunction
@@ -229,7 +229,7 @@ module tb_feat;
       r.slot     = a.slot;
       r.pid      = PID_NONE;
       if (limg_on(a.slot)) begin
-        if (pid_next[a.slot] < int'(PID_NONE)) r.pid = pid_next[a.slot];
+        if (pid_next[a.slot] < int'(PID_MAX_IDS)) r.pid = pid_next[a.slot];
         if (pid_next[a.slot] < REMAP_ENTRIES) pid_next[a.slot]++;
       end
     end else begin
@@ -512,8 +512,8 @@ module tb_feat;
           end_rec.ecc_corrected   = 16'(corr_tally);
           end_rec.ecc_uncorrected = 16'(uncorr_tally);
           if (limg_on(want.slot)) begin
-            end_rec.ids = 17'(want.pid_count > 65535 ? 65535 : want.pid_count);
-            end_rec.status[7] = want.pid_count <= 65535 && !end_rec.status[1] &&
+            end_rec.ids = 17'(want.pid_count > int'(PID_MAX_IDS) ? int'(PID_MAX_IDS) : want.pid_count);
+            end_rec.status[7] = want.pid_count <= int'(PID_MAX_IDS) && !end_rec.status[1] &&
                 !frame_poisoned[want.slot];
             exp_limg_done.push_back('{1'b1, '{SLOT_W'(want.slot), '0, REMAP_ID, '0},
                                     PID_COUNT_W'(want.pid_count)});
@@ -1476,9 +1476,9 @@ module tb_feat;
   // ===========================================================================
   // Provisional ID overflow
   // ===========================================================================
-  // A frame takes every ID the label image holds, and with extra set asks
-  // for more. Each transfer adds two fresh labels and merges both into one
-  // sink, so few labels live.
+  // A frame takes all but one of the IDs a frame may give, and with extra set
+  // asks for more. Each transfer adds two fresh labels and merges both into
+  // one sink, so few labels live.
   task automatic pid_full_phase(input int slot, input int extra);
     longint        start;
     usk_featop_t   t;
@@ -1499,7 +1499,7 @@ module tb_feat;
     ref_add(sink, run);
     send(t);
     start = cycle;
-    for (int k = 0; k < (REMAP_ENTRIES - 2) / 2 + extra; k++) begin
+    for (int k = 0; k < (int'(PID_MAX_IDS) - 1) / 2 + extra; k++) begin
       t = '0;
       for (int i = 0; i < 2; i++) begin
         fresh[i]       = pool.pop_front();
@@ -1527,7 +1527,7 @@ module tb_feat;
     t.frame_end.last_row = ROW_W'(3);
     expect_end(slot, t.frame_end);
     send(t);
-    $display("ID overflow frame: %0d merges in %0d cycles", 2 * ((REMAP_ENTRIES - 2) / 2 + extra),
+    $display("ID overflow frame: %0d merges in %0d cycles", 2 * ((int'(PID_MAX_IDS) - 1) / 2 + extra),
              cycle - start);
   endtask
 

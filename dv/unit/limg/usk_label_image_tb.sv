@@ -1299,10 +1299,11 @@ module usk_label_image_tb;
     expect_all("halt restart", after);
   endtask
 
-  // More IDs than exist: the count saturates and the table stops at 65,534
+  // More IDs than a frame gives: the count saturates and the table stops at
+  // 65,534 entries
   task automatic test_full();
     int f;
-    $display("test full: 65,535 IDs with the count saturated");
+    $display("test full: 65,534 IDs with the count saturated");
     aw_stall = 10;
     w_stall  = 10;
     b_stall  = 10;
@@ -1314,11 +1315,11 @@ module usk_label_image_tb;
     watchdog = int'(cycle) + 3000000;
     late_pct = 0;
     reset_all();
-    make_frame(3, 24, 3, 65535, 50, 5, 80, 1'b1, f, 65536);
+    make_frame(3, 24, 3, int'(PID_MAX_IDS), 50, 5, 80, 1'b1, f, 65536);
     commit(f);
     wait_idle();
     expect_all("full", f);
-    $display("full: remap frame end to publication in %0d cycles for 65,535 IDs",
+    $display("full: remap frame end to publication in %0d cycles for 65,534 IDs",
              f_publish_cycle[f] - f_end_cycle[f]);
   endtask
 
