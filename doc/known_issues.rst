@@ -225,18 +225,18 @@ own.
        ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
        no exclusion (``make coverage``, run in ``.ci/run``).
    * - Timing margin of full-size synthesis
-     - Both builds meet 575 MHz in the synthesis estimate, the minimal build
-       by 22.4 ps (``make synth``) and the default build by 5.7 ps
-       (``make synth SYN_BUILD=default``). The worst path of the default
-       build runs in the feature store, from a slot's label-image flag to
-       the scheduler's bank ready flags, and that of the minimal build in the
-       labeler's sweep. Earlier runs of the minimal build whose RTL differed
-       only in the completion's corner-count add, which was on neither run's
-       worst path, gave +10.9 ps and +43.5 ps, and the default build gave
-       +7.2 ps before the labeler's feature operation outputs were moved
-       onto registers, with its worst path then in the equivalence table. A
-       margin of a few picoseconds can therefore become a miss after an
-       unrelated change.
+     - Both builds meet 575 MHz in the synthesis estimate of this release,
+       the minimal build by 29.5 ps (``make synth``) and the default build,
+       with the relabel engine, by 42.0 ps (``make synth
+       SYN_BUILD=default``). The worst path of the default build runs in the
+       feature store, from a slot's label-image flag to the scheduler's bank
+       ready flags, and that of the minimal build in the completion, from its
+       first-stage skid register to the record register. Alone, the labeler
+       meets by 5.2 ps (``make synth-unit UNIT=labeler``), down from 38.8 ps
+       before its row-overhead change, and the relabel engine by 7.3 ps
+       (``make synth-unit UNIT=relabel``). Runs of the same build have moved
+       by 30 ps after changes away from their worst paths, so a margin of a
+       few picoseconds can become a miss after an unrelated change.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
@@ -323,16 +323,13 @@ own.
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
        second is worked out from the per-line and per-switch figures.
-   * - Label-image pacing not synthesized or proved
-     - The label-image writer's five-entry window and the labeler's progress
-       marks came after the synthesis figures of this list were taken, and
-       neither build was synthesized again, so their paths at 575 MHz are not
-       measured. The formal proofs of the labeler and the feature store were
-       not run again either. Both are built there without the label image,
-       where no progress mark is sent. The late end entry of
-       ``top_limg_late_end`` is that of the frame behind the halted one,
-       which waits behind the first row of the next frame, and depends on
-       the test's seed and bus settings.
+   * - Label-image pacing not proved
+     - The formal proofs of the labeler and the feature store are built
+       without the label image, where no progress mark is sent, so the
+       label-image writer's pacing is checked only in simulation. The late
+       end entry of ``top_limg_late_end`` is that of the frame behind the
+       halted one, which waits behind the first row of the next frame, and
+       depends on the test's seed and bus settings.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
@@ -392,12 +389,6 @@ own.
        of the synthesized netlist against the RTL ran out of its 900-second
        budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
        near 45), so the block has no RTL proof.
-   * - Full-size synthesis with the relabel engine
-     - ``make synth SYN_BUILD=default`` was started twice with the engine in
-       and stopped both times, once killed for memory and once to free the
-       machine, so the default build's timing at full size with the engine
-       is not measured. The engine alone meets 575 MHz (``make synth-unit
-       UNIT=relabel``, 24,268 cells, 7.3 ps to spare).
    * - Relabel engine mutants
      - Of the engine's three rows, M041 and M042 are killed by
        ``top_relabel_alternate`` through its cycle watchdog, which was set to
