@@ -182,25 +182,36 @@ own.
        the record DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal`` and must take
-       at most 100 processor-minutes, which it does not. On a clean clone
-       with an empty HOME it passed in 37.0 minutes on an eight-core machine
-       with little else running and took 228.7 processor-minutes
-       (``.ci/run``), of which ``make coverage`` took 99.7 (28 builds in
-       3,068 s, 186 tests in 2,917 s), ``make test`` about 75 to 80 (the sum
-       of ``dv/tests.times`` is 79.6), ``make formal`` 25 to 35 and ``make
-       mutants`` 3.4 to 3.9. A two-core machine would need about 115
-       minutes. The two top-level coverage builds took 1,291 s and at most
-       1.9 GB each. ``make lint`` took 2.2 and ``make elab`` 0.2
-       processor-minutes on the eight-core machine at a load average of 17
-       to 30.
-       ``make test`` alone is over the share of 75 processor-minutes left
-       after the proofs, and no simulator setting was found that cuts it
-       without weakening a check (see the slow-mode item). ``make coverage``
-       can leave out the tests that ``make coverage-survey`` finds to add no
-       point to the union of the whole suite, but the survey has not been
-       run, so ``dv/coverage_skip.txt`` is empty and coverage still runs
-       every test. ``.ci/run`` now prints the processor and wall minutes of
-       each target.
+       at most 100 processor-minutes, which it does not. This was the second
+       attempt at that budget, and the miss is listed with its figures. On a
+       clean clone of this release's tree with an empty HOME, before two
+       unit testbenches were brought to the 65,534-ID limit, ``.ci/run``
+       took 1.6 processor-minutes for ``make lint``, 0.2 for ``make elab``,
+       9.6 for ``make mutants`` and 200.0 for ``make test`` (28.0 minutes
+       wall on eight cores), where ``make test`` failed on those two tests
+       and the run stopped. ``make formal`` then took 46.7 processor-minutes
+       (14.6 minutes wall with four jobs, beside the coverage run) in the
+       working tree. ``make coverage`` was started there as well and had not
+       finished at the time of writing, after 30 minutes wall on seven slots
+       with two top-level builds of 1,144 and 1,318 processor seconds. With
+       coverage near its 99.7 processor-minutes of release 1.0, the sum is
+       about 360 processor-minutes, so a two-core machine would need about
+       three hours, over the two-hour limit. In
+       that ``make test`` the simulator marked five of its builds for its
+       slow mode, and tests took 1.4 to 3.8 times their processor seconds of
+       release 1.0 (``dv/tests.times`` now holds the new figures), against
+       75 to 80 processor-minutes for the whole list in release 1.0. The
+       three mutant rows of the relabel engine run a top-level test each,
+       which took ``make mutants`` from 3.4 to 9.6. ``make formal`` keeps
+       five of the table's induction tasks out of CI (``make formal-slow``),
+       but the tasks that remain took more than the 25 processor-minutes
+       that were planned. ``make coverage`` can leave out the tests that
+       ``make coverage-survey`` finds to add no point to the union of the
+       whole suite, but the survey has not been run, so
+       ``dv/coverage_skip.txt`` is empty and coverage runs every test. No
+       simulator setting was found that cuts ``make test`` without weakening
+       a check (see the slow-mode item). ``.ci/run`` prints the processor
+       and wall minutes of each target at its end.
    * - Coverage of short forms and failing tests
      - Under coverage the rate tests of the comb, two-sided comb,
        checkerboard and chains run on 140 rows and the staircases on 512
@@ -240,8 +251,11 @@ own.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Every block routes with no DRC violation and no unrouted net, and 13
-       of the 14 meet setup and hold at both corners. With the port clock
+       Every block routes with no DRC violation and no unrouted net. Of the
+       15 blocks, 13 meet setup and hold at both corners in their last
+       layouts, the labeling core misses setup at the slow corner and the
+       relabel engine misses hold at the fast corner on four outputs (item
+       on its layout). With the port clock
        following each corner's own tree, the error log, record DMA,
        histogram, classifier, ingress, run encoder, gray stage and label
        image were laid out again from the RTL of commit cf48fe7 and meet setup and
