@@ -191,9 +191,11 @@ own.
        wall on eight cores), where ``make test`` failed on those two tests
        and the run stopped. ``make formal`` then took 46.7 processor-minutes
        (14.6 minutes wall with four jobs, beside the coverage run) in the
-       working tree. ``make coverage`` was started there as well and had not
-       finished at the time of writing, after 30 minutes wall on seven slots
-       with two top-level builds of 1,144 and 1,318 processor seconds. With
+       working tree. ``make coverage`` was started there as well. After 42
+       minutes wall on seven slots, with two top-level builds of 1,144 and
+       1,318 processor seconds, it had run 199 tests, each passing or a
+       listed failure, and was still running ``top_relabel_ids``, so its
+       report was not produced and its figures are not measured. With
        coverage near its 99.7 processor-minutes of release 1.0, the sum is
        about 360 processor-minutes, so a two-core machine would need about
        three hours, over the two-hour limit. In
