@@ -1203,6 +1203,233 @@ module tb_core;
   end
 
   // ===========================================================================
+  // Merge sets seen at the table port
+  // ===========================================================================
+  // The merges of each row are replayed here into the four owner cases of
+  // the labeling plan, with set heights and forward pointers. A lookup on the
+  // next row then counts the forward hops from its label's set to the root's
+  // set. A union of two sets of equal height may forward either, so two
+  // copies run, one keeping the loser's set and one the winner's, and a hop
+  // count is taken as the lesser of the two. The sweep folds a chain of one
+  // clock into merges to the last winner, so two merges of one clock that
+  // meet share their target.
+  typedef enum int {
+    CASE_NEW,
+    CASE_JOIN,
+    CASE_RENAME,
+    CASE_UNION
+  } owner_case_e;
+
+  class merge_sets;
+    bit keep_loser;
+    int owner[int];
+    int member[int];
+    int height           [$];
+    int forward          [$];
+    int last_member[int];
+    int last_forward     [$];
+
+    function new(bit keep_loser);
+      this.keep_loser = keep_loser;
+    endfunction
+
+    function owner_case_e merge(int loser, int winner);
+      int loser_set;
+      int winner_set;
+      int kept;
+      int gone;
+      if (owner.exists(loser) && owner.exists(winner)) begin
+        loser_set  = owner[loser];
+        winner_set = owner[winner];
+        if (height[loser_set] > height[winner_set] ||
+            (height[loser_set] == height[winner_set] && keep_loser)) begin
+          kept = loser_set;
+          gone = winner_set;
+        end else begin
+          kept = winner_set;
+          gone = loser_set;
+        end
+        forward[gone] = kept;
+        if (height[gone] + 1 > height[kept]) height[kept] = height[gone] + 1;
+        owner.delete(loser);
+        owner[winner] = kept;
+        member[loser] = kept;
+        return CASE_UNION;
+      end
+      if (owner.exists(loser)) begin
+        owner[winner] = owner[loser];
+        member[loser] = owner[loser];
+        owner.delete(loser);
+        return CASE_RENAME;
+      end
+      if (owner.exists(winner)) begin
+        member[loser] = owner[winner];
+        return CASE_JOIN;
+      end
+      height.push_back(0);
+      forward.push_back(-1);
+      owner[winner] = height.size() - 1;
+      member[loser] = height.size() - 1;
+      return CASE_NEW;
+    endfunction
+
+    function int tallest();
+      int best;
+      best = -1;
+      foreach (height[s]) if (height[s] > best) best = height[s];
+      return best;
+    endfunction
+
+    function void end_row();
+      last_member  = member;
+      last_forward = forward;
+      owner.delete();
+      member.delete();
+      height.delete();
+      forward.delete();
+    endfunction
+
+    // Hops from the set of a label merged on the row above, -1 if unmerged
+    function int hops(int label);
+      int set;
+      int count;
+      if (!last_member.exists(label)) return -1;
+      set   = last_member[label];
+      count = 0;
+      while (last_forward[set] >= 0) begin
+        set = last_forward[set];
+        count++;
+      end
+      return count;
+    endfunction
+  endclass
+
+  merge_sets sets_loser_kept = new(1'b1);
+  merge_sets sets_winner_kept = new(1'b0);
+  longint    case_count                   [4];
+  longint    clock_rename_union;
+  longint    clock_chain;
+  longint    lookups_forwarded;
+  longint    lookups_three_hops;
+  int        hops_peak;
+  int        height_peak;
+  longint    row_unions;
+  longint    row_unions_peak;
+
+  // Requirements of the merge-set tests, checked at the end
+  bit        need_cases;
+  bit        need_rename_union_clock;
+  int        need_hops;
+  bit        need_labels_home;
+  bit        sets_trace;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sets_loser_kept.end_row();
+      sets_loser_kept.end_row();
+      sets_winner_kept.end_row();
+      sets_winner_kept.end_row();
+      row_unions = 0;
+    end else begin
+      owner_case_e lane_case[usk_label_pkg::LAB_LANES];
+
+      if (sets_trace) begin
+        for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+          if (eqt.root_req[lane])
+            $display(
+                "[%0d] lookup %0d, %0d or %0d hops",
+                cycle,
+                eqt.root_label[lane],
+                sets_loser_kept.hops(
+                    int'(eqt.root_label[lane])
+                ),
+                sets_winner_kept.hops(
+                    int'(eqt.root_label[lane])
+                )
+            );
+          if (eqt.merge_valid[lane])
+            $display(
+                "[%0d] merge %0d into %0d", cycle, eqt.merge_source[lane], eqt.merge_target[lane]
+            );
+        end
+        if (eqt.row_done) $display("[%0d] row done", cycle);
+      end
+
+      // Lookups read the sets of the row above
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (eqt.root_req[lane]) begin
+          int loser_hops;
+          int winner_hops;
+          int fewest;
+          loser_hops  = sets_loser_kept.hops(int'(eqt.root_label[lane]));
+          winner_hops = sets_winner_kept.hops(int'(eqt.root_label[lane]));
+          fewest      = loser_hops < winner_hops ? loser_hops : winner_hops;
+          if (fewest >= 1) lookups_forwarded++;
+          if (fewest >= 3) lookups_three_hops++;
+          if (fewest > hops_peak) hops_peak = fewest;
+        end
+      end
+
+      // Merges of the row, lane 0 first
+      for (int lane = 0; lane < usk_label_pkg::LAB_LANES; lane++) begin
+        if (eqt.merge_valid[lane]) begin
+          lane_case[lane] =
+              sets_loser_kept.merge(int'(eqt.merge_source[lane]), int'(eqt.merge_target[lane]));
+          void'(sets_winner_kept.merge(int'(eqt.merge_source[lane]), int'(eqt.merge_target[lane])));
+          case_count[lane_case[lane]]++;
+          if (lane_case[lane] == CASE_UNION) row_unions++;
+        end
+      end
+      if (eqt.merge_valid == '1) begin
+        if (eqt.merge_target[0] == eqt.merge_target[1] &&
+            ((lane_case[0] == CASE_RENAME && lane_case[1] == CASE_UNION) ||
+             (lane_case[0] == CASE_UNION && lane_case[1] == CASE_RENAME)))
+          clock_rename_union++;
+        if (eqt.merge_source[1] == eqt.merge_target[0]) clock_chain++;
+      end
+
+      if (eqt.row_done) begin
+        if (sets_loser_kept.tallest() > height_peak) height_peak = sets_loser_kept.tallest();
+        if (row_unions > row_unions_peak) row_unions_peak = row_unions;
+        row_unions = 0;
+        sets_loser_kept.end_row();
+        sets_winner_kept.end_row();
+      end
+    end
+  end
+
+  // Labels handed out and neither freed as roots nor released as merged
+  function automatic int labels_away();
+    int count;
+    count = 0;
+    foreach (label_out[l]) if (label_out[l] && !released.exists(l)) count++;
+    return count;
+  endfunction
+
+  function automatic void report_sets();
+    int away;
+    $display(
+        "STATS %s: owner cases new set %0d, join %0d, rename %0d, union %0d; rename and union into one root in one clock %0d, chains in one clock %0d",
+        test_name, case_count[CASE_NEW], case_count[CASE_JOIN], case_count[CASE_RENAME],
+        case_count[CASE_UNION], clock_rename_union, clock_chain);
+    $display(
+        "STATS %s: tallest set %0d, most unions in a row %0d, lookups of forwarded sets %0d, of three hops or more %0d, most hops %0d",
+        test_name, height_peak, row_unions_peak, lookups_forwarded, lookups_three_hops, hops_peak);
+    if (need_cases && (case_count[CASE_NEW] == 0 || case_count[CASE_JOIN] == 0 ||
+                       case_count[CASE_RENAME] == 0 || case_count[CASE_UNION] == 0))
+      fail("an owner case was never seen");
+    if (need_rename_union_clock && clock_rename_union == 0)
+      fail("no rename and union into one root were seen in one clock");
+    if (need_hops > 0 && hops_peak < need_hops)
+      fail($sformatf("no lookup of a set %0d hops from its root was seen", need_hops));
+    if (need_labels_home) begin
+      away = labels_away();
+      $display("STATS %s: %0d labels away from the free lists at the end", test_name, away);
+      if (away != 0) fail($sformatf("%0d labels never returned to the free lists", away));
+    end
+  endfunction
+
+  // ===========================================================================
   // Images
   // ===========================================================================
   function automatic core_frame u_frame(string name, int w, int h, int left, int right, int arm_w,
@@ -1712,6 +1939,266 @@ module tb_core;
   endfunction
 
   // ===========================================================================
+  // Merge-set patterns
+  // ===========================================================================
+  // Structures ending in one union row u, drawn from column c, each returning
+  // its width. A pair is an arch x from row u - 3 over a dot y on row u - 1,
+  // joined by one run of row u, so x owns a new set. A lone label is an arch
+  // whose left arm a run of row u stores alone and whose right arm then meets
+  // the enclosing comb. A comb is a bar with one tooth after each part, and
+  // each part's run reaches that tooth, so the first part's set is renamed to
+  // the comb and each later part is joined or united with it. Row u + 1
+  // repeats row u, so every label stored on row u is looked up. A comb of
+  // depth d has its bar on row u - 2d - 3.
+  //
+  // The sweep folds merges of one clock that form a chain into merges to the
+  // last winner, so every upper run that causes a merge is followed by one
+  // that does not: the right arm of each arch and a last spare tooth of each
+  // comb.
+  function automatic int nest_pair(core_frame f, int c, int u);
+    f.rect(c, u - 3, c + 4, u - 3);
+    f.rect(c, u - 2, c, u - 1);
+    f.rect(c + 4, u - 2, c + 4, u - 1);
+    f.put(c + 2, u - 1);
+    f.rect(c, u, c + 4, u + 1);
+    return 5;
+  endfunction
+
+  function automatic int nest_lone(core_frame f, int c, int u);
+    f.rect(c, u - 3, c + 2, u - 3);
+    f.rect(c, u - 2, c, u + 1);
+    f.rect(c + 2, u - 2, c + 2, u + 1);
+    return 3;
+  endfunction
+
+  function automatic int nest_tooth(core_frame f, int col, int depth, int u);
+    f.rect(col, u, col, u + 1);
+    f.rect(col + 1, u - 2 * depth - 3, col + 1, u + 1);
+    return 2;
+  endfunction
+
+  function automatic int nest_close(core_frame f, int c, int col, int depth, int u);
+    col += nest_tooth(f, col, depth, u);
+    f.rect(c, u - 2 * depth - 3, col - 1, u - 2 * depth - 3);
+    return col - c;
+  endfunction
+
+  // Two equal halves, 2^h pairs in all, so the comb's set has height h
+  function automatic int nest_balanced(core_frame f, int h, int c, int u);
+    int col;
+    if (h == 0) return nest_pair(f, c, u);
+    col = c;
+    col += nest_balanced(f, h - 1, col, u);
+    col += nest_tooth(f, col, h, u);
+    col += 1;
+    col += nest_balanced(f, h - 1, col, u);
+    col += nest_tooth(f, col, h, u);
+    return nest_close(f, c, col, h, u);
+  endfunction
+
+  // Two balanced halves of height h - 1 and a chain of one level less, so
+  // the chain's set is forwarded into a strictly taller set at every level,
+  // and the innermost lone label is h hops from its root whichever set a
+  // union of equal heights keeps
+  function automatic int nest_chain(core_frame f, int h, int c, int u);
+    int col;
+    col = c;
+    if (h == 0) begin
+      col += nest_pair(f, col, u);
+      col += nest_tooth(f, col, 1, u);
+      col += 1;
+      col += nest_lone(f, col, u);
+      col += nest_tooth(f, col, 1, u);
+      return nest_close(f, c, col, 1, u);
+    end
+    col += nest_balanced(f, h - 1, col, u);
+    col += nest_tooth(f, col, h + 1, u);
+    col += 1;
+    col += nest_balanced(f, h - 1, col, u);
+    col += nest_tooth(f, col, h + 1, u);
+    col += 1;
+    col += nest_chain(f, h - 1, col, u);
+    col += nest_tooth(f, col, h + 1, u);
+    return nest_close(f, c, col, h + 1, u);
+  endfunction
+
+  function automatic int nest_width(int kind, int level);
+    if (kind == 0) return level == 0 ? 5 : 2 * nest_width(0, level - 1) + 7;
+    return level == 0 ? 15 : 2 * nest_width(0, level - 1) + nest_width(1, level - 1) + 10;
+  endfunction
+
+  // Copies of one nest across the width, all ending on row u (kind 0 the
+  // balanced comb, kind 1 the chain)
+  function automatic core_frame nest_frame(string name, int w, int kind, int level);
+    core_frame f;
+    int        u;
+    u = 2 * level + 5;
+    f = new(name, w, u + 4);
+    for (int c = 0; c + nest_width(kind, level) <= w; c += nest_width(kind, level) + 1) begin
+      if (kind == 0) void'(nest_balanced(f, level, c, u));
+      else void'(nest_chain(f, level, c, u));
+    end
+    return f;
+  endfunction
+
+  task automatic build_owner_cases(ref core_frame list[$]);
+    list.push_back(nest_frame("owner_new_set", 16, 0, 0));
+    list.push_back(nest_frame("owner_join_rename", 64, 1, 0));
+    list.push_back(nest_frame("owner_union", 64, 0, 1));
+    list.push_back(nest_frame("owner_all", 300, 1, 1));
+  endtask
+
+  // An arch A1 over a dot y1 and an arch A0, which is over a dot y0, with an
+  // older stub B to the right. On the union row each dot joins a new set of
+  // its arch, and the last run meets A0, A1 and then B. The sweep folds the
+  // chain A0, A1, B of one clock into two merges to B, a rename of one set
+  // and a union with the other. Seven upper runs per copy move the lane
+  // alignment by one from copy to copy, so both alignments are met.
+  function automatic int rename_union_part(core_frame f, int c, int variant);
+    f.rect(c + 12, 0, c + 12, 5);
+    f.rect(c, 1, c + 10, 1);
+    f.rect(c, 1, c, 5);
+    f.rect(c + 10, 1, c + 10, 5);
+    f.rect(c + 4, 3, c + 8, 3);
+    f.rect(c + 4, 3, c + 4, 5);
+    f.rect(c + 8, 3, c + 8, 5);
+    f.put(c + 2, 5);
+    f.put(c + 6, 5);
+    f.rect(c, 6, c + 2, 7);
+    f.rect(c + 4, 6, c + 6, 7);
+    f.rect(c + 8, 6, c + 12, 7);
+    return 13;
+  endfunction
+
+  task automatic build_rename_union(ref core_frame list[$]);
+    for (int shift = 0; shift < 2; shift++) begin
+      core_frame f;
+      int        c;
+      int        variant;
+      f       = new($sformatf("rename_union_%0d", shift), 640, 10);
+      c       = shift;
+      variant = 0;
+      while (c + 13 <= 640) begin
+        c += rename_union_part(f, c, variant) + 2 + variant % 2;
+        variant++;
+      end
+      list.push_back(f);
+    end
+  endtask
+
+  // Staircase whose last tooth, the oldest, stands on the last column of
+  // an odd width, so the chain's last merge is on that column. The mirrored
+  // frame puts the oldest tooth first, so the row joins one set instead.
+  function automatic core_frame stair_last_frame(string name, int w, bit oldest_first);
+    int        teeth;
+    core_frame f;
+    teeth = (w + 1) / 2;
+    f     = new(name, w, teeth + 4);
+    for (int i = 0; i < teeth; i++) begin
+      int start;
+      start = oldest_first ? i : teeth - 1 - i;
+      f.rect(2 * i, start, 2 * i, teeth - 1);
+    end
+    f.rect(0, teeth, w - 1, teeth);
+    for (int x = 1; x < w; x += 2) f.rect(x, teeth + 1, x, teeth + 3);
+    return f;
+  endfunction
+
+  // Dust first, so that later labels come from the free lists, then U
+  // shapes whose arms meet 40 rows down around inner components, one of
+  // them a lone dot, another with its own pair of arms
+  function automatic core_frame u_recycled_frame(string name, int variant);
+    core_frame f;
+    f = new(name, 256, 60);
+    for (int y = 0; y < 8; y += 2) for (int x = y % 4; x < 256; x += 3) f.put(x, y);
+    for (int j = 0; j < 6; j++) begin
+      int b;
+      int left_top;
+      int right_top;
+      b         = 40 * j;
+      left_top  = 10 + (variant + j) % 3;
+      right_top = 10 + (variant + 2 * j + 1) % 3;
+      f.rect(b + 1, left_top, b + 1, 52);
+      f.rect(b + 34, right_top, b + 34, 52);
+      f.rect(b + 1, 53, b + 34, 53);
+      f.put(b + 6, 30 + j);
+      f.rect(b + 10, 20, b + 10, 51);
+      f.rect(b + 20, 24 + j, b + 20, 51);
+      f.rect(b + 10, 52, b + 20, 52);
+      f.rect(b + 26, 40, b + 28, 52);
+      f.rect(b + 2, 56, b + 33, 57);
+    end
+    return f;
+  endfunction
+
+  // A run meets lower-ranked labels on both sides of a younger stub M. The
+  // left label L is an arch whose inner dot it has already won on that row,
+  // so L owns a set, and the right stub R is older or younger than L in
+  // turn, so the run ends in a rename or a join.
+  task automatic build_both_sides_sets(ref core_frame list[$]);
+    core_frame f;
+    build_both_sides(list);
+    f = new("both_sides_sets", 240, 12);
+    for (int g = 0; g < 8; g++) begin
+      int b;
+      b = 30 * g;
+      f.rect(b + 1, g % 2, b + 5, g % 2);
+      f.rect(b + 1, g % 2, b + 1, 8);
+      f.rect(b + 5, g % 2, b + 5, 8);
+      f.rect(b + 3, 4, b + 3, 8);
+      f.rect(b + 9, 4, b + 9, 8);
+      f.rect(b + 13, 1 - g % 2, b + 13, 8);
+      f.rect(b + 1, 9, b + 3, 9);
+      f.rect(b + 5, 9, b + 13, 9);
+      f.rect(b + 1, 10, b + 13, 10);
+    end
+    list.push_back(f);
+  endtask
+
+  // Half-row fields of 2,048 dots on every other column, each closed by a
+  // bar on the next row, on the left and right halves in turn, so every
+  // other row logs 2,047 merges and every fourth row's bar starts at column 0
+  function automatic core_frame m2_frame(string name, int w, int h);
+    core_frame f;
+    int        half;
+    f    = new(name, w, h);
+    half = w / 2;
+    for (int y = 0; y + 1 < h; y += 2) begin
+      int x0;
+      x0 = (y / 2) % 2 == 0 ? 0 : half + 1;
+      for (int x = x0; x <= x0 + half - 2; x += 2) f.put(x, y);
+      f.rect(x0, y + 1, x0 + half - 2, y + 1);
+    end
+    return f;
+  endfunction
+
+  // The comb of depth-one unions in its arch form: y is stored by a lone run
+  // before it joins x, and a spare right arm of x keeps the union in a clock
+  // of its own. The first lookup of the next row reads the set forwarded by
+  // the row's first union, which a newest-first flatten writes last.
+  function automatic core_frame union_comb_frame(string name, int w, int periods);
+    core_frame f;
+    f = new(name, w, 8 * periods);
+    for (int p = 0; p < periods; p++) begin
+      int top;
+      top = 8 * p;
+      f.rect(0, top, w - 1, top);
+      for (int c = 0; c < w; c += 12) begin
+        f.rect(c, top, c, top + 6);
+        if (c + 12 >= w) continue;
+        f.rect(c + 2, top + 2, c + 9, top + 2);
+        f.rect(c + 2, top + 3, c + 2, top + 4);
+        f.rect(c + 7, top + 3, c + 7, top + 4);
+        f.rect(c + 9, top + 3, c + 9, top + 4);
+        f.rect(c + 4, top + 4, c + 5, top + 4);
+        f.rect(c + 4, top + 5, c + 4, top + 6);
+        f.rect(c + 6, top + 5, c + 12, top + 6);
+      end
+    end
+    return f;
+  endfunction
+
+  // ===========================================================================
   // Reports
   // ===========================================================================
   function automatic void report_stalls(bit per_row);
@@ -1785,22 +2272,22 @@ module tb_core;
     if (!$value$plusargs("teeth=%d", teeth)) teeth = 4;
     if (!$value$plusargs("dense=%d", dense)) dense = 3;
     case (test_name)
-      "u_shape":      build_u_shape(list);
-      "both_sides":   build_both_sides(list);
-      "diag":         build_diag(list);
-      "rings":        build_rings(list);
-      "inv_t":        build_inv_t(list);
-      "three_bars":   build_three_bars(list);
-      "square_empty": build_square_empty(list);
-      "recycled":     build_recycled(list);
-      "v_pairs":      build_v_pairs(list);
+      "u_shape":         build_u_shape(list);
+      "both_sides":      build_both_sides(list);
+      "diag":            build_diag(list);
+      "rings":           build_rings(list);
+      "inv_t":           build_inv_t(list);
+      "three_bars":      build_three_bars(list);
+      "square_empty":    build_square_empty(list);
+      "recycled":        build_recycled(list);
+      "v_pairs":         build_v_pairs(list);
       "stored_source": begin
         rate_mode = 1'b1;
         list.push_back(stored_source_frame("stored_source_narrow", 40, 40));
         list.push_back(stored_source_frame("stored_source_wide", 512, 32));
       end
-      "s3":           build_s3(list);
-      "f3":           build_f3(list);
+      "s3":              build_s3(list);
+      "f3":              build_f3(list);
       "random": begin
         enc_opts.piece_pct  = 15;
         enc_opts.marker_pct = 5;
@@ -1887,6 +2374,45 @@ module tb_core;
         rate_mode     = 1'b1;
         rec_ready_pct = 25;
         list.push_back(v_frame("v_pairs_wide", wide, 8));
+      end
+      "owner_cases": begin
+        need_cases = 1'b1;
+        build_owner_cases(list);
+      end
+      "rename_union": begin
+        need_rename_union_clock = 1'b1;
+        build_rename_union(list);
+      end
+      "three_hop": begin
+        need_hops = 3;
+        list.push_back(nest_frame("three_hop_chain", 1024, 1, 3));
+        list.push_back(nest_frame("three_hop_balanced", 512, 0, 3));
+      end
+      "unwritten": begin
+        rate_mode     = 1'b1;
+        rec_ready_pct = 25;
+        need_hops     = 1;
+        list.push_back(union_comb_frame("union_comb", wide, 4));
+      end
+      "stair_last": begin
+        list.push_back(stair_last_frame("stair_last_63", 63, 1'b0));
+        list.push_back(stair_last_frame("stair_last_63_mirrored", 63, 1'b1));
+        list.push_back(stair_last_frame("stair_last_257", 257, 1'b0));
+        list.push_back(stair_last_frame("stair_last_1023", 1023, 1'b0));
+      end
+      "u_recycled": begin
+        core_frame f;
+        f = new("u_recycled_dust", 256, 20);
+        for (int y = 0; y < 20; y += 2) for (int x = y % 4; x < 256; x += 3) f.put(x, y);
+        list.push_back(f);
+        for (int v = 0; v < 3; v++)
+        list.push_back(u_recycled_frame($sformatf("u_recycled_%0d", v), v));
+      end
+      "both_sides_sets": build_both_sides_sets(list);
+      "m2": begin
+        rate_mode        = 1'b1;
+        need_labels_home = 1'b1;
+        list.push_back(m2_frame("m2_alternate", wide, 24));
       end
       "exhaust": begin
         core_frame f;
@@ -2069,10 +2595,15 @@ module tb_core;
     if (!$value$plusargs("test=%s", test_name)) test_name = "u_shape";
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("stall=%d", stall_cycles));
-    trace             = $test$plusargs("trace");
-    store_queue       = $test$plusargs("store_queue");
-    need_lanes        = $test$plusargs("need_lanes");
-    tally_rule_broken = 1'b0;
+    trace                   = $test$plusargs("trace");
+    store_queue             = $test$plusargs("store_queue");
+    need_lanes              = $test$plusargs("need_lanes");
+    tally_rule_broken       = 1'b0;
+    need_cases              = 1'b0;
+    need_rename_union_clock = 1'b0;
+    need_hops               = 0;
+    need_labels_home        = 1'b0;
+    sets_trace              = $test$plusargs("sets_trace");
     if (!$value$plusargs("max_stall=%d", max_input_stalls)) max_input_stalls = -1;
 
     repeat (5) @(posedge clk);
@@ -2100,6 +2631,7 @@ module tb_core;
     $display("%s: %0d frames, %0d records, %0d labels released, %0d transfers, %0d cycles",
              test_name, frames_sent, records_seen, frees_seen, xfers_sent, cycle);
     report_stalls(rate_mode);
+    report_sets();
     if (max_input_stalls >= 0 && input_stalls > max_input_stalls)
       fail($sformatf("%0d input stall cycles, at most %0d allowed", input_stalls, max_input_stalls
            ));
