@@ -39,6 +39,34 @@ own.
        flattened newest first and lookups that follow up to two forward hops
        themselves (design review M1 to M5). It has not been built, so the
        table, its proofs and the tests of those findings are unchanged.
+   * - Merge-set rate tests
+     - These tests hold patterns for the merge sets to zero input stalls at
+       width 8,192. They stall on the present table, which flattens
+       merge-log entries newest first, and the stalls were not traced to
+       their cause.
+       test ``top_rate_stairs``, with bands of staircases of 3, 7 and 15
+       merges over 268 rows, stalls the input 98,398 cycles, with the lag
+       peaking at 7,146 cycles and the latency at most 2,633 cycles.
+       test ``top_default_rate_stairs`` stalls 113,222 cycles, with the lag
+       peaking 7,882 cycles above its least row. That frame uses more than
+       65,534 IDs, so its label image is marked invalid and LIMG_FULL is
+       logged, as the testbench expects. test ``top_rate_three_hop``, with
+       three-level nests every 16 rows over 270 rows, stalls the input 222
+       cycles, with the lag peaking at 2,731 cycles and the latency at most
+       2,462 cycles. test ``top_default_rate_three_hop`` stalls 14,591
+       cycles, with the lag peaking 3,715 cycles above its least row and the
+       latency at most 3,184 cycles. Its densest rows, the stripes under
+       each lookup row, lose 125 cycles on average and 261 at most with the
+       label image on, against a mean of 14 in the minimal build.
+       The comb of review case M1 (``top_rate_m1_comb``,
+       ``top_default_rate_m1_comb``) passes with no stall. The present
+       labeler folds merges of one clock that form a chain into merges to
+       the last winner, so a probe outside the suite found that comb's
+       7-column form logging 588 unions per union row rather than about
+       1,170, and no lookup of a forwarded set on the row below, because
+       every run stores its final root. Its 12-column arch form logs 681
+       unions per union row and is looked up in forwarded sets
+       (``core_unwritten``).
    * - Row overhead above 16 cycles on some dense rows
      - The densest row must leave 16 of its 32 blanking cycles (interface
        specification, section 12.3). The comb meets it in the default build

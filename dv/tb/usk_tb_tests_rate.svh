@@ -131,14 +131,23 @@ endfunction
 // for the stems.
 function automatic void rate_chains(usk_tb_frame job, int steps, int dense, output int chains,
                                     output int merges_per_row);
+  job.clear();
+  rate_chain_band(job, steps, dense, 0, int'(job.height), 1'b0, chains, merges_per_row);
+endfunction
+
+// The staircases of rate_chains on rows first to last - 1 only. When
+// joined, a full row under each chain row looks the chains up and joins
+// them into one component, and no stripes stand before the first chain,
+// which keeps short chains within the ring and the bus bandwidth.
+function automatic void rate_chain_band(usk_tb_frame job, int steps, int dense, int first, int last,
+                                        bit joined, output int chains, output int merges_per_row);
   int period;
   int blocks;
   int top;
   period = steps + 1 + dense;
   blocks = int'(job.width) / (2 * steps);
   chains = 0;
-  job.clear();
-  for (top = 0; top + steps + 1 < int'(job.height); top += period) begin
+  for (top = first; top + steps + 1 < last; top += period) begin
     for (int b = 0; b < blocks; b++) begin
       int x0;
       x0 = 2 * steps * b;
@@ -147,12 +156,15 @@ function automatic void rate_chains(usk_tb_frame job, int steps, int dense, outp
       for (int k = 0; k < steps; k++)
       for (int y = top + steps - 1 - k; y < top + steps; y++) job.mark(x0 + 2 * k, y);
       for (int k = 0; k + 1 < steps; k++) job.mark(x0 + 2 * k + 1, top + steps);
+      if (joined && top + steps + 1 < last)
+        for (int x = x0; x < x0 + 2 * steps; x++) job.mark(x, top + steps + 1);
 
       // Stems or stripes down to two rows above the teeth they would touch
+      if (joined && top == first) continue;
       for (int k = 0; k + 1 < steps; k++) begin
-        int first;
-        first = top == 0 ? 0 : top - dense;
-        for (int y = first; y <= top + steps - 4 - k; y++) job.mark(x0 + 2 * k + 1, y);
+        int start;
+        start = top == first ? first : top - dense;
+        for (int y = start; y <= top + steps - 4 - k; y++) job.mark(x0 + 2 * k + 1, y);
       end
     end
     chains += blocks;
@@ -161,8 +173,217 @@ function automatic void rate_chains(usk_tb_frame job, int steps, int dense, outp
   // The stems of the last chain run to the bottom
   for (int b = 0; b < blocks; b++)
   for (int k = 0; k + 1 < steps; k++)
-  for (int y = top - dense; y < int'(job.height); y++) job.mark(2 * steps * b + 2 * k + 1, y);
+  for (int y = top - dense; y < last; y++) job.mark(2 * steps * b + 2 * k + 1, y);
   merges_per_row = blocks * (steps - 1);
+endfunction
+
+// Three bands of joined staircases, of 3, 7 and 15 merges from the top, with
+// an empty row between bands
+function automatic void rate_stair_bands(usk_tb_frame job, int dense, output int chains,
+                                         output int merges_per_row);
+  int band;
+  int steps;
+  int band_chains;
+  int band_merges;
+  band           = (int'(job.height) + 1) / 3;
+  chains         = 0;
+  merges_per_row = 0;
+  job.clear();
+  for (int i = 0; i < 3; i++) begin
+    steps = 4 << i;
+    rate_chain_band(job, steps, dense, i * band, (i + 1) * band - 1, 1'b1, band_chains,
+                    band_merges);
+    chains += band_chains;
+    if (band_merges > merges_per_row) merges_per_row = band_merges;
+  end
+endfunction
+
+// Comb with depth-one unions. A bar on the period's first row carries teeth
+// down to the union rows. In each gap a dot x right of the tooth starts two
+// rows down and a dot y left of the next tooth one row later. On the union
+// row a run covers x, y and the next tooth, so y joins a new set owned by x
+// and x then meets the comb, which already owns a set from the first gap.
+// The row below repeats the union row and looks those labels up. Every other
+// period puts x as an arch with a spare right arm over a wider y, and a lone
+// run on y stores it before y loses to x. The spare arm keeps the union apart
+// from the merge of y in its own clock, so the union is not folded away, and
+// the row below looks up a label of a forwarded set whichever label the
+// sweep stores for a run.
+localparam int RATE_M1_PITCH = 7;
+localparam int RATE_M1_WIDE_PITCH = 12;
+
+function automatic int rate_m1_period(usk_tb_frame job, int top, bit wide);
+  int pitch;
+  int last;
+  pitch = wide ? RATE_M1_WIDE_PITCH : RATE_M1_PITCH;
+  last  = wide ? top + 6 : top + 5;
+  for (int x = 0; x < int'(job.width); x++) job.mark(x, top);
+  for (int c = 0; c < int'(job.width); c += pitch) begin
+    for (int y = top; y <= last; y++) job.mark(c, y);
+    if (c + pitch >= int'(job.width)) continue;
+    if (!wide) begin
+      job.mark(c + 2, top + 2);
+      job.mark(c + 2, top + 3);
+      job.mark(c + 5, top + 3);
+      for (int y = top + 4; y <= last; y++) for (int x = c + 2; x <= c + pitch; x++) job.mark(x, y);
+    end else begin
+      for (int x = c + 2; x <= c + 9; x++) job.mark(x, top + 2);
+      for (int y = top + 3; y <= top + 4; y++) begin
+        job.mark(c + 2, y);
+        job.mark(c + 7, y);
+        job.mark(c + 9, y);
+      end
+      job.mark(c + 4, top + 4);
+      job.mark(c + 5, top + 4);
+      for (int y = top + 5; y <= last; y++) begin
+        job.mark(c + 4, y);
+        for (int x = c + 6; x <= c + pitch; x++) job.mark(x, y);
+      end
+    end
+  end
+  return last + 2 - top;
+endfunction
+
+function automatic void rate_m1_comb(usk_tb_frame job, output int gaps_per_row);
+  int top;
+  bit wide;
+  job.clear();
+  top  = 0;
+  wide = 0;
+  while (top + 8 <= int'(job.height)) begin
+    top += rate_m1_period(job, top, wide);
+    wide = !wide;
+  end
+  gaps_per_row = (int'(job.width) - 1) / RATE_M1_PITCH;
+endfunction
+
+// ===========================================================================
+// Nested merge sets
+// ===========================================================================
+// Structures that end in one union row u, drawn from column c, each
+// returning its width. A pair is an arch x from row u - 3 over a dot y on
+// row u - 1, joined by one run of row u, so x owns a new set. A lone label
+// is an arch whose left arm a run of row u stores alone, and whose right arm
+// then meets the enclosing comb. A comb is a bar with one tooth after each
+// part, each part's run reaching that tooth, so the first part's set is
+// renamed to the comb and every later part is a set union into it. Row
+// u + 1 repeats row u, so every label stored on row u is looked up. A comb
+// of depth d has its bar on row u - 2d - 3.
+//
+// The sweep folds merges of one clock that form a chain into merges to the
+// last winner, so every upper run that causes a merge is followed by one
+// that does not: the right arm of each arch and a last spare tooth of each
+// comb.
+function automatic int nest_pair(usk_tb_frame job, int c, int u);
+  for (int x = c; x < c + 5; x++) job.mark(x, u - 3);
+  for (int y = u - 2; y < u; y++) begin
+    job.mark(c, y);
+    job.mark(c + 4, y);
+  end
+  job.mark(c + 2, u - 1);
+  for (int x = c; x < c + 5; x++) begin
+    job.mark(x, u);
+    job.mark(x, u + 1);
+  end
+  return 5;
+endfunction
+
+function automatic int nest_lone(usk_tb_frame job, int c, int u);
+  for (int x = c; x < c + 3; x++) job.mark(x, u - 3);
+  for (int y = u - 2; y <= u + 1; y++) begin
+    job.mark(c, y);
+    job.mark(c + 2, y);
+  end
+  return 3;
+endfunction
+
+// The run reaches the tooth one column after the part that ends at col - 1
+function automatic int nest_tooth(usk_tb_frame job, int col, int depth, int u);
+  job.mark(col, u);
+  job.mark(col, u + 1);
+  for (int y = u - 2 * depth - 3; y <= u + 1; y++) job.mark(col + 1, y);
+  return 2;
+endfunction
+
+function automatic int nest_close(usk_tb_frame job, int c, int col, int depth, int u);
+  col += nest_tooth(job, col, depth, u);
+  for (int x = c; x < col; x++) job.mark(x, u - 2 * depth - 3);
+  return col - c;
+endfunction
+
+// Two equal halves, 2^h pairs in all, so the comb's set has height h
+function automatic int nest_balanced(usk_tb_frame job, int h, int c, int u);
+  int col;
+  if (h == 0) return nest_pair(job, c, u);
+  col = c;
+  col += nest_balanced(job, h - 1, col, u);
+  col += nest_tooth(job, col, h, u);
+  col += 1;
+  col += nest_balanced(job, h - 1, col, u);
+  col += nest_tooth(job, col, h, u);
+  return nest_close(job, c, col, h, u);
+endfunction
+
+// A comb over two balanced halves of height h - 1 and a chain of one level
+// less, so the chain's set is forwarded into a strictly taller set at each
+// level. The lone label of the innermost comb is then h hops from its root
+// whichever set a union of equal heights keeps.
+function automatic int nest_chain(usk_tb_frame job, int h, int c, int u);
+  int col;
+  col = c;
+  if (h == 0) begin
+    col += nest_pair(job, col, u);
+    col += nest_tooth(job, col, 1, u);
+    col += 1;
+    col += nest_lone(job, col, u);
+    col += nest_tooth(job, col, 1, u);
+    return nest_close(job, c, col, 1, u);
+  end
+  col += nest_balanced(job, h - 1, col, u);
+  col += nest_tooth(job, col, h + 1, u);
+  col += 1;
+  col += nest_balanced(job, h - 1, col, u);
+  col += nest_tooth(job, col, h + 1, u);
+  col += 1;
+  col += nest_chain(job, h - 1, col, u);
+  col += nest_tooth(job, col, h + 1, u);
+  return nest_close(job, c, col, h + 1, u);
+endfunction
+
+// Three-hop structures side by side, a chain of 15 sets and a balanced
+// comb of 8 sets in turn, repeated down the frame. Below each union row
+// and its lookup row come dense rows of one-pixel stripes on every other
+// column hanging from the lookup row, then an empty row.
+localparam int NEST_CHAIN_DEPTH = 4;
+localparam int NEST_CHAIN_WIDTH = 171;
+localparam int NEST_BALANCED_WIDTH = 89;
+
+function automatic void rate_three_hop(usk_tb_frame job, int dense, output int structures);
+  int top;
+  int u;
+  int c;
+  int width;
+  int period;
+  bit balanced;
+  job.clear();
+  structures = 0;
+  period     = 2 * NEST_CHAIN_DEPTH + 6 + dense;
+  for (top = 0; top + period <= int'(job.height); top += period) begin
+    u        = top + 2 * NEST_CHAIN_DEPTH + 3;
+    c        = 0;
+    balanced = 0;
+    forever begin
+      width = balanced ? NEST_BALANCED_WIDTH : NEST_CHAIN_WIDTH;
+      if (c + width > int'(job.width)) break;
+      if (balanced) void'(nest_balanced(job, NEST_CHAIN_DEPTH - 1, c, u));
+      else void'(nest_chain(job, NEST_CHAIN_DEPTH - 1, c, u));
+      c += width + 1;
+      balanced = !balanced;
+      structures++;
+    end
+    for (int y = u + 2; y < u + 2 + dense; y++)
+    for (int x = 0; x < int'(job.width); x += 2) job.mark(x, y);
+  end
 endfunction
 
 // ===========================================================================
@@ -283,6 +504,8 @@ task automatic test_rate();
   int                  burst;
   int                  chains;
   int                  merges;
+  int                  gaps;
+  int                  nests;
   int                  bpl;
 
   mix   = "comb";
@@ -321,6 +544,18 @@ task automatic test_rate();
       patterns = '{"chains"};
       heights  = '{268};
     end
+    "stairs": begin
+      patterns = '{"staircase bands"};
+      heights  = '{268};
+    end
+    "m1": begin
+      patterns = '{"union comb"};
+      heights  = '{270};
+    end
+    "hop3": begin
+      patterns = '{"three-hop nests"};
+      heights  = '{270};
+    end
     "gaps": begin
       patterns = '{"gap between bands", "gap above teeth"};
       heights  = '{64, 64};
@@ -351,6 +586,8 @@ task automatic test_rate();
     job    = new_frame(0, 1 + p);
     chains = 0;
     merges = 0;
+    gaps   = 0;
+    nests  = 0;
     case (patterns[p])
       "comb":              rate_comb(job);
       "two-sided comb":    rate_comb_two_sided(job);
@@ -361,6 +598,9 @@ task automatic test_rate();
       "staggered ends":    rate_staggered_ends(job);
       "dashes":            rate_dashes(job);
       "chains":            rate_chains(job, steps, dense, chains, merges);
+      "staircase bands":   rate_stair_bands(job, dense, chains, merges);
+      "union comb":        rate_m1_comb(job, gaps);
+      "three-hop nests":   rate_three_hop(job, dense, nests);
       "gap between bands": rate_gap_between(job, gap);
       "gap above teeth":   rate_gap_above(job, gap);
       "comb between empty rows": rate_comb_between_gaps(job, gap);
@@ -372,6 +612,11 @@ task automatic test_rate();
     job.name       = patterns[p];
     if (patterns[p] == "chains")
       job.name = $sformatf("chains of %0d merges, %0d per chain row", steps - 1, merges);
+    if (patterns[p] == "staircase bands") job.name = "staircases of 3, 7 and 15 merges";
+    if (patterns[p] == "union comb")
+      job.name = $sformatf("union comb, %0d gaps per union row", gaps);
+    if (patterns[p] == "three-hop nests")
+      job.name = $sformatf("three-hop nests, %0d structures", nests);
     if (patterns[p] == "gap between bands" || patterns[p] == "gap above teeth" ||
         patterns[p] == "comb between empty rows")
       job.name = $sformatf("%s, %0d empty rows", patterns[p], gap);
