@@ -321,10 +321,14 @@ The table below lists every finding.
      - A lookup follows forward pointers itself for up to two hops, and a
        union keeps the set of greater height, so a path of three hops needs
        eight sets in three levels of nesting.
-     - That comb over 256 rows in both builds with zero input stalls, and
-       the worst three-hop pattern of the interface specification repeated
-     - Not built. The table still flattens merge-log entries newest first
-       (known issue on the flatten rate)
+     - ``top_rate_m1_comb`` and ``top_default_rate_m1_comb`` (that comb and
+       an arch form of it over 270 rows, zero input stalls),
+       ``top_rate_three_hop`` and ``top_default_rate_three_hop`` (nests of
+       three levels repeated every 16 rows), ``core_three_hop`` and
+       ``core_unwritten``
+     - Not built. The table still flattens merge-log entries newest first.
+       The comb passes. The three-hop nests stall the input (known issue on
+       the merge-set rate tests)
    * - M2
      - Serious
      - A row logs 2,047 merges in one log buffer. Two rows later a bar at
@@ -332,9 +336,10 @@ The table below lists every finding.
        before the release walk of the first row has read it, so losers leak
        or the merge is held.
      - Merge logs, union logs and set tables rotate over three rows.
-     - Alternating half-row dot fields and bars, with every label back on the
-       free lists at frame end
-     - Not built
+     - ``core_m2``: alternating half-row dot fields and bars at width 8,192,
+       with every label handed out counted back as a freed root or a
+       released merged label at the end
+     - Not built. ``core_m2`` passes on the present table
    * - M3
      - Serious
      - Two bits flipped in a union-log entry on the flatten's read. The
@@ -352,7 +357,7 @@ The table below lists every finding.
        alone no longer holds literally.
      - The flattened table is the composed map from label to set to root,
        and the invariants are stated and proved on it.
-     - Table proofs on the composed map
+     - Table proofs on the composed map (``make formal``)
      - Not built
    * - M5
      - Minor

@@ -140,6 +140,49 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
        ``core_store_checker``, ``core_store_comb2``
+   * - Merge sets
+     - Patterns for the per-row merge sets of the equivalence table. They
+       use only the block's ports and the probes that the labeling-core
+       testbench already had, so that they run on any table behind the same
+       interfaces and probe names. At the top
+       level, over 256 rows and more at width 8,192 with 32 cycles of
+       blanking, in the minimal build and in the default build with the
+       label image on: bands of staircases of 3, 7 and 15 merges, each
+       period's chains joined by the full row below the chain row so that
+       the frame fits the ring and the bus (``top_rate_stairs``). The comb
+       of review case M1 with teeth every 7 columns and 1,170 gaps on each
+       union row, alternating with an arch form every
+       12 columns whose union falls in a clock of its own and whose lone run
+       stores the label that the row below looks up in the forwarded set
+       (``top_rate_m1_comb``). Three-level nests repeated every 16 rows with
+       two rows of one-pixel stripes between: a chain of 15 sets whose
+       innermost set is forwarded into a strictly taller set at every level,
+       so its lone label is three hops from its root whichever set a union of
+       equal heights keeps, beside a balanced comb of 8 sets
+       (``top_rate_three_hop``). Each is held to zero input stalls and to
+       the record latency bound, and prints the peak lag as the other rate
+       tests do. In the labeling core, with every record checked against
+       the core's reference labeling, the merges at the table port are
+       replayed into the four owner cases, set heights and forward pointers,
+       and each lookup of the next row is given the forward hops of its
+       label's set under both tie rules of a union. Each test fails if its
+       case is not seen there: every owner case (new set, join, rename,
+       union), a rename and a union into one root in one clock, and a lookup
+       three hops from its root. Further cases with records checked: the
+       comb in arch form at width 8,192 whose first lookup reads the set of
+       the row's first union, staircases ending on the last column of odd
+       widths and a mirrored staircase that joins one set, U shapes whose
+       arms meet 40 rows down around recycled labels, a run that meets
+       lower-ranked labels on both sides after the left one has won a set,
+       and half-row fields of 2,048 dots closed by bars on alternating halves
+       (review case M2) at width 8,192, with every label handed out counted
+       back as a freed root or a released merged label at the end
+     - ``top_rate_stairs``, ``top_rate_m1_comb``, ``top_rate_three_hop``,
+       ``top_default_rate_stairs``, ``top_default_rate_m1_comb``,
+       ``top_default_rate_three_hop``, ``core_owner_cases``,
+       ``core_rename_union``, ``core_three_hop``, ``core_unwritten``,
+       ``core_stair_last``, ``core_u_recycled``, ``core_both_sides_sets``,
+       ``core_m2``
    * - Four cameras at full rate
      - Four cameras at width 5,120 stream frames of 128 rows back to back,
        each with its next frame waiting at its input, so the arbiter switches
