@@ -25,12 +25,13 @@ own.
        to 127 merges repeated as often as their ranks allow are not kept up
        with (interface specification, section 12.2). test ``top_rate_chain``
        and test ``top_default_rate_chain``, with 64 chains of 63 merges every
-       67 rows, stall the input 11,936 cycles over 268 rows in the minimal
-       build, with the lag peaking at 5,661 cycles, and 11,140 cycles in the
-       default build. The row after each chain row is held 2,710 to 3,290
-       cycles, more than the 2,033 of the flatten alone, because the flatten
-       also waits for the feature store to take its merges, and the rows
-       between recover only 14 cycles each. The flatten was not widened. By
+       67 rows, stall the input 5,815 cycles over 268 rows in the minimal
+       build, with the lag peaking at 4,526 cycles, and 6,402 cycles in the
+       default build (``make test`` in the CI run of release 1.1). Release 1.0
+       stalled 11,936 and 11,140 cycles. The row after each chain row is held longer than the 2,033
+       cycles of the flatten alone, because the flatten also waits for the
+       feature store to take its merges, and the rows between recover only
+       part of their blanking. The flatten was not widened. By
        the count of section 12.2, chains of 63 merges would need five entries
        per clock with the feature store's wait removed, and chains of 31
        merges or fewer more than eight. The fix chosen is per-row merge sets,
@@ -38,7 +39,7 @@ own.
        reads each merged label's root from its set's entry, with a union log
        flattened newest first and lookups that follow up to two forward hops
        themselves (design review M1 to M5). It has not been built, so the
-       table, its proofs and the tests of those findings are unchanged.
+       table and its proofs are unchanged.
    * - Merge-set rate tests
      - These tests hold patterns for the merge sets to zero input stalls at
        width 8,192. They stall on the present table, which flattens
