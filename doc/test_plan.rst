@@ -405,13 +405,16 @@ gives each cover point, its case and tests that hit it.
    * - ``cg_relabel.cp_kind.ids_at_limit``, ``ids_over_limit``
      - 65,534 IDs relabeled and 65,535 IDs reported invalid (review E6)
      - ``top_relabel_ids``
-   * - ``cg_relabel.cp_kind.reset_mid_job``, ``c_reset_reads_open``
-     - ``rst_n`` falls while a job writes its final image, and while read
-       bursts are open
+   * - ``cg_relabel.cp_kind.reset_mid_job``
+     - ``rst_n`` falls while a job writes its final image
      - ``top_relabel_reset``
-   * - ``c_ar_held``, ``c_r_held``, ``c_read_slverr``, ``c_read_decerr``
-     - Read address and data held by backpressure, and each read error
-       response taken
+   * - ``c_reset_reads_open``
+     - ``rst_n`` falls while read bursts are open
+     - ``top_relabel_reset``
+   * - ``c_ar_held``, ``c_r_gap``, ``c_read_slverr``, ``c_read_decerr``
+     - Read address held by backpressure, read data paused by the memory
+       inside a burst, and each read error response taken. The block never
+       holds read data back, which its checker asserts.
      - ``top_relabel_alternate``, ``top_relabel_errors``
    * - ``c_w1c_err_collision``, ``c_w1c_cam_collision``
      - A W1C write that clears every enabled bit of ERR_IRQ or CAM_IRQ takes

@@ -292,8 +292,8 @@ module usk_tb_cover (
   cover property (@(posedge clk) rst_n ##1 !rst_n && writes_open > 0);
 
   // Read bursts open at the last cycle before reset, and read backpressure
-  int reads_open;
-
+  int   reads_open;
+  logic r_in_burst;
   always @(posedge clk) begin
     if (!rst_n) reads_open <= 0;
     else
@@ -307,8 +307,8 @@ module usk_tb_cover (
   c_ar_held :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
 
-  c_r_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready);
+  c_r_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) r_in_burst && !m_axi_rvalid);
 
   c_read_slverr :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready &&
@@ -816,6 +816,16 @@ module usk_tb_cover (
   always @(negedge rst_n) one_row_seen.delete();
 
   // verilator lint_on BLKSEQ
+
+  // ===========================================================================
+  // Read data paused inside a burst
+  // ===========================================================================
+  // The block takes every read beat at once (a_r_always_taken), so only the
+  // memory can hold read data back, between the beats of a burst.
+  always @(posedge clk) begin
+    if (!rst_n) r_in_burst <= 1'b0;
+    else if (m_axi_rvalid && m_axi_rready) r_in_burst <= !m_axi_rlast;
+  end
 
 endmodule
 
