@@ -206,8 +206,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        a label-image read, a remap read and a final-image write, with no ring
        halted and the next job done, and a stray response with the relabel
        ID (review E5). 65,534 IDs relabeled and 65,535 IDs reported invalid
-       with no access (review E6). Reset in the middle of a job, with an
-       access in the first cycle after it. Random frames with relabeling in
+       with no access, on combs whose teeth each take an ID (review E6).
+       Reset in the middle of a job, with an access in the first cycle after
+       it. Random frames with relabeling in
        half of the sets
      - ``top_relabel_*``
    * - Four cameras under stress

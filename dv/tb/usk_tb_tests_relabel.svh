@@ -1207,35 +1207,48 @@ endtask
 // ===========================================================================
 // 9 review case E6: invalid label images and the ID limit
 // ===========================================================================
-// Single dots on even columns of even rows, so every dot takes one ID
-function automatic void relabel_dots(usk_tb_frame job, longint count);
+// Combs of one-pixel teeth on even columns, each joined by a bar on the row
+// below and cut from the next comb by a blank row. Every tooth takes one ID,
+// and each comb gives one record, so the frame reaches the ID limit with a
+// few records on the bus instead of one per ID.
+function automatic void relabel_combs(usk_tb_frame job, longint count);
+  int teeth;
+  teeth = job.width / 2;
   job.clear();
-  for (longint k = 0; k < count; k++)
-  job.mark(2 * (k % (job.width / 2)), 2 * (k / (job.width / 2)));
+  for (longint k = 0; k < count; k++) job.mark(2 * (k % teeth), 3 * (k / teeth));
+  for (longint g = 0; g * teeth < count; g++) begin
+    longint last;
+    last = (count - g * teeth < teeth) ? count - g * teeth : teeth;
+    for (int x = 0; x <= 2 * (last - 1); x++) job.mark(x, 3 * g + 1);
+  end
 endfunction
 
 task automatic test_relabel_ids();
   usk_ref_ctx  ctx;
   usk_tb_frame job;
   longint      counts[2];
+  int          combs;
 
   relabel_start();
-  program_ring(0, {8'h31, 32'h0}, 131072);
+  program_ring(0, {8'h31, 32'h0}, 1024);
   counts = '{LIMG_MAX_IDS, LIMG_MAX_IDS + 1};
   foreach (counts[k]) begin
-    ctx = relabel_ctx(MAX_WIDTH, 2 * ((counts[k] + MAX_WIDTH / 2 - 1) / (MAX_WIDTH / 2)), 1);
+    combs = int'((counts[k] + MAX_WIDTH / 2 - 1) / (MAX_WIDTH / 2));
+    ctx   = relabel_ctx(MAX_WIDTH, 3 * combs - 1, 1);
     if (selected[0] == 1 + k) wait_committed(0);
     program_set(0, 1 + k, ctx);
     select_set(0, 1 + k);
     job = new_frame(0, 1 + k);
-    relabel_dots(job, counts[k]);
-    job.name = $sformatf("%0d dots", counts[k]);
+    relabel_combs(job, counts[k]);
+    job.name = $sformatf("%0d teeth in %0d combs", counts[k], combs);
     send(job);
     if (job.model.min_ids != counts[k] || job.model.max_ids != counts[k])
       fail($sformatf(
            "relabel_ids: %s needs %0d to %0d IDs", job.name, job.model.min_ids, job.model.max_ids));
-    wait_done(2_000_000, job.name);
-    relabel_wait_end(job, 2_000_000, job.name);
+    if (job.model.kept.size() != combs)
+      fail($sformatf("relabel_ids: %s gives %0d records", job.name, job.model.kept.size()));
+    wait_done(1_000_000, job.name);
+    relabel_wait_end(job, 1_000_000, job.name);
     if (job.relabel_outcome == RL_DONE && counts[k] == LIMG_MAX_IDS)
       u_cover.relabel_case(RELABEL_IDS_AT_LIMIT);
     if (job.relabel_outcome == RL_INVALID && counts[k] > LIMG_MAX_IDS)
