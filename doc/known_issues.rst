@@ -380,15 +380,26 @@ own.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 7,866 cycles after its last pixel
-       entered the run encoder with relabeling off and up to 8,831 with it on
-       (means 3,891 and 4,341), against 4,416, so the bound is missed with
-       the engine idle as well. The same test with its first three frames
-       only (``+frames=3``, run by hand) kept the latency at 3,925 and 4,001,
-       so the frame of random blobs, the last of each pass and followed by
-       idle, is the one that misses it. Its cause was not found. Before final-image bursts waited for 32 idle cycles of
-       the other writers and went one at a time, relabeling stalled the input
-       of the same frames 40,672 cycles.
+       are correct. A record leaves up to 7,938 cycles after its last pixel
+       entered the run encoder with relabeling off and up to 9,300 with it on
+       (means 3,923 and 4,588), against 4,416, in the simulator
+       (``dv/scripts/run_tests.sh`` on that test alone). Every late record
+       belongs to the spiral, or to the blobs frame behind it. The spiral's
+       last row ends about 512 components, which complete at about one
+       record per four cycles while the first row of the blobs frame is
+       swept, and that row's label image needs 1,024 beats of the same line.
+       The line then asks for about 3,070 write beats, against 2,080 cycles
+       with a ready bus and about 1,460 at 70% readiness, so the records
+       leave one every 17 cycles or so and fall behind. This record rate is
+       beyond the bus bandwidth for which section 12 of the specification
+       states the bound, so the test holds the design to more than the
+       specification asks. The same test on three frames
+       (``top_relabel_rate_idle``), with the spiral last and followed by
+       idle, keeps every record within the bound (3,959 and 3,954 cycles).
+       An arbiter that let at most two label-image bursts wait ahead of the
+       records for the write data channel lowered the maxima to 7,554 and
+       7,491 cycles but not the record rate, and was not kept. Whether the
+       pattern or the bound of this test changes is open.
    * - Error-log proof harness
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and

@@ -202,13 +202,14 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        clock (review E3). Four frames 8,192 wide back to back with the label
        image on, first with relabeling off and then with each frame
        relabeled while the next one is labeled, each pass held to zero input
-       stalls and the record latency bound (review E4). SLVERR and DECERR on
-       a label-image read, a remap read and a final-image write, with no ring
-       halted and the next job done, and a stray response with the relabel
-       ID (review E5). 65,534 IDs relabeled and 65,535 IDs reported invalid
-       with no access, on combs whose teeth each take an ID (review E6).
-       Reset in the middle of a job, with an access in the first cycle after
-       it. Random frames with relabeling in
+       stalls and the record latency bound (review E4), and the same on the
+       first three frames, the spiral last and followed by idle. SLVERR and
+       DECERR on a label-image read, a remap read and a final-image write,
+       with no ring halted and the next job done, and a stray response with
+       the relabel ID (review E5). 65,534 IDs relabeled and 65,535 IDs
+       reported invalid with no access, on combs whose teeth each take an ID
+       (review E6). Reset in the middle of a job, with an access in the first
+       cycle after it. Random frames with relabeling in
        half of the sets
      - ``top_relabel_*``
    * - Four cameras under stress
@@ -382,7 +383,7 @@ gives each cover point, its case and tests that hit it.
        ``top_relabel_errors``, ``top_relabel_ids``, ``top_relabel_queue``
    * - ``cg_relabel_outcome.cp_outcome.done_full_width``
      - A job done on a frame 8,192 pixels wide
-     - ``top_relabel_rate``, ``top_relabel_ids``
+     - ``top_relabel_rate_idle``, ``top_relabel_ids``
    * - ``cg_relabel.cp_kind.abort_queued``, ``abort_running``
      - A job aborted by the next frame at its base, while queued and while
        reading (review E1)
@@ -397,7 +398,7 @@ gives each cover point, its case and tests that hit it.
      - The same-bank teeth relabeled at four pixels per clock or more (review
        E3), and relabeling beside full-rate labeling with no input stall
        (review E4)
-     - ``top_relabel_bank``, ``top_relabel_rate``
+     - ``top_relabel_bank``, ``top_relabel_rate_idle``
    * - ``cg_relabel.cp_kind.read_slverr``, ``read_decerr``,
        ``write_slverr``, ``write_decerr``
      - Each error response on a relabel read and write, ended with the

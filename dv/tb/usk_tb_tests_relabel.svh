@@ -1047,10 +1047,14 @@ endtask
 // ===========================================================================
 // Frames of 8,192 pixels back to back with the label image on, first with
 // relabeling off and then with each frame relabeled while the next one is
-// labeled. The patterns keep records and label image within the bus, and
-// leave out the two-sided comb and empty rows, which stall the label image
-// on their own. Neither pass may stall the input, and every record is held
-// to the latency bound.
+// labeled. The patterns leave out the two-sided comb and empty rows, which
+// stall the label image on their own. Neither pass may stall the input, and
+// every record is held to the latency bound.
+//
+// The spiral's last row ends about 512 components, which complete within
+// one line. When a frame follows, its label image shares that line with
+// them and the records exceed the bus, so only +frames=3, which leaves the
+// spiral last and followed by idle, stays inside the latency condition.
 task automatic test_relabel_rate();
   int              height;
   int              frames;
