@@ -71,3 +71,4 @@ formal-mutants:
 	formal/mutant_proof.sh M004 $(FORMAL_DIR)/mutants
 	formal/mutant_proof.sh M012 $(FORMAL_DIR)/mutants
 	formal/mutant_proof.sh M033 $(FORMAL_DIR)/mutants
+	formal/mutant_proof.sh M043 $(FORMAL_DIR)/mutants

@@ -416,13 +416,3 @@ own.
        of the synthesized netlist against the RTL ran out of its 900-second
        budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
        near 45), so the block has no RTL proof.
-   * - Relabel engine mutants
-     - Of the engine's three rows, M041 and M042 are killed by
-       ``top_relabel_alternate`` through its cycle watchdog, which was set to
-       300,000 cycles (about seven times the test's own length) so that a
-       hung engine ends the run before the wall-clock limit. mutant ``M043``
-       survives. It sets the relabel flag of a start event, which only
-       publication events read (the flag is used only together with the
-       publication flag four stages later), so by reading it is equivalent,
-       but no equivalence proof was run and it is not waived. It is reported
-       by ``make mutants`` on a line of its own.
