@@ -398,11 +398,14 @@ The table below lists every finding.
        256 cycles while the label image backed up.
      - No wait, late read data is discarded, and relabel bursts are at most
        16 beats, issued only when buffered.
-     - ``top_relabel_rate`` (zero input stalls and record latency at width
-       8,192), ``top_relabel_reuse`` (no stall behind an aborted job)
-     - No input stall with relabeling on or off. The latency bound is
-       missed in both passes, 8,831 cycles with relabeling on and 7,866 with
-       it off, so the test fails (known issue)
+     - ``top_relabel_rate`` and ``top_relabel_rate_idle`` (zero input
+       stalls and record latency at width 8,192), ``top_relabel_reuse`` (no
+       stall behind an aborted job)
+     - No input stall with relabeling on or off. On three frames every
+       record meets the latency bound. On four, the records of the spiral's
+       last row exceed the bus beside the next frame's label image and miss
+       it in both passes, 9,300 cycles with relabeling on and 7,938 with it
+       off, so that test fails (known issue)
    * - E5
      - Serious
      - DECERR on a final-image write halted the camera's ring or was logged
