@@ -396,10 +396,20 @@ own.
        specification asks. The same test on three frames
        (``top_relabel_rate_idle``), with the spiral last and followed by
        idle, keeps every record within the bound (3,959 and 3,954 cycles).
-       An arbiter that let at most two label-image bursts wait ahead of the
-       records for the write data channel lowered the maxima to 7,554 and
-       7,491 cycles but not the record rate, and was not kept. Whether the
-       pattern or the bound of this test changes is open.
+       A probe of the first pass over the 7,600 cycles after the spiral's
+       last row found 1,852 record beats and 3,303 label-image beats on the
+       data channel, the response tracker never full and the DMA's record
+       input held in 6,395 cycles. A record's address wins, but its data
+       waits in the arbiter's order behind the label-image bursts granted
+       before it, and once four records wait the record queue is held. An
+       arbiter that let at most two label-image bursts wait ahead of the
+       records lowered the maxima to 7,554 and 7,491 cycles but not the
+       record rate, and was not kept. Giving the records the data channel
+       outright would take about 2,900 cycles for their 2,048 beats, and by
+       an estimate the label image would then hold back the labeler for
+       about 2,400 input beats, close to the 2,560 that the elastic buffer
+       holds, so it would trade the latency miss for a likely input stall.
+       Whether the pattern or the bound of this test changes is open.
    * - Error-log proof harness
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and
