@@ -409,15 +409,36 @@ own.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 7,866 cycles after its last pixel
-       entered the run encoder with relabeling off and up to 8,831 with it on
-       (means 3,891 and 4,341), against 4,416, so the bound is missed with
-       the engine idle as well. The same test with its first three frames
-       only (``+frames=3``, run by hand) kept the latency at 3,925 and 4,001,
-       so the frame of random blobs, the last of each pass and followed by
-       idle, is the one that misses it. Its cause was not found. Before final-image bursts waited for 32 idle cycles of
-       the other writers and went one at a time, relabeling stalled the input
-       of the same frames 40,672 cycles.
+       are correct. A record leaves up to 7,938 cycles after its last pixel
+       entered the run encoder with relabeling off and up to 9,300 with it on
+       (means 3,923 and 4,588), against 4,416, in the simulator
+       (``dv/scripts/run_tests.sh`` on that test alone). Every late record
+       belongs to the spiral, or to the blobs frame behind it. The spiral's
+       last row ends about 512 components, which complete at about one
+       record per four cycles while the first row of the blobs frame is
+       swept, and that row's label image needs 1,024 beats of the same line.
+       The line then asks for about 3,070 write beats, against 2,080 cycles
+       with a ready bus and about 1,460 at 70% readiness, so the records
+       leave one every 17 cycles or so and fall behind. This record rate is
+       beyond the bus bandwidth for which section 12 of the specification
+       states the bound, so the test holds the design to more than the
+       specification asks. The same test on three frames
+       (``top_relabel_rate_idle``), with the spiral last and followed by
+       idle, keeps every record within the bound (3,959 and 3,954 cycles).
+       A probe of the first pass over the 7,600 cycles after the spiral's
+       last row found 1,852 record beats and 3,303 label-image beats on the
+       data channel, the response tracker never full and the DMA's record
+       input held in 6,395 cycles. A record's address wins, but its data
+       waits in the arbiter's order behind the label-image bursts granted
+       before it, and once four records wait the record queue is held. An
+       arbiter that let at most two label-image bursts wait ahead of the
+       records lowered the maxima to 7,554 and 7,491 cycles but not the
+       record rate, and was not kept. Giving the records the data channel
+       outright would take about 2,900 cycles for their 2,048 beats, and by
+       an estimate the label image would then hold back the labeler for
+       about 2,400 input beats, close to the 2,560 that the elastic buffer
+       holds, so it would trade the latency miss for a likely input stall.
+       Whether the pattern or the bound of this test changes is open.
    * - Error-log proof harness
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and
@@ -434,13 +455,3 @@ own.
        of the synthesized netlist against the RTL ran out of its 900-second
        budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
        near 45), so the block has no RTL proof.
-   * - Relabel engine mutants
-     - Of the engine's three rows, M041 and M042 are killed by
-       ``top_relabel_alternate`` through its cycle watchdog, which was set to
-       300,000 cycles (about seven times the test's own length) so that a
-       hung engine ends the run before the wall-clock limit. mutant ``M043``
-       survives. It sets the relabel flag of a start event, which only
-       publication events read (the flag is used only together with the
-       publication flag four stages later), so by reading it is equivalent,
-       but no equivalence proof was run and it is not waived. It is reported
-       by ``make mutants`` on a line of its own.
