@@ -438,7 +438,18 @@ own.
        an estimate the label image would then hold back the labeler for
        about 2,400 input beats, close to the 2,560 that the elastic buffer
        holds, so it would trade the latency miss for a likely input stall.
-       Whether the pattern or the bound of this test changes is open.
+       Whether the pattern or the bound of this test changes is open. Note
+       that the arbiter gives record writes priority on the address channel
+       only, while section 7.4 of the specification gives them priority
+       without that limit.
+   * - Relabel ID-limit test
+     - ``top_relabel_ids`` reaches 65,534 and 65,535 IDs with combs of one
+       tooth per ID, which give 16 records a frame. The remap table at the
+       limit therefore holds few distinct record indices, and no record index
+       near 65,533 is written beside the background and dropped codes. Its
+       earlier form, one dot and one record per ID, reached that index but
+       took 743 processor seconds under coverage in the CI run of release
+       1.1.
    * - Error-log proof harness
      - The error log takes a sixth source, the relabel engine, on ports with
        a default that leaves it idle. The formal harness of the error log and
