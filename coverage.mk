@@ -39,10 +39,15 @@ COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
                        dv/unit/hist/usk_histogram_tb.f:+define+USK_ASAP7_MACROS: \
                        dv/unit/limg/usk_label_image_tb.f:+define+USK_ASAP7_MACROS:
 
-# Tests left out by name, each with its reason. make coverage-survey writes
-# the list from a run of the whole suite, and a test that it does not name
-# runs under coverage.
+# Tests left out by name, each with its reason. make coverage-select writes
+# the list from the per-test data of a run of the whole suite, and a test
+# that it does not name runs under coverage. Up to COVERAGE_SPARE line and
+# branch points of that run's union may go unreached, never a cover point,
+# where leaving out the only tests that reach them saves COVERAGE_SPARE_RATE
+# processor seconds a point. Each such point is named in the list.
 COVERAGE_SKIP_FILE  ?= dv/coverage_skip.txt
+COVERAGE_SPARE      ?= 10
+COVERAGE_SPARE_RATE ?= 120
 
 # Tests left out, as a regular expression over their names, with the reason
 # that the report gives. The twins tests repeat top-level tests of the same
@@ -53,14 +58,10 @@ COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with th
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
-# chain 4,096 merges. The shorter frames run the same checks, and the full forms
-# still run in make test. Every RTL point that the comb of 256 rows reached was
-# also reached by its short form of 140 rows, compared test against test in the
-# minimal build. The nested U shapes of 140 rows missed five branches of the
-# equivalence table's free lists and of the labeler's window that 256 rows
-# reach, so they run in full. A staircase of 512 steps keeps its lookup and
-# dense rows. The other short forms were not compared with their full forms
-# (known issue).
+# chain 4,096 merges, and the full forms still run in make test. The skip list
+# leaves out every passing rate and staircase test, so only a known failure
+# among them runs here in its short form. The nested U shapes of 140 rows
+# missed five branches that 256 rows reach, so they have no short form.
 COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
 
@@ -85,7 +86,7 @@ COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS)
                        $(if $(filter 1,$(COVERAGE_REUSE)),--reuse)
 COVERAGE_SHORT_FLAGS = $(foreach rule,$(COVERAGE_SHORTEN),--shorten $(rule))
 
-.PHONY: coverage coverage-run coverage-report coverage-survey
+.PHONY: coverage coverage-run coverage-report coverage-survey coverage-select
 
 # The report is written even when a test fails, and either failure fails
 coverage:
@@ -108,17 +109,23 @@ coverage-report:
 # =============================================================================
 # Every test in full with each short form beside it, then the choice of the
 # tests that reach the same union and the new skip list. Run after tests or
-# RTL change much, and commit the list with the run's figures.
-# The nested U shapes are tried on 140 rows as well.
+# RTL change much, and commit the list with the run's figures. The nested U
+# shapes are tried on 140 rows as well. make coverage-select makes the choice
+# alone, from any earlier run of the whole list and its log.
 SURVEY_DIR          ?= $(BUILD_DIR)/coverage-survey
+SURVEY_LOG          ?= $(SURVEY_DIR).log
 SURVEY_SHORTEN      ?= $(COVERAGE_SHORTEN) '^top_(default_)?rate_nest$$:+rate_height=140'
 
 coverage-survey:
 	@mkdir -p $(SURVEY_DIR)
 	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) --survey \
 	  $(foreach rule,$(SURVEY_SHORTEN),--shorten $(rule)) \
-	  $(SURVEY_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS) | tee $(SURVEY_DIR).log; \
+	  $(SURVEY_DIR) $(COVERAGE_JOBS) $(COVERAGE_LISTS) | tee $(SURVEY_LOG); \
 	  $(MAKE) --no-print-directory coverage-report COVERAGE_DIR=$(SURVEY_DIR) || true
-	python3 dv/scripts/coverage_select.py --data $(SURVEY_DIR) --log $(SURVEY_DIR).log \
+	$(MAKE) --no-print-directory coverage-select
+
+coverage-select:
+	python3 dv/scripts/coverage_select.py --data $(SURVEY_DIR) --log $(SURVEY_LOG) \
 	  --lists $(COVERAGE_LISTS) $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --output $(COVERAGE_SKIP_FILE)
+	  --exclusions $(COVERAGE_EXCLUSIONS) --spare $(COVERAGE_SPARE) \
+	  --spare-rate $(COVERAGE_SPARE_RATE) --output $(COVERAGE_SKIP_FILE)

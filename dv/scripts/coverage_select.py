@@ -9,8 +9,10 @@ form beside it as NAME__short. A short form replaces its full form when every
 point that the full form reaches is reached by the short form or by another
 test. The tests are then taken in order of new points per processor second,
 a build's own time counted with its first test, until the union of the whole
-suite is reached. Every other test is written to the skip list, so a test
-added to the list later runs under coverage until a new survey says otherwise.
+suite is reached. A few line and branch points may then be spared, where the
+only tests that reach them cost a build of their own. Every other test is
+written to the skip list, so a test added to the list later runs under
+coverage until a new survey says otherwise.
 """
 
 import argparse
@@ -88,6 +90,10 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--keep", default="", help="tests kept whatever they add, as a regex")
+    parser.add_argument("--spare", type=int, default=0,
+                        help="line and branch points of the union that may go unreached")
+    parser.add_argument("--spare-rate", type=float, default=120.0,
+                        help="processor seconds that each spared point must save")
     parser.add_argument("--output", required=True, help="skip list to write")
     args = parser.parse_args()
 
@@ -162,34 +168,95 @@ def main():
         built.add(tests[name.replace(SHORT, "")].build.key)
         print(f"take {name}: {gain} new points, {seconds:.0f} s")
 
+    # Spared points
+    # A build or a test whose own points are few, and none a cover point, is
+    # left out while the spared points stay within the limit and each saves
+    # enough processor time. The one that saves the most per point goes first,
+    # and a unit that reaches nothing of its own always goes.
+    def owner_cost(names):
+        keys = {tests[name.replace(SHORT, "")].build.key for name in names}
+        return sum(cost[name] for name in names) + sum(
+            build_cost.get(key, 300.0) for key in keys
+            if all(tests[other.replace(SHORT, "")].build.key != key
+                   for other in chosen if other not in names))
+
+    spared = {}
+    while True:
+        best = None
+        groups = {}
+        for name in chosen:
+            groups.setdefault(tests[name.replace(SHORT, "")].build.key, []).append(name)
+        units = [names for names in groups.values() if len(names) > 1] + [[name] for name in chosen]
+        for names in units:
+            rest = set().union(*(points[other] for other in chosen if other not in names))
+            lost = set().union(*(points[name] for name in names)) - rest
+            saving = owner_cost(names)
+            if any(point[0] == "cover" for point in lost) or saving <= 0:
+                continue
+            if len(spared) + len(lost) > args.spare or saving < args.spare_rate * len(lost):
+                continue
+            score = saving / (len(lost) + 1)
+            if best is None or score > best[0]:
+                best = (score, names, lost, saving)
+        if best is None:
+            break
+        _, names, lost, saving = best
+        for name in names:
+            chosen.remove(name)
+            for point in lost & points[name]:
+                spared[point] = name
+        built = {tests[name.replace(SHORT, "")].build.key for name in chosen}
+        print(f"leave out {' '.join(names)}: {len(lost)} points spared, {saving:.0f} s saved")
+        for point in sorted(lost, key=describe):
+            print(f"    spared {describe(point)}")
+
+    # Known failures merge no data, but run where their build is built anyway,
+    # so that a fix counts without a new survey
+    for name in sorted(tests):
+        if status.get(name) == "FAIL" and name in known and tests[name].build.key in built:
+            chosen.append(name)
+            print(f"keep {name}: known failure in a build that runs")
+
     # Skip list
     kept = {name.replace(SHORT, "") for name in chosen}
     commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], capture_output=True,
                             text=True, check=False).stdout.strip() or "unknown"
-    total = sum(cost[name] for name in chosen) + sum(build_cost.get(key, 0.0) for key in built)
+    total = sum(cost.get(name, 0.0) for name in chosen) + \
+        sum(build_cost.get(key, 0.0) for key in built)
     lines = []
     for name in sorted(set(tests) - kept):
-        if name.endswith(SHORT):
-            continue
+        own = sorted(point for point, owner in spared.items() if owner == name)
         if status.get(name) == "FAIL" and name in known:
-            reason = "fails under the coverage simulator (known issue) and merges no data"
+            reason = "fails (known issue) and merges no data, and no kept test shares its build"
+        elif own:
+            reason = f"reaches {len(own)} spared point{'s' if len(own) > 1 else ''} alone"
         elif status.get(name) == "PASS":
             reason = "adds no point to the union of the kept tests"
         else:
             continue
         lines.append(f"{name:36} | {reason}")
+    unmeasured = sorted(name for name in tests if name not in points and name not in kept
+                        and not (status.get(name) == "FAIL" and name in known))
+    compared = len([name for name in points if name.endswith(SHORT)])
     with open(args.output, "w", encoding="utf-8") as handle:
         handle.write("# " + "=" * 77 + "\n")
         handle.write(f"# {os.path.basename(args.output)} : tests left out of make coverage\n")
         handle.write("# " + "=" * 77 + "\n")
-        handle.write("# Generated by dv/scripts/coverage_select.py (make coverage-survey) from a\n")
-        handle.write(f"# survey of the whole suite at commit {commit}, do not edit.\n")
-        handle.write(f"# The kept tests reach all {len(union)} points of the survey's union in\n")
-        handle.write(f"# about {total / 60:.0f} processor-minutes of the survey's builds and runs.\n")
+        handle.write("# Generated by dv/scripts/coverage_select.py (make coverage-select) from the\n")
+        handle.write(f"# coverage data of {len(full)} passing tests at commit {commit}, with\n")
+        handle.write(f"# {compared} short forms compared with their full forms. Do not edit.\n")
+        handle.write(f"# The kept tests reach {len(union) - len(spared)} of the {len(union)} points "
+                     f"of the union in about\n")
+        handle.write(f"# {total / 60:.0f} processor-minutes of builds and runs. Spared points:\n")
+        for point, owner in sorted(spared.items(), key=lambda item: describe(item[0])):
+            handle.write(f"#     {describe(point)} ({owner})\n")
+        handle.write("# A test without data in the survey, and a test added later, runs.\n")
         handle.write("# name | reason\n")
         handle.write("\n".join(lines) + "\n")
-    print(f"union {len(union)} points, {len(chosen)} tests kept, {len(lines)} left out, "
-          f"{len(built)} builds, about {total / 60:.1f} processor-minutes")
+    print(f"union {len(union)} points, {len(spared)} spared, {len(kept)} tests kept, "
+          f"{len(lines)} left out, {len(built)} builds, about {total / 60:.1f} processor-minutes")
+    if unmeasured:
+        print(f"without data, run unless a repeat or left out by rule: {' '.join(unmeasured)}")
     return 0
 
 

@@ -308,16 +308,16 @@ def main():
 
     # A test whose build, seed, start state and arguments equal those of
     # another, mostly after a fold, would only repeat it. Unfolded tests and
-    # those of the first fold rules are kept.
+    # those of the first fold rules are kept. A repeat of a skipped test is
+    # left out too, because the skip list names only the first of a pair.
     runs = {}
     repeats = []
     for name, test in sorted(tests.items(), key=lambda item: item[1].fold):
-        if name not in kept:
-            continue
         run = (test.build.key, test.seed, test.random, tuple(test.plusargs))
         if run in runs:
-            kept.discard(name)
-            repeats.append(f"{name}={runs[run]}")
+            if name in kept:
+                kept.discard(name)
+                repeats.append(f"{name}={runs[run]}")
         else:
             runs[run] = name
     if repeats:
