@@ -182,61 +182,49 @@ own.
        the record DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal`` and must take
-       at most 100 processor-minutes, which it does not. This was the second
-       attempt at that budget, and the miss is listed with its figures. On a
-       clean clone of this release's tree with an empty HOME, before two
-       unit testbenches were brought to the 65,534-ID limit, ``.ci/run``
-       took 1.6 processor-minutes for ``make lint``, 0.2 for ``make elab``,
-       9.6 for ``make mutants`` and 200.0 for ``make test`` (28.0 minutes
-       wall on eight cores), where ``make test`` failed on those two tests
-       and the run stopped. ``make formal`` then took 46.7 processor-minutes
-       (14.6 minutes wall with four jobs, beside the coverage run) in the
-       working tree. ``make coverage`` was started there as well. After 42
-       minutes wall on seven slots, with two top-level builds of 1,144 and
-       1,318 processor seconds, it had run 199 tests, each passing or a
-       listed failure, and was still running ``top_relabel_ids``, so its
-       report was not produced and its figures are not measured. With
-       coverage near its 99.7 processor-minutes of release 1.0, the sum is
-       about 360 processor-minutes, so a two-core machine would need about
-       three hours, over the two-hour limit. In
-       that ``make test`` the simulator marked five of its builds for its
-       slow mode, and tests took 1.4 to 3.8 times their processor seconds of
-       release 1.0 (``dv/tests.times`` now holds the new figures), against
-       75 to 80 processor-minutes for the whole list in release 1.0. The
-       three mutant rows of the relabel engine run a top-level test each,
-       which took ``make mutants`` from 3.4 to 9.6. ``make formal`` keeps
-       five of the table's induction tasks out of CI (``make formal-slow``),
-       but the tasks that remain took more than the 25 processor-minutes
-       that were planned. ``make coverage`` can leave out the tests that
-       ``make coverage-survey`` finds to add no point to the union of the
-       whole suite, but the survey has not been run, so
-       ``dv/coverage_skip.txt`` is empty and coverage runs every test. No
-       simulator setting was found that cuts ``make test`` without weakening
-       a check (see the slow-mode item). ``.ci/run`` prints the processor
-       and wall minutes of each target at its end.
+       at most 100 processor-minutes, which it does not. The last CI run on a
+       clean clone of this release with an empty HOME took 2.2
+       processor-minutes for ``make lint``, 0.3 for ``make elab``, 13.3 for
+       ``make mutants``, 191.2 for ``make test`` (24.1 minutes wall on eight
+       cores) and 194.7 for ``make coverage``, which failed, so ``make
+       formal`` did not run (46.7 processor-minutes in the run before).
+       ``make coverage`` now runs the 33 tests that ``dv/coverage_skip.txt``
+       leaves in, in 12 builds, and took 61.0 processor-minutes (2,453 s of
+       builds and 1,188 s of tests, 60 minutes wall on two slots) in a
+       working tree. The sum is then about 270 processor-minutes, and ``make
+       test`` is 191 of them. On eleven top-level tests, each run alone from
+       an empty build cache took about what the whole list gave it at eight
+       jobs (see the slow-mode item), so running ``make test`` with fewer jobs
+       would not shorten it. Its processor time is the simulation itself, and
+       no simulator setting was found that cuts it without weakening a check.
+       ``.ci/run`` prints the processor and wall minutes of each target at
+       its end.
    * - Coverage of short forms and failing tests
-     - Under coverage the rate tests of the comb, two-sided comb,
-       checkerboard and chains run on 140 rows and the staircases on 512
-       steps. Only the comb was compared with its full form (256 rows), and
-       its short form reached every point the full form did. The two-sided
-       comb, checkerboard, chains and staircases were not compared, so a point
-       that only their full forms reach would go unseen. ``make
-       coverage-survey`` runs each short form beside its full form and
-       compares it with the union of the whole suite, the nested U shapes on
-       140 rows among them, but it has not been run. Shorter frames tried
-       earlier for four more tests each missed points of the longer form
-       (dashes of 32 rows, the four-camera test on frames of 32 rows, a
-       staircase of 128 steps and the two-sided comb on 72 rows), so none
-       was taken. A test that fails
+     - ``dv/coverage_skip.txt`` was chosen from the per-test data of a
+       coverage run of the whole list at this release, in which the rate
+       tests of the comb, two-sided comb, checkerboard and chains ran on 140
+       rows and the staircases on 512 steps. The selection leaves out every
+       passing rate and staircase test, but a point that only their full forms
+       reach was not in that data, and ``make coverage-survey``, which
+       measures the full forms beside the short ones, has not been run. Three
+       branches of that run's union are spared, each reached by a test whose
+       build serves no other kept test: ``usk_dma_ring.sv`` line 342
+       (``top_rel_ring_edge``, the minimal top-level build),
+       ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
+       ``usk_classifier.sv`` line 229 (``classifier``). A test that fails
        under Verilator is not merged, so the points that only
-       ``top_rate_chain`` and ``top_default_rate_chain`` reach are not
-       counted. ``top_default_rate_comb2`` and ``top_default_rate_gaps``
-       failed when coverage was last measured and were not counted either.
-       Lines 341 and 342 of ``usk_eqt_replay.sv`` and 15 branches
-       (``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 5, two in
-       ``usk_limg_pass.sv``, one each in ``usk_context.sv``,
-       ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit by no test and have
-       no exclusion (``make coverage``, run in ``.ci/run``).
+       ``top_default_rate_chain``, ``top_rate_chain`` and
+       ``top_relabel_rate`` reach are not counted, and ``top_rate_chain`` is
+       left out because its build is not otherwise needed. Lines 341 and 342
+       of ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
+       ``usk_ingress_frame.sv`` 5, two in ``usk_limg_pass.sv``, one each in
+       ``usk_context.sv``, ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit
+       by no test and have no exclusion. ``make coverage`` gave 99.9% of
+       lines (3,277 of 3,279) and 99.1% of branches (2,044 of 2,062), and 69
+       of the plan's 72 cover points. It misses ``cg_relabel.cp_kind.full_rate``
+       (only ``top_relabel_rate`` reaches it), ``c_r_held``, never hit, and
+       ``c_reset_reads_open``, which the report looks for under
+       ``cg_relabel.cp_kind`` and does not find.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
        the minimal build by 29.5 ps (``make synth``) and the default build,
@@ -373,7 +361,24 @@ own.
        ``top_throughput`` 88 against 80. Turning off the simulator's own
        check of its compiled code against a plain run cut 11 to 17 percent
        but was not taken, because it is a check. These figures were taken
-       at a load average of 25 to 50 on the eight-core machine.
+       at a load average of 25 to 50 on the eight-core machine. In a later
+       measurement at a load average of 8 to 20, with an empty cache each
+       time, ten top-level tests of 4 to 79 processor seconds (five of the
+       minimal build, two of the stats build and three of the default build)
+       took 352 and 307 processor seconds in all one at a time and 256 at two
+       jobs, against 359 in the ``make test`` of ``dv/tests.times``.
+       ``top_default_rate_comb`` took 212 alone against 219. No step like
+       a slow mode was seen, and the spread follows the machine's load. The
+       build cache holds one entry per build with the code of the last run
+       that wrote it. ``top_rel_faults`` took 48 processor seconds from an
+       empty cache, 8.4 right after itself and 34 to 36 after another test
+       of its build. The ten tests took 246 on the cache of an earlier pass,
+       so a cache kept between runs would save about a quarter, but a clean
+       clone starts without one. A test with a random start state neither
+       uses nor rewrites the entry. The simulator's profile of
+       ``top_rate_comb`` counts the activity of each signal, not processor
+       time, and no testbench signal in it changed more often than the cycle
+       counters and the pixel stream, so no testbench hot spot was found.
    * - Record latency beside full-rate relabeling
      - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
        high back to back with the label image on (comb, checkerboard, spiral

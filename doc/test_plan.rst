@@ -425,16 +425,23 @@ gives each cover point, its case and tests that hit it.
 ``make coverage`` runs the tests of ``dv/tests.list`` under Verilator, less
 the tests named in ``dv/coverage_skip.txt`` and the rules of ``coverage.mk``.
 A test that the skip list does not name is run, so a new test is covered
-from its first run. The skip list is written by ``make coverage-survey``,
-which runs every test in full with each short form of ``COVERAGE_SHORTEN``
-beside it, and then keeps tests in order of new points per processor
-second, a build counted with its first test, until the kept tests reach
-every line, branch and cover point that the whole suite reaches. A short
-form takes the place of its full form only where each point of the full
-form is reached by the short form or by another test. Every other test is
-named in the list with its reason. The survey is repeated when tests or RTL
-change much, because a test left out may become the only one to reach a
-point after an RTL change, and the report then shows the loss.
+from its first run. The skip list is written by ``make coverage-select``
+from the per-test data of a coverage run of the whole list. ``make
+coverage-survey`` makes such a run, with each short form of
+``COVERAGE_SHORTEN`` beside its full form, and then the selection. Tests are
+kept in order of new points per processor second, a build counted with its
+first test, until the kept tests reach every line, branch and cover point
+that the whole suite reaches. A short form takes the place of its full form
+only where each point of the full form is reached by the short form or by
+another test. A build or test is then left out where it alone reaches at
+most ``COVERAGE_SPARE`` line or branch points (10 in all) and saves at least
+``COVERAGE_SPARE_RATE`` processor seconds (120) for each of them. A cover
+point is never spared, and the list names every spared point. A known
+failure merges no data, but it still runs where its build is built for
+other tests, so that its fix is counted without a new selection. Every other
+test is named in the list with its reason. The selection is repeated when
+tests or RTL change much, because a test left out may become the only one to
+reach a point after an RTL change, and the report then shows the loss.
 
 Tests are also left out by rule, as the table below gives.
 
@@ -461,4 +468,6 @@ Tests are also left out by rule, as the table below gives.
    * - Short form
      - ``COVERAGE_SHORTEN`` gives shorter frames for the long rate and
        staircase tests, which run the same checks. ``make test`` runs the
-       full forms
+       full forms. The skip list of this release leaves out every passing
+       rate and staircase test, so only a known failure among them runs in
+       its short form
