@@ -252,6 +252,8 @@ def main():
                         help="run every test in full, and each short form beside it as NAME__short")
     parser.add_argument("--unoptimised", default="",
                         help="compile builds whose top module matches without optimisation")
+    parser.add_argument("--test-times", default="dv/tests.times",
+                        help="seconds of each test in the simulator, for the order of a first run")
     parser.add_argument("--dry-run", action="store_true", help="list builds and tests, run nothing")
     args = parser.parse_args()
 
@@ -344,6 +346,16 @@ def main():
         return 0
     known = known_failures(args.known)
     times = read_times(os.path.join(args.out, "times.txt"))
+
+    # Without an earlier run here, a test is weighed by its seconds in the
+    # simulator, so that a clean clone still starts the longest tests first
+    hints = {}
+    if args.test_times and os.path.exists(args.test_times):
+        with open(args.test_times, encoding="utf-8") as handle:
+            for text in handle:
+                words = text.split()
+                if len(words) == 2 and not text.startswith("#"):
+                    hints[words[0]] = float(words[1])
     for folder in ("builds", "tests"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
@@ -364,7 +376,7 @@ def main():
     largest = max(build.size for build in builds.values()) or 1
 
     def test_cost(test):
-        return times.get(("test", test.name), 60.0)
+        return times.get(("test", test.name), hints.get(test.name, 60.0))
 
     def build_cost(build):
         own = times.get(("build", build.key), 1200.0 * build.size / largest)
