@@ -192,7 +192,7 @@ own.
        leaves in, in 12 builds, and took 61.0 processor-minutes (2,453 s of
        builds and 1,188 s of tests, 60 minutes wall on two slots) in a
        working tree. The sum is then about 270 processor-minutes, and ``make
-       test`` is 191 of them. On eleven top-level tests, each run alone from
+       test`` is 191 of them. On twelve top-level tests, each run alone from
        an empty build cache took about what the whole list gave it at eight
        jobs (see the slow-mode item), so running ``make test`` with fewer jobs
        would not shorten it. Its processor time is the simulation itself, and
@@ -367,8 +367,9 @@ own.
        minimal build, two of the stats build and three of the default build)
        took 352 and 307 processor seconds in all one at a time and 256 at two
        jobs, against 359 in the ``make test`` of ``dv/tests.times``.
-       ``top_default_rate_comb`` took 212 alone against 219. No step like
-       a slow mode was seen, and the spread follows the machine's load. The
+       Alone, ``top_default_rate_comb`` took 212 against 219 and
+       ``top_rate_comb2`` 203 against 150. No step like a slow mode was
+       seen, and the spread follows the machine's load. The
        build cache holds one entry per build with the code of the last run
        that wrote it. ``top_rel_faults`` took 48 processor seconds from an
        empty cache, 8.4 right after itself and 34 to 36 after another test
