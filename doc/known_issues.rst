@@ -191,11 +191,11 @@ own.
        ``make coverage`` now runs the 33 tests that ``dv/coverage_skip.txt``
        leaves in, in 12 builds, and took 61.0 processor-minutes (2,453 s of
        builds and 1,188 s of tests, 60 minutes wall on two slots) in a
-       working tree. The sum is then about 270 processor-minutes, and ``make
-       test`` is 191 of them. On twelve top-level tests, each run alone from
-       an empty build cache took about what the whole list gave it at eight
-       jobs (see the slow-mode item), so running ``make test`` with fewer jobs
-       would not shorten it. Its processor time is the simulation itself, and
+       working tree. With ``make formal`` at 46.7 the sum is about 315
+       processor-minutes, and ``make test`` is 191 of them. On twelve
+       top-level tests, each run alone from an empty build cache took about
+       what the whole list gave it at eight jobs (see the slow-mode item), so
+       running ``make test`` with fewer jobs would not shorten it. Its processor time is the simulation itself, and
        no simulator setting was found that cuts it without weakening a check.
        ``.ci/run`` prints the processor and wall minutes of each target at
        its end.
