@@ -9,8 +9,8 @@ module usk_error_log_formal_chk
 ) (
     input logic                           clk,
     input logic                           rst_n,
-    input logic     [                4:0] event_valid,
-    input usk_err_t [                4:0] event_err,
+    input logic     [                5:0] event_valid,
+    input usk_err_t [                5:0] event_err,
     input logic                           pop,
     input logic     [$clog2(DEPTH+1)-1:0] count,
     input logic     [               15:0] lost,
@@ -19,7 +19,7 @@ module usk_error_log_formal_chk
     input logic                           head_valid
 );
 
-  localparam int unsigned LOG_SOURCES = 5;
+  localparam int unsigned LOG_SOURCES = 6;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_W = 16;
 

@@ -11,8 +11,8 @@ module usk_error_log_track
     input  logic                           rst_n,
     input  logic                           pick,
     input  logic     [                2:0] pick_source,
-    input  logic     [                4:0] event_valid,
-    input  usk_err_t [                4:0] event_err,
+    input  logic     [                5:0] event_valid,
+    input  usk_err_t [                5:0] event_err,
     input  logic                           pop,
     input  logic     [     ECC_LOST_W-1:0] queue_lost,
     output logic     [$clog2(DEPTH+1)-1:0] level,
@@ -22,7 +22,7 @@ module usk_error_log_track
     output usk_err_t                       tracked
 );
 
-  localparam int unsigned LOG_SOURCES = 5;
+  localparam int unsigned LOG_SOURCES = 6;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_W = 16;
 
