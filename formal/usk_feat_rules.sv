@@ -128,27 +128,47 @@ module usk_feat_rules
   // A fresh add takes a label that is neither open nor waiting for its free,
   // and no other lane of the operation takes it fresh. Later adds, merges
   // and closes name open labels of the same frame.
+  //
+  // An add is a run of the current row, whose area is its length, or a
+  // tally of zero area, and a fresh add is never a tally. The runs of one
+  // operation share a row and do not overlap. The store relies on both: it
+  // drops an add with no area and no tally, which for a fresh label would
+  // keep the record of the label's last use, and it joins two runs of one
+  // label in a run-sized area field.
   for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
     usk_run_feat_t add;
     logic          twice;
+    logic          apart;
+    logic          sized;
     logic          good;
 
-    assign add = featop_data.add[i];
+    assign add   = featop_data.add[i];
+    assign sized = add.area == RUN_AREA_W'(add.x_end) - RUN_AREA_W'(add.x_start) + RUN_AREA_W'(1);
 
     always_comb begin
       twice = 1'b0;
+      apart = 1'b1;
       for (int j = 0; j < FEAT_ADD_LANES; j++) begin
         if (j != i && featop_data.add_valid[j] && featop_data.add[j].fresh &&
             featop_data.add[j].label == add.label) begin
           twice = 1'b1;
         end
+        if (j != i && featop_data.add_valid[j] && featop_data.add[j].area != '0 &&
+            add.area != '0) begin
+          apart = apart && featop_data.add[j].row == add.row &&
+              (featop_data.add[j].x_end < add.x_start || add.x_end < featop_data.add[j].x_start);
+        end
       end
     end
 
     always_comb begin
-      good = add.label != NO_LABEL && add.x_start <= add.x_end;
-      if (add.fresh) good = good && !open[add.label] && !closed[add.label] && !twice;
-      else good = good && open_added[add.label] && frame_added[add.label] == add.slot;
+      good = add.label != NO_LABEL && add.x_start <= add.x_end && apart &&
+          (sized || (add.area == '0 && !add.fresh));
+      if (add.fresh) begin
+        good = good && !open[add.label] && !closed[add.label] && !twice;
+      end else begin
+        good = good && open_added[add.label] && frame_added[add.label] == add.slot;
+      end
     end
 
     assign add_ok[i] = !featop_valid || !featop_data.add_valid[i] || good;
