@@ -57,6 +57,12 @@ formal-feat-deep:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby records deep
 
+# The same by k-induction and by abc pdr, not yet decided
+.PHONY: formal-feat-unbounded
+formal-feat-unbounded:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/feat formal/feat.sby records_kind records_pdr
+
 # Induction proofs of the table's root copies, forest, flatten and root
 # lookups, outside CI
 .PHONY: formal-slow

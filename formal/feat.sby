@@ -26,18 +26,27 @@
 #
 # Those record properties are checked on the store and the completion in
 # bounded form only. Task bmc checks them all to depth 11, when the first
-# frame end reaches the completion. Task records leaves out the frame-end
-# checks and runs to depth 19, and task deep checks them all to depth 40.
-# Both run outside CI, because task records fails at step 17, where the
-# first component record's area differs from the reference area of its
-# label, and deep has not yet been run. The record queue's RAM stand-in keeps its first 32 words and
-# is exact for these depths, because at most one record is pushed a cycle
-# and none before step 11.
+# frame end reaches the completion, but before the first component record,
+# which can come no earlier than step 18. Task records leaves out the
+# frame-end checks and runs to depth 19, which takes in that first record,
+# and task deep checks them all to depth 40. Both run outside CI, because step
+# 18 of records has not yet been decided and deep has not been run. Tasks
+# records_kind (k-induction at depth 8) and records_pdr (abc pdr) try the
+# same properties, with the frame-end checks, unbounded. No helper
+# invariants of the store's pipeline are written, so neither has proved
+# them, and both run outside CI by make formal-feat-unbounded.
+#
+# The record queue's RAM stand-in keeps its first 32 words and is exact for
+# the bounded tasks, because at most one record is pushed a cycle and none
+# before step 11. In the unbounded tasks a read past those words gives a
+# free value, which only widens what is checked.
 
 [tasks]
 sum
 bmc: default
 records
+records_kind unbounded
+records_pdr unbounded
 deep
 cover
 
@@ -48,6 +57,9 @@ bmc: mode bmc
 bmc: depth 11
 records: mode bmc
 records: depth 19
+records_kind: mode prove
+records_kind: depth 8
+records_pdr: mode prove
 deep: mode bmc
 deep: depth 40
 cover: mode cover
@@ -57,6 +69,8 @@ cover: depth 40
 sum: smtbmc bitwuzla
 bmc: abc bmc3
 records: abc bmc3
+records_kind: smtbmc yices
+records_pdr: abc pdr
 deep: abc bmc3
 cover: smtbmc yices
 
@@ -76,6 +90,8 @@ bmc: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area
 bmc: chformal -cover -remove
 records: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area c:*p_done_all c:*p_done_ended c:*p_done_unlabeled c:*p_queue_count
 records: chformal -cover -remove
+unbounded: chformal -assert -remove c:*h_area_sum c:*h_live_sum c:*h_owed_sum c:*h_ended_open c:*h_ended_counted c:*p_done_area c:*p_queue_area c:*p_queue_count
+unbounded: chformal -cover -remove
 deep: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area
 deep: chformal -cover -remove
 memory_map

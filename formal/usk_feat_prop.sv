@@ -192,15 +192,17 @@ module usk_feat_prop
   // ===========================================================================
   // Reach
   // ===========================================================================
-  // Frames with a merge, a close and a free of one of their labels, counted
-  // as their frame-end records leave the queue. A slot is named again only
-  // after that record, so the flags of a slot belong to one frame.
+  // Frames of at most 4 x 2 pixels with a merge, a close and a free of one
+  // of their labels, counted as their frame-end records leave the queue. A
+  // slot is named again only after that record, so the flags of a slot
+  // belong to one frame.
   logic [LABELS-1:0][SLOT_W-1:0] frame_of;
   logic [LABELS-1:0][SLOT_W-1:0] frame_now;
   logic [ SLOTS-1:0]             merged_now;
   logic [ SLOTS-1:0]             merged_frame;
   logic [ SLOTS-1:0]             closed_frame;
   logic [ SLOTS-1:0]             freed_frame;
+  logic [ SLOTS-1:0]             wide_frame;
   logic                          full_end;
   logic [       1:0]             ends_out;
   logic [       1:0]             full_out;
@@ -223,13 +225,14 @@ module usk_feat_prop
   end
 
   assign full_end = rec_end && merged_frame[rec_data.slot] && closed_frame[rec_data.slot] &&
-      freed_frame[rec_data.slot];
+      freed_frame[rec_data.slot] && !wide_frame[rec_data.slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merged_frame <= '0;
       closed_frame <= '0;
       freed_frame  <= '0;
+      wide_frame   <= '0;
       ends_out     <= '0;
       full_out     <= '0;
     end else begin
@@ -238,12 +241,18 @@ module usk_feat_prop
         for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
           if (featop_data.close_valid[i]) closed_frame[featop_data.close[i].slot] <= 1'b1;
         end
+        for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+          if (featop_data.add_valid[i] && featop_data.add[i].x_end >= COL_W'(4)) begin
+            wide_frame[featop_data.add[i].slot] <= 1'b1;
+          end
+        end
       end
       if (free_take) freed_frame[owed_slot[free_label]] <= 1'b1;
       if (rec_end) begin
         merged_frame[rec_data.slot] <= 1'b0;
         closed_frame[rec_data.slot] <= 1'b0;
         freed_frame[rec_data.slot]  <= 1'b0;
+        wide_frame[rec_data.slot]   <= 1'b0;
         if (ends_out != 2'd3) ends_out <= ends_out + 1'b1;
         if (full_end && full_out != 2'd3) full_out <= full_out + 1'b1;
       end
