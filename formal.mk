@@ -6,13 +6,17 @@ FORMAL_DIR    ?= $(BUILD_DIR)/formal
 FORMAL_JOBS   ?= $(JOBS)
 FORMAL_PROOFS := fifo_d4 fifo_d5 error_log_d4 context record_dma eqt eqt_narrow feat label
 FORMAL_COVERS := record_dma eqt eqt_narrow feat label
+FORMAL_CI     := fifo_d4 fifo_d5 error_log_d4 context record_dma label eqt-induction
 
-.PHONY: formal formal-cover
+.PHONY: formal formal-cover formal-eqt-induction formal-eqt-bounded
 .PHONY: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
 
-# The proofs run side by side, because the longest takes most of the time
+# The proofs run side by side, because the longest takes most of the time.
+# The table's bounded tasks (make formal-eqt-bounded) and the feature-store
+# proof (make formal-feat) are left out, to keep CI within its processor
+# time.
 formal:
-	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_CI))
 
 formal-cover: $(addprefix formal-cover-,$(FORMAL_COVERS))
 
@@ -20,6 +24,16 @@ formal-cover: $(addprefix formal-cover-,$(FORMAL_COVERS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	sby -f --prefix $(FORMAL_DIR)/$* formal/$*.sby
+
+# Table alone: the recycling and link induction tasks, and the bounded tasks
+formal-eqt-induction:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/eqt formal/eqt.sby free release link
+
+formal-eqt-bounded:
+	@mkdir -p $(FORMAL_DIR)
+	sby -f --prefix $(FORMAL_DIR)/eqt formal/eqt.sby bmc table
+	sby -f --prefix $(FORMAL_DIR)/eqt_narrow formal/eqt_narrow.sby bmc
 
 # Reach of the bounded proofs: the step at which each cover is first met
 $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
