@@ -135,51 +135,80 @@ own.
        has not been completed. Its run on this release checked every step up to
        31, which takes in the first merge and the first frame end but not the
        first close, in 1,066 s of abc bmc3, and was stopped after step 32 had
-       run for 13 minutes. The feature-store proof (feature store and
-       completion, 16 labels, the area and border filters off) runs on a
-       trimmed build (``USK_FEAT_TRIM``) whose records hold only the area and
-       the bounding box, so the other fields, the label image and the gray
-       statistics are not covered. It is split at the records that leave the
-       store. The area sum is stated in its invariant form for 1-induction with
-       the store and the completion cut away (``make formal-feat-sum``): for a
-       watched slot, the pixels counted so far equal the areas of the open
-       labels, of the closed labels that wait for their records and of the
-       records written, and at each frame end the record areas equal the
-       frame's pixels. The solvers have not decided it, so the area sum is not
-       proved and the task is not run in CI. With every slot at once, the
-       induction step ran 16 minutes with bitwuzla (3.5 processor-minutes) and
-       8 with yices, and abc pdr ran 9 minutes, with the sums cut to 8 bits
-       bitwuzla ran 11 minutes and abc pdr 11, and with one watched slot
-       bitwuzla ran 5 minutes (0.5 processor-minutes), each without an answer
-       when stopped, at a load average of 40 to 66 on the eight-core machine. A
-       bounded run of the same setup from reset, with the frame-end sum made
-       false, did not finish step 2 in 8 minutes, so the sums over labels
-       appear to be what the solvers cannot handle. The ``top_twins_*`` tests
-       check the sum and its helper invariants in every cycle, except the sums
-       over labels, the open labels of an ended frame and the label slots of
-       the stream rules, which they check at frame ends. The task takes the
-       record properties as given, and those are bounded only: every record is
-       of a closed label not yet recorded, in its slot, with the area of its
-       runs and merged labels, a frame end follows every record of its frame,
-       and a label is freed only after its record (task ``bmc`` at depth 11,
-       323 processor seconds, and outside CI task ``records`` without the
-       frame-end checks at depth 19 and task ``deep`` at depth 40, both by
-       ``make formal-feat-deep``). Task ``records`` fails at step 17: the first
-       component record's area differs from the reference area of its label
-       (``p_done_area_label``). It is not known yet whether the store or the
-       reference model's reading of the stream rules is wrong. The
-       ``top_twins_*`` tests pass the same check on the labeler's streams. Task
-       ``deep`` has not been run. No helper invariants were written for the
-       store's pipeline, so the record properties were not tried with
-       k-induction or abc pdr, and one record per component is not proved
-       unbounded. The covers of two whole frames with a merge, a close and a
-       free in each (``make formal-cover-feat``, ``c_two_frames_full``) were
-       not run, so it is not known whether depth 40 covers them. The records
-       that leave the record queue are checked against the frame's areas and
-       closes only in the ``top_twins_*`` tests. The labeling side of the same
-       claims, with ghost label states against the table with merge sets, is
-       not written. The FIFO, error log and context proofs are unbounded, and
-       the record DMA proof is bounded at depth 14.
+       run for 13 minutes.
+       The feature-store proof (feature store and completion, 16 labels, the
+       area and border filters off) runs on a trimmed build (``USK_FEAT_TRIM``)
+       whose records hold only the area and the bounding box, so the other
+       fields, the label image and the gray statistics are not covered. It is
+       split at the records that leave the store. The record properties are
+       that every record is of a closed label not yet recorded, in its slot,
+       with the area of its runs and merged labels, that a frame end follows
+       every record of its frame, and that a label is freed only after its
+       record. They are bounded only, and no bounded run that passes yet
+       reaches a component record. Task ``bmc`` checks them all at depth 11
+       (``make formal-feat``, 354 processor seconds, outside CI). Task
+       ``records`` checks them without the frame-end checks at depth 19 (``make
+       formal-feat-deep``, outside CI), because the first component record
+       comes at step 18 at the earliest. A copy with ``p_done_area_label`` made
+       false passed at depth 18 (420 processor seconds), which shows that no
+       record comes earlier, and at depth 19 failed from reset at step 18, on
+       the first component record, after 102 s of abc bmc3. In two runs with
+       abc bmc3, ``records`` checked every step up to 17 within about 9 minutes
+       wall, front end included, and step 18 had not finished after 11 and 13
+       more minutes, at load averages of 12 to 27, when the runs were stopped.
+       With smtbmc and bitwuzla the same task reached step 8 in 6 minutes and
+       was stopped. Task ``deep`` (depth 40, all checks) has not been run. The
+       earlier failure of ``records`` at step 17 came from the stream rules,
+       not from the store. They let through a fresh add with neither area nor
+       tally, which the store drops as empty, so the label's record of its last
+       use was closed in its place. Once that was ruled out, the task failed at
+       step 18 on two overlapping runs of one label in one operation, whose
+       joined area overflows the run's area field. The labeler sends neither.
+       The rules now require that an add is a run whose area is its length or a
+       tally of zero area, that a fresh add is never a tally, and that the runs
+       of one operation share a row and do not overlap. The labeling proof
+       asserts these rules of the labeler, and the five ``top_twins_*`` tests
+       check them and pass. The store itself does not guard against a stream
+       that breaks them. One record per component is not proved unbounded. No
+       helper invariants were written for the store's pipeline. k-induction at
+       depth 8 (task ``records_kind``, yices, 402 processor seconds) passed its
+       base case and failed in the induction step on ``p_ended_pending`` from
+       an unreachable state, and abc pdr (task ``records_pdr``) was stopped
+       undecided after 21 minutes, both by ``make formal-feat-unbounded``.
+       These were the two attempts, so the record properties stay bounded, at
+       depth 19 for ``records``. The covers (``make formal-cover-feat``, smtbmc
+       with yices) reached the first merge at step 2, the second frame-end
+       record out of the queue at step 15, the first free at step 20 and the
+       first component record out of the queue at step 21, and the run was
+       stopped after 20 minutes in step 22. It had not reached a frame end
+       after two records, nor two whole frames of at most 4 x 2 pixels with a
+       merge, a close and a free in each (``c_two_frames_full``), so no bounded
+       depth is shown to cover two such frames, and depth 19 does not. The area
+       sum is stated in its invariant form for 1-induction with the store and
+       the completion cut away (``make formal-feat-sum``): for a watched slot,
+       the pixels counted so far equal the areas of the open labels, of the
+       closed labels that wait for their records and of the records written,
+       and at each frame end the record areas equal the frame's pixels. The
+       solvers have not decided it, so the area sum is not proved and the task
+       is not run in CI. With every slot at once, the induction step ran 16
+       minutes with bitwuzla (3.5 processor-minutes) and 8 with yices, and abc
+       pdr ran 9 minutes, with the sums cut to 8 bits bitwuzla ran 11 minutes
+       and abc pdr 11, and with one watched slot bitwuzla ran 5 minutes (0.5
+       processor-minutes), each without an answer when stopped, at a load
+       average of 40 to 66 on the eight-core machine. A bounded run of the same
+       setup from reset, with the frame-end sum made false, did not finish step
+       2 in 8 minutes, so the sums over labels appear to be what the solvers
+       cannot handle. They were not repeated after the stream rules changed.
+       The ``top_twins_*`` tests check the sum and its helper invariants in
+       every cycle, except the sums over labels, the open labels of an ended
+       frame and the label slots of the stream rules, which they check at frame
+       ends. The task takes the record properties as given. The records that
+       leave the record queue are checked against the frame's areas and closes
+       only in the ``top_twins_*`` tests. The labeling side of the same claims,
+       with ghost label states against the table with merge sets, is not
+       written. The FIFO, error log and context proofs are unbounded, the error
+       log with its six sources, the relabel engine among them, and the record
+       DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal`` and must take
        at most 100 processor-minutes, which it does not. This was the second
@@ -204,12 +233,17 @@ own.
        release 1.0 (``dv/tests.times`` now holds the new figures), against
        75 to 80 processor-minutes for the whole list in release 1.0. The
        three mutant rows of the relabel engine run a top-level test each,
-       which took ``make mutants`` from 3.4 to 9.6. ``make formal`` keeps
-       five of the table's induction tasks out of CI (``make formal-slow``),
-       but the tasks that remain took more than the 25 processor-minutes
-       that were planned. ``make coverage`` can leave out the tests that
-       ``make coverage-survey`` finds to add no point to the union of the
-       whole suite, but the survey has not been run, so
+       which took ``make mutants`` from 3.4 to 9.6. ``make formal`` now
+       leaves out five of the table's induction tasks (``make
+       formal-slow``), the table's bounded tasks (``make
+       formal-eqt-bounded``) and the feature-store proof (``make
+       formal-feat``). With the feature-store proof still in, it took 26.1
+       processor-minutes (23.8 minutes wall with one job, beside other
+       runs), of which that proof took 5.9, so the tasks that CI runs take
+       about 20.2, within the 25 planned. That figure is derived from the
+       one run and was not measured alone. ``make coverage`` can leave out
+       the tests that ``make coverage-survey`` finds to add no point to the
+       union of the whole suite, but the survey has not been run, so
        ``dv/coverage_skip.txt`` is empty and coverage runs every test. No
        simulator setting was found that cuts ``make test`` without weakening
        a check (see the slow-mode item). ``.ci/run`` prints the processor
