@@ -492,10 +492,6 @@ own.
        earlier form, one dot and one record per ID, reached that index but
        took 743 processor seconds under coverage in the CI run of release
        1.1.
-   * - Error-log proof harness
-     - The error log takes a sixth source, the relabel engine, on ports with
-       a default that leaves it idle. The formal harness of the error log and
-       its formal checker still describe five sources and were not rerun.
    * - Layout of the relabel engine
      - At 2,048 pixels the relabel engine (``make pnr-block BLOCK=relabel
        PNR_CORES=2``) has 46,298 cells and 38 macros on 230,577 um2, all nets
