@@ -485,9 +485,9 @@ another test. A build or test is then left out where it alone reaches at
 most ``COVERAGE_SPARE`` line or branch points (10 in all) and saves at least
 ``COVERAGE_SPARE_RATE`` processor seconds (120) for each of them. A cover
 point is never spared, and the list names every spared point. A known
-failure merges no data, but it still runs where its build is built for
-other tests, so that its fix is counted without a new selection. Every other
-test is named in the list with its reason. The selection is repeated when
+failure merges no data, so it is left out, and once it is fixed it runs
+under coverage only after the next selection. Every other test is named in
+the list with its reason. The selection is repeated when
 tests or RTL change much, because a test left out may become the only one to
 reach a point after an RTL change, and the report then shows the loss.
 
@@ -516,6 +516,5 @@ Tests are also left out by rule, as the table below gives.
    * - Short form
      - ``COVERAGE_SHORTEN`` gives shorter frames for the long rate and
        staircase tests, which run the same checks. ``make test`` runs the
-       full forms. The skip list of this release leaves out every passing
-       rate and staircase test, so only a known failure among them runs in
-       its short form
+       full forms. The skip list of this release leaves out every rate
+       and staircase test, so none of the short forms runs

@@ -210,13 +210,6 @@ def main():
         for point in sorted(lost, key=describe):
             print(f"    spared {describe(point)}")
 
-    # Known failures merge no data, but run where their build is built anyway,
-    # so that a fix counts without a new survey
-    for name in sorted(tests):
-        if status.get(name) == "FAIL" and name in known and tests[name].build.key in built:
-            chosen.append(name)
-            print(f"keep {name}: known failure in a build that runs")
-
     # Skip list
     kept = {name.replace(SHORT, "") for name in chosen}
     commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], capture_output=True,
@@ -227,7 +220,7 @@ def main():
     for name in sorted(set(tests) - kept):
         own = sorted(point for point, owner in spared.items() if owner == name)
         if status.get(name) == "FAIL" and name in known:
-            reason = "fails (known issue) and merges no data, and no kept test shares its build"
+            reason = "fails (known issue) and merges no data"
         elif own:
             reason = f"reaches {len(own)} spared point{'s' if len(own) > 1 else ''} alone"
         elif status.get(name) == "PASS":
