@@ -16,6 +16,9 @@ module usk_feat_delta
     input  logic                         out_ready,
     output usk_fop_t      [OP_SLOTS-1:0] out_ops,
     output logic          [OP_SLOTS-1:0] out_mask,
+    output logic          [OP_SLOTS-1:0] out_first,
+    output logic          [OP_SLOTS-1:0] out_second,
+    output usk_fop_t      [         1:0] out_front,
     output usk_fop_end_t                 out_end,
     output usk_rob_list_t                out_rob,
     output logic                         out_open,
@@ -350,20 +353,15 @@ module usk_feat_delta
   // ===========================================================================
   // Operation list
   // ===========================================================================
-  usk_stage_t                t7;
-  usk_fop_run_t [       1:0] joined7;
-  logic                      fold_poison7;
-  usk_fop_run_t              carried;
-  logic         [BANK_W-1:0] carry_bank;
+  // The list is built from stage 6 and leaves from registers, because
+  // dispatch and the scheduler's arrival checks take most of the next cycle.
+  usk_fop_run_t                 carried;
+  logic          [  BANK_W-1:0] carry_bank;
+  usk_fop_t      [OP_SLOTS-1:0] ops6;
+  logic          [OP_SLOTS-1:0] mask6;
+  usk_rob_list_t                rob6;
 
-  always_ff @(posedge clk) begin
-    if (stage_move[6]) begin
-      t7           <= t6;
-      joined7      <= joined6;
-      fold_poison7 <= fold_poison6;
-      carried      <= run_join(pair6[0], pair6[1]);
-    end
-  end
+  assign carried = run_join(pair6[0], pair6[1]);
 
   // Label image runs of the transfer in run order, its progress mark, then
   // its frame end
@@ -372,37 +370,37 @@ module usk_feat_delta
 
   always_comb begin
     logic [ROB_ALLOC_W-1:0] count;
-    out_rob    = '0;
+    rob6       = '0;
     rob_offset = '0;
     count      = '0;
     for (int i = 0; i < LANES_ADD; i++) begin
       rob_offset[i] = ROB_W'(count);
-      rob_needed[i] = t7.add_live[i] && t7.run[i].area != '0 && slot_limg[t7.add[i].slot];
+      rob_needed[i] = t6.add_live[i] && t6.run[i].area != '0 && slot_limg[t6.add[i].slot];
       if (rob_needed[i]) begin
-        out_rob.entry[count].slot    = t7.add[i].slot;
-        out_rob.entry[count].row     = t7.run[i].row;
-        out_rob.entry[count].x_start = t7.run[i].x_start;
-        out_rob.entry[count].x_end   = t7.run[i].x_end;
-        out_rob.hot[count]           = t7.plan.fold_add[i];
-        count                        = count + 1'b1;
+        rob6.entry[count].slot    = t6.add[i].slot;
+        rob6.entry[count].row     = t6.run[i].row;
+        rob6.entry[count].x_start = t6.run[i].x_start;
+        rob6.entry[count].x_end   = t6.run[i].x_end;
+        rob6.hot[count]           = t6.plan.fold_add[i];
+        count                     = count + 1'b1;
       end
     end
-    if (t7.progress_valid && slot_limg[t7.progress.slot]) begin
-      out_rob.entry[count].mark    = 1'b1;
-      out_rob.entry[count].row_end = t7.progress.row_end;
-      out_rob.entry[count].slot    = t7.progress.slot;
-      out_rob.entry[count].row     = t7.progress.row;
-      out_rob.entry[count].x_start = t7.progress.col;
-      out_rob.entry[count].x_end   = t7.progress.col;
-      count                        = count + 1'b1;
+    if (t6.progress_valid && slot_limg[t6.progress.slot]) begin
+      rob6.entry[count].mark    = 1'b1;
+      rob6.entry[count].row_end = t6.progress.row_end;
+      rob6.entry[count].slot    = t6.progress.slot;
+      rob6.entry[count].row     = t6.progress.row;
+      rob6.entry[count].x_start = t6.progress.col;
+      rob6.entry[count].x_end   = t6.progress.col;
+      count                     = count + 1'b1;
     end
-    if (t7.end_valid && slot_limg[t7.end_info.info.slot]) begin
-      out_rob.entry[count].frame_end = 1'b1;
-      out_rob.entry[count].slot      = t7.end_info.info.slot;
-      out_rob.entry[count].row       = t7.end_info.info.last_row;
-      count                          = count + 1'b1;
+    if (t6.end_valid && slot_limg[t6.end_info.info.slot]) begin
+      rob6.entry[count].frame_end = 1'b1;
+      rob6.entry[count].slot      = t6.end_info.info.slot;
+      rob6.entry[count].row       = t6.end_info.info.last_row;
+      count                       = count + 1'b1;
     end
-    out_rob.count = count;
+    rob6.count = count;
   end
 
   always_comb begin
@@ -412,121 +410,151 @@ module usk_feat_delta
     logic [       1:0] carry_on;
     logic [SLOT_W-1:0] fold_slot;
 
-    for (int i = 0; i < OP_SLOTS; i++) out_ops[i] = '0;
-    out_mask                      = '0;
+    for (int i = 0; i < OP_SLOTS; i++) ops6[i] = '0;
+    mask6                      = '0;
 
     // Flush of the hot winner, ahead of the operations that read it
-    out_ops[SLOT_FLUSH].ctl.kind  = OP_WIN;
-    out_ops[SLOT_FLUSH].ctl.label = t7.plan.label;
-    out_ops[SLOT_FLUSH].ctl.chain = 1'b1;
-    out_ops[SLOT_FLUSH].ctl.flush = 1'b1;
-    out_mask[SLOT_FLUSH]          = t7.plan.flush;
+    ops6[SLOT_FLUSH].ctl.kind  = OP_WIN;
+    ops6[SLOT_FLUSH].ctl.label = t6.plan.label;
+    ops6[SLOT_FLUSH].ctl.chain = 1'b1;
+    ops6[SLOT_FLUSH].ctl.flush = 1'b1;
+    mask6[SLOT_FLUSH]          = t6.plan.flush;
 
     // Adds that stay plain
-    fold_slot                     = '0;
+    fold_slot                  = '0;
     for (int i = LANES_ADD - 1; i >= 0; i--) begin
-      if (t7.plan.fold_add[i]) fold_slot = t7.add[i].slot;
+      if (t6.plan.fold_add[i]) fold_slot = t6.add[i].slot;
     end
     for (int i = 0; i < LANES_ADD; i++) begin
-      out_ops[SLOT_ADD0+i].ctl.kind    = OP_ADD;
-      out_ops[SLOT_ADD0+i].ctl.label   = t7.add[i].label;
-      out_ops[SLOT_ADD0+i].ctl.fresh   = t7.add[i].fresh;
-      out_ops[SLOT_ADD0+i].ctl.poison  = t7.add[i].poison;
-      out_ops[SLOT_ADD0+i].ctl.slot    = t7.add[i].slot;
-      out_ops[SLOT_ADD0+i].ctl.capture = t7.plan.capture_add[i];
-      out_ops[SLOT_ADD0+i].ctl.limg    = rob_needed[i];
-      out_ops[SLOT_ADD0+i].ctl.rob     = rob_offset[i];
-      out_ops[SLOT_ADD0+i].run         = t7.run[i];
-      out_mask[SLOT_ADD0+i]            = t7.add_live[i] && !t7.plan.fold_add[i];
+      ops6[SLOT_ADD0+i].ctl.kind    = OP_ADD;
+      ops6[SLOT_ADD0+i].ctl.label   = t6.add[i].label;
+      ops6[SLOT_ADD0+i].ctl.fresh   = t6.add[i].fresh;
+      ops6[SLOT_ADD0+i].ctl.poison  = t6.add[i].poison;
+      ops6[SLOT_ADD0+i].ctl.slot    = t6.add[i].slot;
+      ops6[SLOT_ADD0+i].ctl.capture = t6.plan.capture_add[i];
+      ops6[SLOT_ADD0+i].ctl.limg    = rob_needed[i];
+      ops6[SLOT_ADD0+i].ctl.rob     = rob_offset[i];
+      ops6[SLOT_ADD0+i].run         = t6.run[i];
+      mask6[SLOT_ADD0+i]            = t6.add_live[i] && !t6.plan.fold_add[i];
     end
 
     // The second add of a joined pair rides on the first, and the pair's
     // label image runs sit next to each other
     for (int p = 0; p < 2; p++) begin
-      if (t7.plan.join_add[p]) begin
-        out_ops[SLOT_ADD0+2*p].ctl.poison = t7.add[2*p].poison || t7.add[2*p+1].poison;
-        out_ops[SLOT_ADD0+2*p].ctl.limg = rob_needed[2*p] || rob_needed[2*p+1];
-        out_ops[SLOT_ADD0+2*p].ctl.limg_pair = rob_needed[2*p] && rob_needed[2*p+1];
-        out_ops[SLOT_ADD0+2*p].ctl.rob = rob_needed[2*p] ? rob_offset[2*p] : rob_offset[2*p+1];
-        out_ops[SLOT_ADD0+2*p].run = joined7[p];
-        out_mask[SLOT_ADD0+2*p+1] = 1'b0;
+      if (t6.plan.join_add[p]) begin
+        ops6[SLOT_ADD0+2*p].ctl.poison    = t6.add[2*p].poison || t6.add[2*p+1].poison;
+        ops6[SLOT_ADD0+2*p].ctl.limg      = rob_needed[2*p] || rob_needed[2*p+1];
+        ops6[SLOT_ADD0+2*p].ctl.limg_pair = rob_needed[2*p] && rob_needed[2*p+1];
+        ops6[SLOT_ADD0+2*p].ctl.rob       = rob_needed[2*p] ? rob_offset[2*p] : rob_offset[2*p+1];
+        ops6[SLOT_ADD0+2*p].run           = joined6[p];
+        mask6[SLOT_ADD0+2*p+1]            = 1'b0;
       end
     end
 
     // Folded runs ride on the first folded merge, or else on a carrier of
     // their own. A carrier reads and writes nothing, so it takes the banks in
     // turn.
-    fold_any = t7.plan.fold_add != '0;
-    carry_on[0] = fold_any && t7.plan.fold_win[0];
-    carry_on[1] = fold_any && t7.plan.fold_win[1] && !t7.plan.fold_win[0];
+    fold_any = t6.plan.fold_add != '0;
+    carry_on[0] = fold_any && t6.plan.fold_win[0];
+    carry_on[1] = fold_any && t6.plan.fold_win[1] && !t6.plan.fold_win[0];
 
-    out_ops[SLOT_CARRY].ctl.kind = OP_ADD;
-    out_ops[SLOT_CARRY].ctl.label = {t7.plan.label[LABEL_W-1:BANK_W], carry_bank};
-    out_ops[SLOT_CARRY].ctl.fresh = 1'b1;
-    out_ops[SLOT_CARRY].ctl.acc = 1'b1;
-    out_ops[SLOT_CARRY].ctl.poison = fold_poison7;
-    out_ops[SLOT_CARRY].ctl.slot = fold_slot;
-    out_ops[SLOT_CARRY].run = carried;
-    out_mask[SLOT_CARRY] = fold_any && t7.plan.fold_win == '0;
+    ops6[SLOT_CARRY].ctl.kind = OP_ADD;
+    ops6[SLOT_CARRY].ctl.label = {t6.plan.label[LABEL_W-1:BANK_W], carry_bank};
+    ops6[SLOT_CARRY].ctl.fresh = 1'b1;
+    ops6[SLOT_CARRY].ctl.acc = 1'b1;
+    ops6[SLOT_CARRY].ctl.poison = fold_poison6;
+    ops6[SLOT_CARRY].ctl.slot = fold_slot;
+    ops6[SLOT_CARRY].run = carried;
+    mask6[SLOT_CARRY] = fold_any && t6.plan.fold_win == '0;
 
     // Merge chains
     // When lane 1 takes lane 0's winner as loser or shares its winner, and
     // neither is folded, both loser reads run first and the final winner is
     // written once.
-    both_plain = &t7.merge_valid && t7.plan.fold_win == '0;
-    chain_case = both_plain && (t7.merge[1].loser == t7.merge[0].winner ||
-                                t7.merge[1].winner == t7.merge[0].winner);
+    both_plain = &t6.merge_valid && t6.plan.fold_win == '0;
+    chain_case = both_plain && (t6.merge[1].loser == t6.merge[0].winner ||
+                                t6.merge[1].winner == t6.merge[0].winner);
 
     for (int k = 0; k < FEAT_MERGE_LANES; k++) begin
-      out_ops[SLOT_LOSER0+2*k].ctl.kind  = t7.plan.fold_win[k] ? OP_FOLD : OP_LOSER;
-      out_ops[SLOT_LOSER0+2*k].ctl.label = t7.merge[k].loser;
-      out_ops[SLOT_LOSER0+2*k].ctl.acc   = t7.plan.fold_win[k];
-      out_ops[SLOT_LOSER0+2*k].ctl.link  = t7.plan.fold_win[k];
-      if (t7.plan.fold_win[k]) begin
-        out_ops[SLOT_LOSER0+2*k].ctl.poison = t7.merge[k].poison || (carry_on[k] && fold_poison7);
-        out_ops[SLOT_LOSER0+2*k].ctl.slot   = fold_slot;
+      ops6[SLOT_LOSER0+2*k].ctl.kind  = t6.plan.fold_win[k] ? OP_FOLD : OP_LOSER;
+      ops6[SLOT_LOSER0+2*k].ctl.label = t6.merge[k].loser;
+      ops6[SLOT_LOSER0+2*k].ctl.acc   = t6.plan.fold_win[k];
+      ops6[SLOT_LOSER0+2*k].ctl.link  = t6.plan.fold_win[k];
+      if (t6.plan.fold_win[k]) begin
+        ops6[SLOT_LOSER0+2*k].ctl.poison = t6.merge[k].poison || (carry_on[k] && fold_poison6);
+        ops6[SLOT_LOSER0+2*k].ctl.slot   = fold_slot;
       end
-      if (carry_on[k]) out_ops[SLOT_LOSER0+2*k].run = carried;
-      out_mask[SLOT_LOSER0+2*k]          = t7.merge_valid[k];
+      if (carry_on[k]) ops6[SLOT_LOSER0+2*k].run = carried;
+      mask6[SLOT_LOSER0+2*k]          = t6.merge_valid[k];
 
-      out_ops[SLOT_WIN0+2*k].ctl.kind    = OP_WIN;
-      out_ops[SLOT_WIN0+2*k].ctl.label   = t7.merge[k].winner;
-      out_ops[SLOT_WIN0+2*k].ctl.chain   = 1'b1;
-      out_ops[SLOT_WIN0+2*k].ctl.poison  = t7.merge[k].poison;
-      out_ops[SLOT_WIN0+2*k].ctl.link    = 1'b1;
-      out_ops[SLOT_WIN0+2*k].ctl.capture = t7.plan.capture_win[k];
-      out_mask[SLOT_WIN0+2*k]            = t7.merge_valid[k] && !t7.plan.fold_win[k];
+      ops6[SLOT_WIN0+2*k].ctl.kind    = OP_WIN;
+      ops6[SLOT_WIN0+2*k].ctl.label   = t6.merge[k].winner;
+      ops6[SLOT_WIN0+2*k].ctl.chain   = 1'b1;
+      ops6[SLOT_WIN0+2*k].ctl.poison  = t6.merge[k].poison;
+      ops6[SLOT_WIN0+2*k].ctl.link    = 1'b1;
+      ops6[SLOT_WIN0+2*k].ctl.capture = t6.plan.capture_win[k];
+      mask6[SLOT_WIN0+2*k]            = t6.merge_valid[k] && !t6.plan.fold_win[k];
     end
 
-    out_ops[SLOT_LOSER1].ctl.chain = chain_case;
+    ops6[SLOT_LOSER1].ctl.chain = chain_case;
     if (chain_case) begin
-      out_ops[SLOT_LOSER1].ctl.link     = t7.merge[1].loser == t7.merge[0].winner;
-      out_ops[SLOT_WIN1].ctl.poison     = t7.merge[1].poison || t7.merge[0].poison;
-      out_ops[SLOT_WIN1].ctl.extra_link = t7.merge[1].loser != t7.merge[0].winner;
-      out_mask[SLOT_WIN0]               = 1'b0;
+      ops6[SLOT_LOSER1].ctl.link     = t6.merge[1].loser == t6.merge[0].winner;
+      ops6[SLOT_WIN1].ctl.poison     = t6.merge[1].poison || t6.merge[0].poison;
+      ops6[SLOT_WIN1].ctl.extra_link = t6.merge[1].loser != t6.merge[0].winner;
+      mask6[SLOT_WIN0]               = 1'b0;
     end
 
     // Closes and frame end
     for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
-      out_ops[SLOT_CLOSE0+i].ctl.kind  = OP_CLOSE;
-      out_ops[SLOT_CLOSE0+i].ctl.label = t7.close[i].label;
-      out_ops[SLOT_CLOSE0+i].ctl.slot  = t7.close[i].slot;
-      out_mask[SLOT_CLOSE0+i]          = t7.close_valid[i];
+      ops6[SLOT_CLOSE0+i].ctl.kind  = OP_CLOSE;
+      ops6[SLOT_CLOSE0+i].ctl.label = t6.close[i].label;
+      ops6[SLOT_CLOSE0+i].ctl.slot  = t6.close[i].slot;
+      mask6[SLOT_CLOSE0+i]          = t6.close_valid[i];
     end
 
-    out_ops[SLOT_END].ctl.kind = OP_END;
-    out_ops[SLOT_END].ctl.slot = t7.end_info.info.slot;
-    out_ops[SLOT_END].run.row  = t7.end_info.info.last_row;
-    out_mask[SLOT_END]         = t7.end_valid;
-    out_end                    = t7.end_info;
-    out_open                   = t7.plan.open;
+    ops6[SLOT_END].ctl.kind = OP_END;
+    ops6[SLOT_END].ctl.slot = t6.end_info.info.slot;
+    ops6[SLOT_END].run.row  = t6.end_info.info.last_row;
+    mask6[SLOT_END]         = t6.end_valid;
+  end
+
+  // First two operations of the list, picked here so that dispatch only
+  // chooses between them and its head
+  logic     [OP_SLOTS-1:0] rest6;
+  logic     [OP_SLOTS-1:0] first6;
+  logic     [OP_SLOTS-1:0] second6;
+  usk_fop_t [         1:0] front6;
+
+  assign first6  = mask6 & (~mask6 + OP_SLOTS'(1));
+  assign rest6   = mask6 & ~first6;
+  assign second6 = rest6 & (~rest6 + OP_SLOTS'(1));
+
+  always_comb begin
+    front6 = '0;
+    for (int i = 0; i < OP_SLOTS; i++) begin
+      if (first6[i]) front6[0] = ops6[i];
+      if (second6[i]) front6[1] = ops6[i];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       carry_bank <= '0;
-    end else if (stage_move[STAGES] && out_mask[SLOT_CARRY]) begin
+    end else if (stage_move[6] && mask6[SLOT_CARRY]) begin
       carry_bank <= carry_bank + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_move[6]) begin
+      out_ops    <= ops6;
+      out_mask   <= mask6;
+      out_first  <= first6;
+      out_second <= second6;
+      out_front  <= front6;
+      out_rob    <= rob6;
+      out_end    <= t6.end_info;
+      out_open   <= t6.plan.open;
     end
   end
 

@@ -15,6 +15,9 @@ module usk_feat_dispatch
     output logic                                               list_ready,
     input  usk_fop_t      [   OP_SLOTS-1:0]                    list_ops,
     input  logic          [   OP_SLOTS-1:0]                    list_mask,
+    input  logic          [   OP_SLOTS-1:0]                    list_first,
+    input  logic          [   OP_SLOTS-1:0]                    list_second,
+    input  usk_fop_t      [            1:0]                    list_front,
     input  usk_fop_end_t                                       list_end,
     input  usk_rob_list_t                                      list_rob,
     input  logic                                               list_open,
@@ -57,9 +60,6 @@ module usk_feat_dispatch
   logic         [LANES_UPD-1:0] head_present;
   usk_fop_t     [LANES_UPD-1:0] op;
   logic         [LANES_UPD-1:0] present;
-  logic         [ OP_SLOTS-1:0] list_onehot;
-  logic         [ OP_SLOTS-1:0] list_rest;
-  logic         [ OP_SLOTS-1:0] list_second;
   logic                         list_room;
   logic                         list_direct;
   logic                         list_offer;
@@ -68,9 +68,6 @@ module usk_feat_dispatch
   assign first_onehot  = head_pending & (~head_pending + OP_SLOTS'(1));
   assign rest          = head_pending & ~first_onehot;
   assign second_onehot = rest & (~rest + OP_SLOTS'(1));
-  assign list_onehot   = list_mask & (~list_mask + OP_SLOTS'(1));
-  assign list_rest     = list_mask & ~list_onehot;
-  assign list_second   = list_rest & (~list_rest + OP_SLOTS'(1));
 
   // The next transfer feeds both lanes when the head is empty, and lane 1
   // when the head holds only one operation, so that odd transfers leave no
@@ -80,14 +77,13 @@ module usk_feat_dispatch
   assign list_direct   = !head_valid && list_valid && list_room;
   assign list_offer    = head_valid && !(|rest) && list_valid && (|list_mask) && list_room;
 
-  function automatic usk_fop_t pick_list(input logic [OP_SLOTS-1:0] onehot);
-    usk_fop_t picked;
-    picked = '0;
-    for (int i = 0; i < OP_SLOTS; i++) begin
-      if (onehot[i]) picked = list_ops[i];
-    end
-    picked.ctl.rob = picked.ctl.rob + rob_tail;
-    return picked;
+  // The delta stage hands over the first two operations of the transfer
+  // already picked
+  function automatic usk_fop_t from_list(input usk_fop_t picked);
+    usk_fop_t placed;
+    placed         = picked;
+    placed.ctl.rob = picked.ctl.rob + rob_tail;
+    return placed;
   endfunction
 
   always_comb begin
@@ -103,11 +99,11 @@ module usk_feat_dispatch
     op      = head_op;
     present = head_present;
     if (list_direct) begin
-      op[0]   = pick_list(list_onehot);
-      op[1]   = pick_list(list_second);
-      present = {|list_rest, |list_mask};
+      op[0]   = from_list(list_front[0]);
+      op[1]   = from_list(list_front[1]);
+      present = {|list_second, |list_mask};
     end else if (list_offer) begin
-      op[1]      = pick_list(list_onehot);
+      op[1]      = from_list(list_front[0]);
       present[1] = 1'b1;
     end
   end
@@ -231,8 +227,8 @@ module usk_feat_dispatch
 
   always_comb begin
     list_take = '0;
-    if (list_direct) list_take = (go[0] ? list_onehot : '0) | (go[1] ? list_second : '0);
-    else if (list_offer && go[1]) list_take = list_onehot;
+    if (list_direct) list_take = (go[0] ? list_first : '0) | (go[1] ? list_second : '0);
+    else if (list_offer && go[1]) list_take = list_first;
   end
 
   assign head_done  = head_valid && (head_pending & ~taken) == '0;

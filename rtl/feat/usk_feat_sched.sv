@@ -41,6 +41,7 @@ module usk_feat_sched
   logic         [BANKS-1:0][QUEUE_PTR_W-1:0] read_ptr;
   logic         [BANKS-1:0]                  pop;
   usk_fop_ctl_t [BANKS-1:0]                  head;
+  logic         [BANKS-1:0]                  first_bank_here;
   logic         [BANKS-1:0]                  first_here;
   logic         [BANKS-1:0]                  second_here;
   logic         [BANKS-1:0]                  take_next;
@@ -50,12 +51,13 @@ module usk_feat_sched
     logic [            1:0] arrivals;
     logic [QUEUE_PTR_W-1:0] write_ptr;
 
-    assign first_here[b]   = push_valid[0] && push_op[0].ctl.label[BANK_W-1:0] == BANK_W'(b);
-    assign second_here[b]  = push_valid[1] && push_op[1].ctl.label[BANK_W-1:0] == BANK_W'(b);
-    assign arrivals        = 2'(first_here[b]) + 2'(second_here[b]);
-    assign write_ptr       = read_ptr[b] + QUEUE_PTR_W'(queue_count[b]);
-    assign take_next[b]    = pop[b] && queue_count[b] > QUEUE_COUNT_W'(1);
-    assign take_arrival[b] = !take_next[b] && (pop[b] || queue_count[b] == '0);
+    assign first_bank_here[b] = push_op[0].ctl.label[BANK_W-1:0] == BANK_W'(b);
+    assign first_here[b]      = push_valid[0] && first_bank_here[b];
+    assign second_here[b]     = push_valid[1] && push_op[1].ctl.label[BANK_W-1:0] == BANK_W'(b);
+    assign arrivals           = 2'(first_here[b]) + 2'(second_here[b]);
+    assign write_ptr          = read_ptr[b] + QUEUE_PTR_W'(queue_count[b]);
+    assign take_next[b]       = pop[b] && queue_count[b] > QUEUE_COUNT_W'(1);
+    assign take_arrival[b]    = !take_next[b] && (pop[b] || queue_count[b] == '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -67,9 +69,17 @@ module usk_feat_sched
       end
     end
 
+    // Both free places behind the tail are written in every cycle, and only
+    // the count makes an arrival part of the queue, so the late valid flags
+    // from dispatch select no data and enable no write. Lane 1 is pushed
+    // only together with lane 0, so lane 0's bank decides which lands first.
     always_ff @(posedge clk) begin
-      if (first_here[b]) entries[b][write_ptr] <= push_op[0];
-      if (second_here[b]) entries[b][write_ptr+QUEUE_PTR_W'(first_here[b])] <= push_op[1];
+      if (queue_count[b] < QUEUE_COUNT_W'(QUEUE_DEPTH)) begin
+        entries[b][write_ptr] <= first_bank_here[b] ? push_op[0] : push_op[1];
+      end
+      if (queue_count[b] < QUEUE_COUNT_W'(QUEUE_DEPTH - 1)) begin
+        entries[b][write_ptr+QUEUE_PTR_W'(1)] <= push_op[1];
+      end
     end
   end
 
@@ -152,20 +162,17 @@ module usk_feat_sched
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < BANKS; b++) begin : g_next
-    usk_fop_ctl_t                     next_ctl;
-    usk_match_t                       stay_match;
-    usk_match_t                       next_match;
-    usk_match_t   [    LANES_UPD-1:0] arrival_match;
-    logic                             stay_ready;
-    logic                             next_ready;
-    logic         [    LANES_UPD-1:0] arrival_ready;
-    logic                             head_writes;
-    logic         [QUEUE_COUNT_W-1:0] count_next;
+    usk_fop_ctl_t                 next_ctl;
+    usk_match_t                   stay_match;
+    usk_match_t                   next_match;
+    usk_match_t   [LANES_UPD-1:0] arrival_match;
+    logic                         stay_ready;
+    logic                         next_ready;
+    logic         [LANES_UPD-1:0] arrival_ready;
+    logic                         head_writes;
 
-    assign next_ctl = entries[b][read_ptr[b]+QUEUE_PTR_W'(1)].ctl;
+    assign next_ctl    = entries[b][read_ptr[b]+QUEUE_PTR_W'(1)].ctl;
     assign head_writes = queue_count[b] != '0 && op_writes(head[b]);
-    assign count_next  = queue_count[b] + QUEUE_COUNT_W'(first_here[b]) +
-        QUEUE_COUNT_W'(second_here[b]) - QUEUE_COUNT_W'(pop[b]);
 
     // A head that stays was not issued, so no write of its own turns one cycle old
     always_comb begin
@@ -184,9 +191,11 @@ module usk_feat_sched
       end
     end
 
+    // A head taken from the arrivals counts only if one came, and the empty
+    // queue then leaves it unready
     always_ff @(posedge clk) begin
       if (take_next[b]) head[b] <= next_ctl;
-      else if (take_arrival[b]) head[b] <= first_here[b] ? push_op[0].ctl : push_op[1].ctl;
+      else if (take_arrival[b]) head[b] <= first_bank_here[b] ? push_op[0].ctl : push_op[1].ctl;
     end
 
     always_ff @(posedge clk) begin
@@ -198,8 +207,9 @@ module usk_feat_sched
           match[b] <= next_match;
           ready[b] <= next_ready;
         end else if (take_arrival[b]) begin
-          match[b] <= first_here[b] ? arrival_match[0] : arrival_match[1];
-          ready[b] <= (first_here[b] ? arrival_ready[0] : arrival_ready[1]) && count_next != '0;
+          match[b] <= first_bank_here[b] ? arrival_match[0] : arrival_match[1];
+          ready[b] <= (first_bank_here[b] ? arrival_ready[0] : arrival_ready[1]) &&
+              (first_here[b] || second_here[b]);
         end else begin
           match[b] <= stay_match;
           ready[b] <= stay_ready;
@@ -372,11 +382,12 @@ module usk_feat_sched
   // ===========================================================================
   // Operations issued in the cycle before
   // ===========================================================================
-  // An issued entry is read from its queue one cycle later. Its place can be
-  // written again only at the end of that cycle, because dispatch never fills
-  // a queue past its depth.
-  logic [LANES_UPD-1:0][      BANKS-1:0] issued_pick;
-  logic [LANES_UPD-1:0][QUEUE_PTR_W-1:0] issued_ptr;
+  // An issued entry is read from its queue one cycle later, just behind the
+  // read pointer that its pop moved on. Its place can be written again only
+  // at the end of that cycle, because dispatch never fills a queue past its
+  // depth.
+  logic     [LANES_UPD-1:0][BANKS-1:0] issued_pick;
+  usk_fop_t [    BANKS-1:0]            popped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -386,19 +397,12 @@ module usk_feat_sched
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES_UPD; l++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (lane_pick[l][b]) issued_ptr[l] <= read_ptr[b];
-      end
-    end
-  end
-
   always_comb begin
+    for (int b = 0; b < BANKS; b++) popped[b] = entries[b][read_ptr[b]-QUEUE_PTR_W'(1)];
     for (int l = 0; l < LANES_UPD; l++) begin
       issued_op[l] = '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (issued_pick[l][b]) issued_op[l] = issued_op[l] | entries[b][issued_ptr[l]];
+        if (issued_pick[l][b]) issued_op[l] = issued_op[l] | popped[b];
       end
     end
   end

@@ -43,6 +43,9 @@ module usk_feature_store
   logic                         list_ready;
   usk_fop_t      [OP_SLOTS-1:0] list_ops;
   logic          [OP_SLOTS-1:0] list_mask;
+  logic          [OP_SLOTS-1:0] list_first;
+  logic          [OP_SLOTS-1:0] list_second;
+  usk_fop_t      [         1:0] list_front;
   usk_fop_end_t                 list_end;
   usk_rob_list_t                list_rob;
   logic                         list_open;
@@ -62,20 +65,23 @@ module usk_feature_store
   );
 
   usk_feat_delta u_delta (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (skid_valid),
-      .in_ready (skid_ready),
-      .in_data  (skid_data),
-      .slot_limg(slot_limg),
-      .out_valid(list_valid),
-      .out_ready(list_ready),
-      .out_ops  (list_ops),
-      .out_mask (list_mask),
-      .out_end  (list_end),
-      .out_rob  (list_rob),
-      .out_open (list_open),
-      .acc_done (burst_done)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (skid_valid),
+      .in_ready  (skid_ready),
+      .in_data   (skid_data),
+      .slot_limg (slot_limg),
+      .out_valid (list_valid),
+      .out_ready (list_ready),
+      .out_ops   (list_ops),
+      .out_mask  (list_mask),
+      .out_first (list_first),
+      .out_second(list_second),
+      .out_front (list_front),
+      .out_end   (list_end),
+      .out_rob   (list_rob),
+      .out_open  (list_open),
+      .acc_done  (burst_done)
   );
 
   // ===========================================================================
@@ -125,6 +131,9 @@ module usk_feature_store
       .list_ready   (list_ready),
       .list_ops     (list_ops),
       .list_mask    (list_mask),
+      .list_first   (list_first),
+      .list_second  (list_second),
+      .list_front   (list_front),
       .list_end     (list_end),
       .list_rob     (list_rob),
       .list_open    (list_open),
