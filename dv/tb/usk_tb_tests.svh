@@ -200,6 +200,8 @@ longint unsigned limg_pixels = 0;
 int limg_queue_peak = 0;
 int limg_late_taken = 0;
 
+// A netlist keeps no such hierarchy, so gate-level runs leave both at zero
+`ifndef USK_GATE_LEVEL
 if (LIMG_BUILT) begin : g_limg_probe
   always @(posedge clk) begin
     if (int'(dut.g_label_image.u_label_image.u_writer.level) > limg_queue_peak)
@@ -207,6 +209,7 @@ if (LIMG_BUILT) begin : g_limg_probe
     limg_late_taken <= int'(dut.g_label_image.u_label_image.u_label_image_chk.late_taken);
   end
 end
+`endif
 
 // Label image on in a random half of the sets, or as +limg= says
 function automatic bit limg_pick();
