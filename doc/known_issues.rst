@@ -239,12 +239,12 @@ own.
        no exclusion (``make coverage``, run in ``.ci/run``).
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
-       the minimal build by 29.5 ps (``make synth``) and the default build,
-       with the relabel engine, by 42.0 ps (``make synth
-       SYN_BUILD=default``). The worst path of the default build runs in the
-       feature store, from a slot's label-image flag to the scheduler's bank
-       ready flags, and that of the minimal build in the completion, from its
-       first-stage skid register to the record register. Alone, the labeler
+       the minimal build by 44.7 ps (``make synth``) and the default build,
+       with the relabel engine, by 55.5 ps (``make synth
+       SYN_BUILD=default``). The worst path of the minimal build runs in the
+       feature store's delta stage, through the adders that join folded runs
+       (``t5`` to ``joined6``), and that of the default build in the run
+       encoder, from a run's pixel count to its square. Alone, the labeler
        meets by 5.2 ps (``make synth-unit UNIT=labeler``), down from 38.8 ps
        before its row-overhead change, and the relabel engine by 7.3 ps
        (``make synth-unit UNIT=relabel``). Runs of the same build have moved
@@ -262,11 +262,28 @@ own.
        histogram, classifier, ingress, run encoder, gray stage and label
        image were laid out again from the RTL of commit cf48fe7 and meet setup and
        hold at both corners. The other blocks keep the figures of their
-       earlier layouts, under the single port latency. The feature store,
-       synthesized with its modules kept for the proof, misses the clock by
-       125 ps in the synthesis estimate, on a path from the delta stage to
-       the scheduler across two kept ports, and was not laid out again. The
-       labeling core
+       earlier layouts, under the single port latency. The feature store
+       now passes its operation list from the delta stage to dispatch in
+       registers, with the first two operations picked ahead, and writes its
+       bank queues without the push flags. Its layout-size synthesis with the
+       modules kept for the proof (first step of ``make pnr-block
+       BLOCK=feature_store``, 457,221 cells) no longer misses on the path
+       from the delta stage to the scheduler, but the estimate of the whole
+       block still misses the clock by 151 ps, on a path inside the burst
+       accumulator (``pair_high`` to ``pair_done``) that the estimate of that
+       module alone misses by 8.0 ps. The block was laid out again from this
+       netlist with the port clock following each corner's tree (``make
+       pnr-block BLOCK=feature_store PNR_CORES=2``). After global routing and
+       its repair it met setup at the slow corner by 4.3 ps, on the path from
+       the input ``done.ready`` through the done queue's output stage, and
+       hold at the fast corner by 10.0 ps, with 14,836 hold buffers added.
+       Detailed routing had not finished at the end of this change, so the
+       block has no routed figures, DRC count or sign-off report, and the
+       4.3 ps were not confirmed on extracted wires. After detailed
+       placement the same port paths of the retirement stage, which this
+       change did not touch, missed by up to 326.0 ps, so they are the
+       block's weakest. The table keeps the figures of its earlier layout.
+       The labeling core
        misses setup at the slow corner by 178.8 ps, with a total of
        -49,884.1 ps, and meets hold at both corners, by 7.7 ps at the fast
        one (``make pnr-block BLOCK=label_core PNR_CORES=2``,
@@ -309,8 +326,9 @@ own.
        an output still loses that spread from the 260 ps that the port
        budgets leave it. Only the steps that time the design run in two
        modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
-       under the single latency, and the feature store were not laid out
-       again with this setup.
+       under the single latency, was not laid out again with this setup, and
+       the layout of the feature store with it was not finished (item on
+       place and route).
    * - Equivalence of the routed blocks
      - Ingress, the run encoder, the gray stage, the label image and the
        feature store are proved module by module (``tools/README.rst``, section
@@ -327,12 +345,16 @@ own.
        of the classifier and the histogram, and the histogram also passed
        without it. Both proofs passed for ingress, the run encoder, the gray
        stage and the label image (``make pnr-eq``), and flat for the error log,
-       record DMA, histogram and classifier. Of the feature store's kept
-       modules, the delta stage, banks, apply stage and accumulator passed, the
-       scheduler (``usk_feat_sched``) gave no answer within 900 s, and the top
-       passed with the five modules as black boxes. The feature store was not
-       laid out from this netlist, so it has no routed netlist with both
-       proofs. The labeling core keeps no modules and was not laid out here.
+       record DMA, histogram and classifier. On the feature store's present
+       netlist all five kept modules passed, the scheduler
+       (``usk_feat_sched``) among them in under three minutes, where it had
+       given no answer within 900 s before its queue writes were changed, and
+       the top passed with the five modules as black boxes (``make pnr-eq
+       BLOCK=feature_store``, 460.6 s wall and 645 processor seconds for the
+       six RTL proofs). Its layout was not finished, so the proof of the
+       routed netlist was not run and the block still has no routed netlist
+       with both proofs. The labeling core keeps no modules and was not laid
+       out here.
        The earlier results for context, registers, morphology and completion
        stand for their earlier layouts.
    * - Four cameras at full height
