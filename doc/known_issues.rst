@@ -272,17 +272,17 @@ own.
        block still misses the clock by 151 ps, on a path inside the burst
        accumulator (``pair_high`` to ``pair_done``) that the estimate of that
        module alone misses by 8.0 ps. The block was laid out again from this
-       netlist with the port clock following each corner's tree (``make
-       pnr-block BLOCK=feature_store PNR_CORES=2``). After global routing and
-       its repair it met setup at the slow corner by 4.3 ps, on the path from
-       the input ``done.ready`` through the done queue's output stage, and
-       hold at the fast corner by 10.0 ps, with 14,836 hold buffers added.
-       Detailed routing had not finished at the end of this change, so the
-       block has no routed figures, DRC count or sign-off report, and the
-       4.3 ps were not confirmed on extracted wires. After detailed
-       placement the same port paths of the retirement stage, which this
-       change did not touch, missed by up to 326.0 ps, so they are the
-       block's weakest. The table keeps the figures of its earlier layout.
+       netlist with the port clock following each corner's tree and meets
+       setup and hold at both corners, by 41.5 ps of setup at the slow corner
+       and 9.0 ps of hold at the fast one, with 565,161 cells, no DRC
+       violation and no unrouted net (``make pnr-block BLOCK=feature_store
+       PNR_CORES=2``, ``make pnr-report``, 89 minutes wall and 11.0 GB at its
+       peak). Its worst setup path runs in the delta stage's row products
+       (``yyn_hi4``).
+       Before clock tree synthesis the port paths of the retirement stage
+       missed by up to 326.0 ps, from ``done.ready`` through the done queue's
+       output stage and from that stage to ``done.data``, and only the
+       repair after global routing brought them to a pass.
        The labeling core
        misses setup at the slow corner by 178.8 ps, with a total of
        -49,884.1 ps, and meets hold at both corners, by 7.7 ps at the fast
@@ -326,9 +326,10 @@ own.
        an output still loses that spread from the 260 ps that the port
        budgets leave it. Only the steps that time the design run in two
        modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
-       under the single latency, was not laid out again with this setup, and
-       the layout of the feature store with it was not finished (item on
-       place and route).
+       under the single latency, was not laid out again with this setup. The
+       feature store, laid out with it, reaches its registers in 520.6 ps to
+       596.7 ps at the slow corner and in 319.2 ps to 368.6 ps at the fast
+       one, and meets at both.
    * - Equivalence of the routed blocks
      - Ingress, the run encoder, the gray stage, the label image and the
        feature store are proved module by module (``tools/README.rst``, section
@@ -349,12 +350,11 @@ own.
        netlist all five kept modules passed, the scheduler
        (``usk_feat_sched``) among them in under three minutes, where it had
        given no answer within 900 s before its queue writes were changed, and
-       the top passed with the five modules as black boxes (``make pnr-eq
-       BLOCK=feature_store``, 460.6 s wall and 645 processor seconds for the
-       six RTL proofs). Its layout was not finished, so the proof of the
-       routed netlist was not run and the block still has no routed netlist
-       with both proofs. The labeling core keeps no modules and was not laid
-       out here.
+       the top passed with the five modules as black boxes, and so did the
+       proof of the routed netlist against that netlist (``make pnr-eq
+       BLOCK=feature_store``, 416.2 s wall and 743 processor seconds for all
+       seven, ``make pnr-report``). The labeling core keeps no modules and
+       was not laid out here.
        The earlier results for context, registers, morphology and completion
        stand for their earlier layouts.
    * - Four cameras at full height
