@@ -240,56 +240,52 @@ own.
        DMA proof is bounded at depth 14.
    * - CI time
      - CI runs ``make lint elab mutants test coverage formal`` and must take
-       at most 100 processor-minutes, which it does not. The last CI run on a
-       clean clone of release 1.1 with an empty HOME took 2.2
-       processor-minutes for ``make lint``, 0.3 for ``make elab``, 13.3 for
-       ``make mutants``, 191.2 for ``make test`` (24.1 minutes wall on eight
-       cores) and 194.7 for ``make coverage``, which failed, so ``make
-       formal`` did not run. ``make coverage`` now runs the tests that
-       ``dv/coverage_skip.txt`` leaves in, and took 61.0 processor-minutes
-       for 33 tests in 12 builds (2,453 s of builds and 1,188 s of tests, 60
-       minutes wall on two slots) in a working tree. ``make formal`` now
-       leaves out five of the table's induction tasks (``make
-       formal-slow``), the table's bounded tasks (``make
-       formal-eqt-bounded``) and the feature-store proof (``make
-       formal-feat``). With the feature-store proof still in, it took 26.1
-       processor-minutes (23.8 minutes wall with one job, beside other
-       runs), of which that proof took 5.9, so the tasks that CI runs take
-       about 20.2, within the 25 planned. That figure is derived from the
-       one run and was not measured alone. ``make test`` is most of the rest.
-       On twelve top-level tests, each run alone from an empty build cache
-       took about what the whole list gave it at eight jobs (see the
-       slow-mode item), so running ``make test`` with fewer jobs would not
-       shorten it. Its processor time is the simulation itself, and no
-       simulator setting was found that cuts it without weakening a check.
-       ``.ci/run`` prints the processor and wall minutes of each target at
-       its end.
+       at most 100 processor-minutes, which it does not. This is the third
+       attempt at that budget. On a clean clone of this release with an
+       empty HOME on eight cores, ``.ci/run`` took 1.7 processor-minutes for
+       ``make lint``, 0.3 for ``make elab``, 11.5 for ``make mutants``, 200.4
+       for ``make test`` (30.5 minutes wall), 55.1 for ``make coverage``
+       (17.7 wall) and 22.0 for ``make formal`` (7.2 wall), 291 in all in 59
+       minutes wall. A two-core machine would need about two and a half
+       hours, over the two-hour limit. ``make coverage`` runs the 32 tests
+       that ``dv/coverage_skip.txt`` leaves in, in 12 builds (2,431 s of
+       builds and 866 s of tests). ``make formal`` leaves out five of the
+       table's induction tasks (``make formal-slow``), the table's bounded
+       tasks (``make formal-eqt-bounded``) and the feature-store proof
+       (``make formal-feat``). ``make test`` is most of the rest, and the
+       six merge-set rate tests and ``top_relabel_rate_idle`` added about 30
+       processor-minutes to it in this release. On twelve top-level tests,
+       each run alone from an empty build cache took about what the whole
+       list gave it at eight jobs (see the slow-mode item), so running
+       ``make test`` with fewer jobs would not shorten it. Its processor time
+       is the simulation itself, and no simulator setting was found that
+       cuts it without weakening a check. Shorter forms of the rate and
+       staircase tests in ``make test`` and a build cache kept between runs
+       were not tried.
    * - Coverage of short forms and failing tests
      - ``dv/coverage_skip.txt`` was chosen from the per-test data of a
-       coverage run of the whole list at this release, in which the rate
-       tests of the comb, two-sided comb, checkerboard and chains ran on 140
-       rows and the staircases on 512 steps. The selection leaves out every
-       passing rate and staircase test, but a point that only their full forms
-       reach was not in that data, and ``make coverage-survey``, which
-       measures the full forms beside the short ones, has not been run. Three
-       branches of that run's union are spared, each reached by a test whose
-       build serves no other kept test: ``usk_dma_ring.sv`` line 342
-       (``top_rel_ring_edge``, the minimal top-level build),
+       coverage run of the whole list at release 1.1, with the merge-set and
+       relabel tests of this release measured on their own and added to it.
+       In that run the rate tests of the comb, two-sided comb, checkerboard
+       and chains ran on 140 rows and the staircases on 512 steps. The
+       selection leaves out every rate and staircase test, but a point that
+       only their full forms reach was not in that data, and ``make
+       coverage-survey``, which measures the full forms beside the short
+       ones, has not been run. The feature store's RTL changed after that
+       run, and the coverage run of this release still met every limit.
+       Three branches of that run's union are spared, each reached by a
+       test whose build serves no other kept test: ``usk_dma_ring.sv`` line
+       342 (``top_rel_ring_edge``, the minimal top-level build),
        ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
        ``usk_classifier.sv`` line 229 (``classifier``). A test that fails
-       under Verilator is not merged, so the points that only
-       ``top_default_rate_chain``, ``top_rate_chain`` and
-       ``top_relabel_rate`` reach are not counted, and ``top_rate_chain`` is
-       left out because its build is not otherwise needed. Lines 341 and 342
-       of ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
+       is not merged and is left out, so the points that only the seven
+       failing rate tests reach are not counted. Lines 341 and 342 of
+       ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
        ``usk_ingress_frame.sv`` 5, two in ``usk_limg_pass.sv``, one each in
        ``usk_context.sv``, ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit
-       by no test and have no exclusion. ``make coverage`` gave 99.9% of
-       lines (3,277 of 3,279) and 99.1% of branches (2,044 of 2,062), and 69
-       of the plan's 72 cover points. It misses ``cg_relabel.cp_kind.full_rate``
-       (only ``top_relabel_rate`` reaches it), ``c_r_held``, never hit, and
-       ``c_reset_reads_open``, which the report looks for under
-       ``cg_relabel.cp_kind`` and does not find.
+       by no test and have no exclusion. ``make coverage`` on this release
+       gave 99.9% of lines (3,275 of 3,277) and 99.1% of branches (2,046 of
+       2,064), and all 72 cover points of the plan.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
        the minimal build by 44.7 ps (``make synth``) and the default build,
