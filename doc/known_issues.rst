@@ -253,7 +253,7 @@ own.
        table's induction tasks (``make formal-slow``), the table's bounded
        tasks (``make formal-eqt-bounded``) and the feature-store proof
        (``make formal-feat``). ``make test`` is most of the rest, and the
-       six merge-set rate tests and ``top_relabel_rate_idle`` added about 30
+       six merge-set rate tests and ``top_relabel_rate_idle`` added about 29
        processor-minutes to it in this release. On twelve top-level tests,
        each run alone from an empty build cache took about what the whole
        list gave it at eight jobs (see the slow-mode item), so running
