@@ -463,6 +463,36 @@ own.
        ``top_rate_comb`` counts the activity of each signal, not processor
        time, and no testbench signal in it changed more often than the cycle
        counters and the pixel stream, so no testbench hot spot was found.
+       A later measurement, one test at a time through
+       ``dv/scripts/run_tests.sh`` at a load average of 2 to 8, found that an
+       entry holding suitable code saves most of a long test as well.
+       ``top_rate_comb`` took 122 processor seconds from an empty cache and
+       45 right after itself, and ``top_rate_gaps`` took 141 and 36. After
+       ``top_rate_comb``, ``top_rate_gaps`` took 30 and ``top_rate_comb2`` 93.
+       After ``top_rel_faults``, ``top_rate_gaps`` took 103 and left the
+       entry marked slow. The earlier runs without a gain had started on
+       marked entries or on entries not yet linked in place. The ten
+       ``top_rate_*`` tests of the minimal build took 1,077 processor seconds
+       at two jobs from one empty cache, against 1,352 in ``dv/tests.times``.
+       The simulator keeps one entry per build and has no option for more. A
+       cache folder per test saves nothing on a clean clone, where every
+       test runs once.
+       The simulator sizes its pool of worker threads by the processors that
+       the run may use, whatever its thread options say. Alone and with no
+       cache, ``top_rel_faults`` took 46 processor seconds with all eight
+       processors, 31 when held to two and 19 when held to one, and
+       ``top_rate_comb`` took 105 to 149, 97 and 86. Ten top-level tests of
+       the minimal build took 345 processor seconds at two jobs with each run
+       held to a processor of its own, against 436 without. This was not
+       taken, because turning off the simulator's own check of its compiled
+       code saved 8 of 46 seconds with all processors and nothing with one
+       or two, so the check appears not to run on a held run. With the full
+       check, one processor took 47 seconds.
+       The simulator's Verilator-compatible mode built the minimal testbench
+       ahead of time in 11.5 processor seconds, and the program ran
+       ``top_rel_faults`` in 18 seconds but ``top_rate_comb`` in 384. Its
+       batch mode, which elaborates once for many tests, took 653 processor
+       seconds for the ten tests above. Neither was taken.
    * - Record latency beside full-rate relabeling
      - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
        high back to back with the label image on (comb, checkerboard, spiral
