@@ -470,7 +470,9 @@ own.
        45 right after itself, and ``top_rate_gaps`` took 141 and 36. After
        ``top_rate_comb``, ``top_rate_gaps`` took 30 and ``top_rate_comb2`` 93.
        After ``top_rel_faults``, ``top_rate_gaps`` took 103 and left the
-       entry marked slow. The earlier runs without a gain had started on
+       entry marked slow. In the default build ``top_default_rate_gaps``
+       took 241 from an empty cache and 57 after ``top_default_rate_comb``,
+       which took 210 after it. The earlier runs without a gain had started on
        marked entries or on entries not yet linked in place. The ten
        ``top_rate_*`` tests of the minimal build took 1,077 processor seconds
        at two jobs from one empty cache, against 1,352 in ``dv/tests.times``.
