@@ -472,8 +472,9 @@ own.
        After ``top_rel_faults``, ``top_rate_gaps`` took 103 and left the
        entry marked slow. In the default build ``top_default_rate_gaps``
        took 241 from an empty cache and 57 after ``top_default_rate_comb``,
-       which took 210 after it. The earlier runs without a gain had started on
-       marked entries or on entries not yet linked in place. The ten
+       which took 210 after it. Two runs of ``top_rate_comb`` right after
+       itself gained nothing (107 against 105, 128 against 122), and each
+       had started on an entry marked slow or not yet linked in place. The ten
        ``top_rate_*`` tests of the minimal build took 1,077 processor seconds
        at two jobs from one empty cache, against 1,352 in ``dv/tests.times``.
        The simulator keeps one entry per build and has no option for more. A
