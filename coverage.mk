@@ -59,8 +59,8 @@ COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with th
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
 # chain 4,096 merges, and the full forms still run in make test. The skip list
-# leaves out every passing rate and staircase test, so only a known failure
-# among them runs here in its short form. The nested U shapes of 140 rows
+# leaves out every rate and staircase test, known failures included, so the
+# short forms serve make coverage-survey alone. The nested U shapes of 140 rows
 # missed five branches that 256 rows reach, so they have no short form.
 COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
