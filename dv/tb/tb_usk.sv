@@ -350,6 +350,31 @@ module tb_usk;
     $error("tb: %s", msg);
   endfunction
 
+  // Measured target missed, such as input stalls or record latency. A test
+  // whose errors are all misses says so on its result line, so that the test
+  // runner can hold a listed test to the figure it is listed for.
+  int                      misses = 0;
+  string                   miss_figures = "";
+
+  function void miss(string figure, string msg);
+    errors++;
+    misses++;
+    $error("tb: miss %s: %s", figure, msg);
+    if (miss_figures == "") miss_figures = figure;
+    else if (!miss_listed(figure)) miss_figures = {miss_figures, " ", figure};
+  endfunction
+
+  function automatic bit miss_listed(string figure);
+    string word = "";
+    for (int i = 0; i <= miss_figures.len(); i++) begin
+      if (i == miss_figures.len() || miss_figures[i] == " ") begin
+        if (word == figure) return 1;
+        word = "";
+      end else word = {word, miss_figures[i]};
+    end
+    return 0;
+  endfunction
+
   function void progress();
     last_progress = cycle;
   endfunction
@@ -1318,6 +1343,7 @@ module tb_usk;
         frames_checked[0] + frames_checked[1] + frames_checked[2] + frames_checked[3],
         records_checked, hist_frames, apb.accesses, mem.bursts);
     if (errors == 0) $display("PASS %s", test_name);
+    else if (errors == misses) $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
   end

@@ -1538,7 +1538,7 @@ task automatic test_throughput();
            job.model.kept.size()
            ));
     if (fits && latency_max > bound)
-      fail($sformatf(
+      miss("latency", $sformatf(
            "throughput %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
            patterns[p],
            latency_max,
@@ -1641,7 +1641,7 @@ task automatic test_stair_chain();
       cycle, job.width, job.height, split ? " split" : "", stalls, stair_held, lookup_held,
       dense_held, chain_lag, lookup_lag, dense_lag);
   if (stalls != 0)
-    fail($sformatf(
+    miss("stall", $sformatf(
          "stair_chain: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
          stalls,
          job.width

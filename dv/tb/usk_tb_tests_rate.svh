@@ -686,7 +686,7 @@ task automatic test_rate();
       );
 
     if (stalls != 0)
-      fail($sformatf(
+      miss("stall", $sformatf(
            "rate %s: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
            job.name,
            stalls,
@@ -700,7 +700,7 @@ task automatic test_rate();
            job.model.kept.size()
            ));
     if (latency_max > bound)
-      fail($sformatf(
+      miss("latency", $sformatf(
            "rate %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
            job.name,
            latency_max,

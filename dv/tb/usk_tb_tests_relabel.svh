@@ -1120,13 +1120,13 @@ task automatic test_relabel_rate();
   end
   for (int on = 0; on < 2; on++) begin
     if (stalls[on] != 0)
-      fail($sformatf(
+      miss("stall", $sformatf(
            "relabel_rate: %0d input stall cycles with relabeling %s, none allowed",
            stalls[on],
            on ? "on" : "off"
            ));
     if (latency[on] > bound)
-      fail($sformatf(
+      miss("latency", $sformatf(
            "relabel_rate: a record is written %0d cycles after its last pixel entered the run encoder with relabeling %s, beyond %0d",
            latency[on],
            on ? "on" : "off",
