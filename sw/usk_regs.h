@@ -298,14 +298,14 @@
 #define USK_ROI_ENABLE_MASK           0xFFu
 
 // SET_MORPH
-#define USK_MORPH0_MODE_SHIFT         0
-#define USK_MORPH0_MODE_MASK          (0x3u << USK_MORPH0_MODE_SHIFT)
-#define USK_MORPH0_MASK_SHIFT         4
+#define USK_MORPH0_MASK_SHIFT         0
 #define USK_MORPH0_MASK_MASK          (0x1FFu << USK_MORPH0_MASK_SHIFT)
-#define USK_MORPH1_MODE_SHIFT         16
-#define USK_MORPH1_MODE_MASK          (0x3u << USK_MORPH1_MODE_SHIFT)
-#define USK_MORPH1_MASK_SHIFT         20
+#define USK_MORPH0_MODE_SHIFT         9
+#define USK_MORPH0_MODE_MASK          (0x3u << USK_MORPH0_MODE_SHIFT)
+#define USK_MORPH1_MASK_SHIFT         16
 #define USK_MORPH1_MASK_MASK          (0x1FFu << USK_MORPH1_MASK_SHIFT)
+#define USK_MORPH1_MODE_SHIFT         25
+#define USK_MORPH1_MODE_MASK          (0x3u << USK_MORPH1_MODE_SHIFT)
 
 #define USK_MORPH_PASS                0u
 #define USK_MORPH_ERODE               1u
