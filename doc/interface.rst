@@ -142,9 +142,8 @@ The input sustains one beat per clock on the granted camera. With at least 32
 cycles of horizontal blanking per line and widths up to 8,192, TREADY of the
 granted camera stays high. Each camera has an input buffer of eight beats. A
 camera that is not granted sees TREADY fall once its input buffer is full, so
-its receiver must hold its data. TREADY is low during reset and in the first
-cycle after ``rst_n`` rises, so a beat offered in that cycle is held by the
-source and accepted in the next one.
+its receiver must hold its data. TREADY is low while ``rst_n`` is low and in
+the cycle in which it rises (section 10).
 
 3.2 Arbitration
 ---------------
@@ -154,8 +153,10 @@ in round-robin order, starting after the camera granted last, among cameras
 whose buffered data begins with a start of frame. Enable is sampled on each
 start-of-frame beat. A frame that starts while the camera's
 ``CAM_CTRL.ENABLE`` bit, or the global ``CTRL.ENABLE`` bit, is clear is
-accepted and discarded whole without an error. Setting the bit therefore
-takes effect at the next start of frame.
+accepted and discarded whole without an error. A discarded frame is not
+committed, so it takes no slot and no sequence number and is not counted in
+CAM_FRAMES. Setting the bit therefore takes effect at the next start of
+frame.
 
 3.3 Frame Integrity
 -------------------
@@ -197,6 +198,11 @@ Beats without a start of frame after reset, after a timeout, or after the
 rest of a short line's frame are dropped. Only those after reset or a timeout
 are logged (NO_SOF), once per run of dropped beats. EXTRA_LINE is logged once
 per frame. A long line is logged on every long line.
+
+A frame ends with its last pixel. The rest of a long last line is dropped
+while the camera keeps the grant until TLAST. A timeout or start of frame
+meanwhile releases the grant and does not truncate the frame, and no
+EXTRA_LINE is logged for these beats.
 
 Padded pixels are background, and the frame's bit-quad windows are counted
 over the padded rows as over any other rows.
@@ -429,7 +435,8 @@ offset.
      - CAM_FRAMES
      - RW
      - 0
-     - Frames committed. A write clears it
+     - Frames committed. A commit is counted two cycles after the set is
+       copied. A write clears it
    * - 0x2C
      - CAM_DROPS
      - RW
@@ -507,7 +514,8 @@ reset, so firmware writes every set before it selects it. The label image
 and relabel options (SET_OPTIONS bits 1 and 2) are the exception. They are
 kept in registers that reset to 0, so after a reset they read 0 and frames of
 the set have no label image and no relabel job until SET_OPTIONS is written
-again. Bit 2 reads 0 in a build without RELABEL. A width or height of 0 is taken as
+again. Bit 1 reads as written in every build, and bit 2 reads 0 in a build
+without RELABEL. A width or height of 0 is taken as
 1, and one above the build's maximum as that maximum. The ROI coordinate
 fields are given for the largest build. A build with a smaller MAX_WIDTH or
 MAX_HEIGHT keeps only log2 of it in bits of each x or y field, and the bits
@@ -783,10 +791,10 @@ records. Its fields are listed below.
    * - 252:237
      - ecc_corrected
      - Single-bit errors corrected in the equivalence table, merge log,
-       free lists and feature store since the previous frame-end record of
-       any camera was formed, saturating at 65,535. The count restarts from
-       0 when a frame-end record is formed, and an error in that clock cycle
-       is counted in the next record.
+       free lists, rightmost-run table and feature store since the previous
+       frame-end record of any camera was formed, saturating at 65,535. The
+       count restarts from 0 when a frame-end record is formed, and an error
+       in that clock cycle is counted in the next record.
    * - 268:253
      - ecc_uncorrected
      - Double-bit errors detected in the same memories, counted in the same
@@ -827,9 +835,9 @@ from RING_TAIL. The ring is empty when RING_HEAD equals RING_TAIL. The block
 never writes the slot before RING_TAIL, so at most RING_SIZE - 1 slots hold
 unread records.
 
-A frame's component records are written in completion order, followed by its
-histogram records when GRAY_STATS is built (section 6.5) and its frame-end
-record, in consecutive slots. RING_HEAD moves past the frame-end
+A frame's component records are written in an order that is not defined,
+followed by its histogram records when GRAY_STATS is built (section 6.5) and
+its frame-end record, in consecutive slots. RING_HEAD moves past the frame-end
 record, and CAM_IRQ.FRAME is set, only after every write of the frame has
 returned OKAY. RING_HEAD never stops in the middle of a frame.
 
@@ -864,14 +872,17 @@ progress nor any later frame of the camera still waiting for publication is
 published. Later records of that camera are discarded, CAM_STATUS.HALTED and
 CAM_IRQ.HALT are set, and the error is logged once. Further error
 responses on a halted ring are not logged. The other cameras continue.
-Frames discarded while the ring is halted are not counted in CAM_DROPS, and
-the next frame-end record written to the ring has status bit 8 set.
+A frame discarded while the ring is halted is not counted in CAM_DROPS if it
+releases its slot before a restart, and the next frame-end record written to
+the ring has status bit 8 set.
 
 Writing CAM_CTRL.RESTART clears HALTED. A restart of a ring that is not
 halted is ignored. Writing starts again at RING_HEAD with the first frame of
-the camera committed after the restart. A frame of the camera already
-committed at the restart is dropped whole, counted in CAM_DROPS and logged as
-RESTART_DROP.
+the camera committed after the restart. A frame of the camera that still
+holds its slot at the restart, the one whose write met the error included, is
+dropped whole, counted in CAM_DROPS, sets CAM_IRQ.DROP and is logged as
+RESTART_DROP. A frame that will still be published is not dropped, and one
+already dropped for a full ring is counted once and not logged again.
 
 7.4 Label Image
 ---------------
@@ -1030,13 +1041,13 @@ their RID is not checked. The engine accepts every R beat it asked for without
 waiting on its write side, because it issues a read only when its buffer has
 room for the whole burst. At most eight final-image bursts are outstanding.
 The address of a final-image burst is issued only when every beat of it is
-buffered, and the next one only when the data of the last has been sent, so
-final-image data holds the write data channel for at most 16 beats at a
-time.
+buffered, and the next one only when at most one beat of the last is still
+to be sent, so final-image data holds the write data channel for at most 17
+beats at a time.
 Final-image writes have the lowest priority on the write channels, below
-records, the label image and the remap table. A final-image address is
-offered only after no record, label-image or remap burst has waited for an
-address for 32 cycles. Their responses carry BID 4
+records, the label image and the remap table. A final-image address is first
+offered at least 33 cycles after the latest record, label-image or remap
+address was first offered. Their responses carry BID 4
 and touch no ring. A response with BID 4 while no final-image burst is
 outstanding is a stray response (section 7.2).
 
@@ -1168,7 +1179,9 @@ job of the camera ends with any outcome (section 7.7).
 The error log holds up to 16 entries in arrival order. Entries that arrive
 in the same cycle are stored in the order ingress, labeler, filter, record
 DMA, memory errors, relabel engine. Relabel entries carry the camera and
-sequence number of the job's frame. Each entry has a code,
+sequence number of the job's frame. The feature store's ECC_DOUBLE entries
+carry the camera and sequence number of the frame whose runs the labeler took
+last. Each entry has a code,
 the camera, the frame's sequence number and a detail word. When the log is
 full a new entry is lost, the lost count increments and ERR_IRQ.OVERFLOW is
 set. The codes are listed below.
@@ -1328,11 +1341,12 @@ does.
 Every entry of the equivalence table (the links that merges write and the
 roots that the flatten writes) and every merge-log entry is kept in two
 separately protected codewords, so a double-bit error in one of them
-changes no record. The watch list holds eight roots. A root that would
-join a full list is not watched, and WATCH_FULL is logged. Its record is
-then lost, so the frame's component count is short by one and its
-fg_pixels by the component's area, and its label is not freed again until
-reset.
+changes no record. The watch list holds eight roots. A root stays on the
+watch list until the end of the row sweep in which its mark failed. A root
+that would join a full list is not watched and WATCH_FULL is logged. If its
+component ends on that row, its record is lost, so the frame's component
+count is short by one and its fg_pixels by the component's area, and its
+label is not freed again until reset. Otherwise it completes, poisoned.
 
 A write with ARM set is refused when the first bit, or the second bit with
 DOUBLE set, is at or above the codeword width of the chosen memory, or when
@@ -1347,13 +1361,14 @@ until the next INJECT write.
 ``rst_n`` resets the whole block and all of its interfaces. The stream
 sources, the APB host and the AXI4 subordinate are reset with it, as AXI4
 requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
-wvalid, bready, arvalid, rready and the interrupts are low from the first clock edge at which
-``rst_n`` is sampled low until it is sampled high. Reset discards every frame in
+wvalid, arvalid and the interrupts are low from the first clock edge at which
+``rst_n`` is sampled low until it is sampled high, and bready and rready are
+low while ``rst_n`` is low. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. The context sets keep their fields, except the
-label image option (section 5.4). An APB access offered in the first cycle
-after ``rst_n`` rises is served as usual, and a stream beat offered then is
-accepted one cycle later (section 3.1). When GRAY_STATS is built, both
+label image option (section 5.4). A stream beat or an APB access offered in
+the first cycle after the edge that samples ``rst_n`` high is taken as usual.
+When GRAY_STATS is built, both
 histogram buffers are empty from the first cycle after reset, so the commit
 of a frame that starts at once does not wait for them. Reset empties the
 relabel queue and ends a running job without a status, an interrupt or a log
@@ -1378,7 +1393,7 @@ as listed below.
    * - Counter clear in the cycle of an event
      - The counter reads 1
    * - ERRLOG_POP in the cycle an entry arrives
-     - Both take effect
+     - Both take effect, so with the log full the entry is stored
    * - RING_TAIL write while a frame is being written
      - The new tail is seen within four cycles. Which record first sees it
        is not defined
@@ -1410,8 +1425,8 @@ as listed below.
        the bus is free
    * - Final-image writes and records, label image or remap bursts on the
        write channels
-     - Records, label image and remap bursts go first. Final-image bursts
-       take the channel when none of them waits
+     - Records, label image and remap bursts go first. Final-image
+       addresses follow them after the gap given in section 7.5
    * - Write to FINAL_BASE or FINAL_STRIDE while a job runs
      - The job keeps the values copied at its frame's commit
    * - RELABEL_DROPS clear in the cycle of a drop
@@ -1433,7 +1448,7 @@ one-pixel runs) gives it 1,024 beats, which at one beat per clock take 1,024
 of the row's 2,080 cycles of line time, and an empty row takes it as long.
 
 The relabel engine never holds the labeling path. Final-image data holds the
-write data channel for at most 16 beats at a time (section 7.5), which is the
+write data channel for at most 17 beats at a time (section 7.5), which is the
 only lag it adds to records, label image and remap bursts, and these take
 the write channels ahead of it otherwise.
 
