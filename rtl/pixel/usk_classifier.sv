@@ -38,9 +38,11 @@ module usk_classifier
   logic valid_src;
   logic valid_lut;
   logic valid_out;
+  logic src_new;
 
-  // A register write that needs a LUT word holds the input until the source
-  // stage is empty, and then takes the read ports for one clock.
+  // A register write that needs a LUT word holds the input. The source stage
+  // then stops taking new beats, and the read ports are free for a clock
+  // within two cycles whether or not the output moves.
   assign advance  = !valid_out || out.ready;
   assign in.ready = alive && advance && !load_wait;
 
@@ -51,8 +53,10 @@ module usk_classifier
       valid_src <= 1'b0;
       valid_lut <= 1'b0;
       valid_out <= 1'b0;
+      src_new   <= 1'b0;
     end else begin
-      alive <= 1'b1;
+      alive   <= 1'b1;
+      src_new <= advance && valid_in;
       if (advance) begin
         valid_in  <= in.valid && in.ready;
         valid_src <= valid_in;
@@ -154,19 +158,17 @@ module usk_classifier
   // ===========================================================================
   // LUT stage registers
   // ===========================================================================
-  usk_beat_t                            beat_lut;
-  logic      [LANES-1:0]                thr_lut;
-  logic      [LANES-1:0]                roi_lut;
-  logic      [LANES-1:0][LUT_BIT_W-1:0] bit_lut;
-  usk_comb_e                            combine_lut;
-  logic                                 invert_lut;
+  usk_beat_t             beat_lut;
+  logic      [LANES-1:0] thr_lut;
+  logic      [LANES-1:0] roi_lut;
+  usk_comb_e             combine_lut;
+  logic                  invert_lut;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      beat_lut <= beat_src;
-      thr_lut  <= thr_src;
-      roi_lut  <= roi_src;
-      for (int lane = 0; lane < LANES; lane++) bit_lut[lane] <= index_src[lane][LUT_BIT_W-1:0];
+      beat_lut    <= beat_src;
+      thr_lut     <= thr_src;
+      roi_lut     <= roi_src;
       combine_lut <= combine_src;
       invert_lut  <= invert_src;
     end
@@ -208,7 +210,7 @@ module usk_classifier
                     && !(data_write && !word_loaded);
   assign lut_we = csr_take && data_write;
   assign load_wait = (csr_state == CSR_LOAD);
-  assign steal = load_wait && !valid_src;
+  assign steal = load_wait && !src_new;
 
   always_comb begin
     lut_word_next                           = lut_word;
@@ -264,15 +266,20 @@ module usk_classifier
   // LUT lane copies
   // ===========================================================================
   logic                              lut_re;
-  logic                              lut_fresh;
+  logic                              arrive_src;
+  logic                              arrive_lut;
   logic [LANES-1:0][LUT_WADDR_W-1:0] lut_raddr;
-  logic [LANES-1:0][ LUT_WORD_W-1:0] lut_held;
-  logic [LANES-1:0][ LUT_WORD_W-1:0] lut_words;
+  logic [LANES-1:0][  LUT_BIT_W-1:0] read_bit;
+  logic [LANES-1:0]                  read_bits;
+  logic [LANES-1:0]                  held_src;
+  logic [LANES-1:0]                  held_lut;
   logic [LANES-1:0]                  lut_bit;
 
-  // The read repeats while the source stage waits, so no ready path reaches
-  // the macro enables.
-  assign lut_re = valid_src || steal;
+  // Each beat is read once, in its first cycle in the source stage, and the
+  // bits are kept in whichever stage holds the beat when they arrive. Only
+  // registered flags reach the macro enables and the steal, so the write's
+  // read slot does not depend on the output advancing.
+  assign lut_re = src_new || steal;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -296,20 +303,35 @@ module usk_classifier
     );
   end
 
-  // Read data is only valid the cycle after the read, so keep it for a stall
+  // Read data is only valid the cycle after the read
   always_ff @(posedge clk) begin
-    if (!rst_n) lut_fresh <= 1'b0;
-    else lut_fresh <= advance && valid_src;
+    if (!rst_n) begin
+      arrive_src <= 1'b0;
+      arrive_lut <= 1'b0;
+    end else begin
+      arrive_src <= src_new && !advance;
+      arrive_lut <= src_new && advance;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (lut_fresh) lut_held <= lut_rdata;
+    if (src_new) begin
+      for (int lane = 0; lane < LANES; lane++) read_bit[lane] <= index_src[lane][LUT_BIT_W-1:0];
+    end
   end
 
   always_comb begin
-    lut_words = lut_fresh ? lut_rdata : lut_held;
-    for (int lane = 0; lane < LANES; lane++) lut_bit[lane] = lut_words[lane][bit_lut[lane]];
+    for (int lane = 0; lane < LANES; lane++) read_bits[lane] = lut_rdata[lane][read_bit[lane]];
   end
+
+  // Held bits
+  always_ff @(posedge clk) begin
+    if (arrive_src) held_src <= read_bits;
+    if (advance) held_lut <= arrive_src ? read_bits : held_src;
+    else if (arrive_lut) held_lut <= read_bits;
+  end
+
+  assign lut_bit = arrive_lut ? read_bits : held_lut;
 
   // ===========================================================================
   // Combination and output
