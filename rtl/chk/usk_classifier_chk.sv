@@ -24,6 +24,8 @@ module usk_classifier_chk
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
+  localparam int unsigned ACK_LIMIT = 14;
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
@@ -44,6 +46,11 @@ module usk_classifier_chk
 
   ack_single :
   assert property (@(posedge clk) csr_ack |=> !csr_ack);
+
+  // PREADY follows the ack by a cycle, which leaves 14 of the 16 cycles that
+  // a LUT_DATA write may take.
+  ack_bound :
+  assert property (@(posedge clk) $rose(csr_req) |-> ##[1:ACK_LIMIT] csr_ack);
 
   // ===========================================================================
   // Foreground

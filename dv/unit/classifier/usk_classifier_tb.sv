@@ -10,6 +10,10 @@ module usk_classifier_tb;
   // ===========================================================================
   localparam int unsigned WATCHDOG = 500000;
   localparam int unsigned CSR_WATCHDOG = 1000;
+  // PREADY follows the ack by a cycle, so the 16-cycle bound of a LUT_DATA
+  // write leaves 14 cycles from the request to the ack.
+  localparam int unsigned LUT_WRITE_LIMIT = 14;
+  localparam int unsigned HOLD_CYCLES = 400;
   localparam int unsigned LUT_SIZE = 4096;
   localparam int unsigned WIDTH = 64;
   localparam int unsigned ROWS = 16;
@@ -136,6 +140,7 @@ module usk_classifier_tb;
   // Register host
   // ===========================================================================
   int errors;
+  int csr_wait;
 
   task automatic fail(input string message);
     $display("FAIL %0t %s", $time, message);
@@ -161,8 +166,9 @@ module usk_classifier_tb;
         $fatal(1, "register access hangs");
       end
     end while (!csr.ack);
-    rdata = csr.rdata;
-    err   = csr.err;
+    rdata    = csr.rdata;
+    err      = csr.err;
+    csr_wait = waited;
     @(posedge clk);
     #1;
     csr.req = 1'b0;
@@ -178,6 +184,8 @@ module usk_classifier_tb;
       lut[page][first+i] = value;
       csr_access(1'b1, REG_LUT_DATA, 32'(value), rdata, err);
       if (err) fail("LUT data write answered with an error");
+      if (csr_wait > LUT_WRITE_LIMIT)
+        fail($sformatf("LUT data write acknowledged after %0d cycles", csr_wait));
     end
     csr_access(1'b0, REG_LUT_ADDR, 0, rdata, err);
     if (rdata != 32'((page * LUT_SIZE + first + count) % (2 * LUT_SIZE)))
@@ -263,6 +271,32 @@ module usk_classifier_tb;
     end
   end
 
+  // Raw gray values that look up the given LUT entries in turn
+  task automatic add_index_frame(input int slot, input int indices[$]);
+    int next;
+    next = 0;
+    for (int y = 0; y < ROWS; y++) begin
+      for (int b = 0; b < WIDTH / LANES; b++) begin
+        usk_gray_beat_t beat;
+        beat                 = '0;
+        beat.base.beat       = BEAT_W'(b);
+        beat.base.row        = ROW_W'(y);
+        beat.base.slot       = SLOT_W'(slot);
+        beat.base.first_beat = (b == 0);
+        beat.base.last_beat  = (b == WIDTH / LANES - 1);
+        beat.base.first_row  = (y == 0);
+        beat.base.last_row   = (y == ROWS - 1);
+        beat.base.in_frame   = '1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          beat.base.gray[lane] = PIX_W'(indices[next]);
+          for (int s = 0; s < SOURCES - 1; s++) beat.derived[s][lane] = beat.base.gray[lane];
+          next = (next + 1) % indices.size();
+        end
+        beats.push_back(beat);
+      end
+    end
+  endtask
+
   task automatic drain();
     int guard;
     guard = 0;
@@ -316,6 +350,55 @@ module usk_classifier_tb;
       join_none
       drain();
       wait fork;
+    end
+
+    // LUT writes while the output is held
+    begin
+      bit page;
+      bit held;
+      int indices[$];
+      page = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        ctx[s]            = random_ctx(page);
+        slots.info[s].ctx = ctx[s];
+      end
+      gap_pct   = 0;
+      stall_pct = 100;
+      add_frame(0, 1'b0);
+      repeat (50) @(posedge clk);
+      if (!bout.valid || gin.ready) fail("pipeline not full before the held writes");
+
+      held = 1'b1;
+      fork
+        begin
+          repeat (HOLD_CYCLES) @(posedge clk);
+          held      = 1'b0;
+          stall_pct = 0;
+        end
+        begin
+          for (int run = 0; run < 4; run++) begin
+            int first;
+            first = 64 * $urandom_range(60) + 58 + run;
+            load_page(!page, first, 12);
+            for (int i = 0; i < 12; i++) indices.push_back(first + i);
+          end
+          if (!held) fail("output released before the LUT writes completed");
+        end
+      join
+      drain();
+
+      // Look up every written entry from the LUT alone
+      for (int s = 0; s < SLOTS; s++) begin
+        ctx[s]            = '0;
+        ctx[s].width      = DIM_W'(WIDTH);
+        ctx[s].height     = HEIGHT_W'(ROWS);
+        ctx[s].lut_src_a  = SRC_RAW;
+        ctx[s].lut_page   = !page;
+        ctx[s].combine    = COMB_LUT;
+        slots.info[s].ctx = ctx[s];
+      end
+      add_index_frame(1, indices);
+      drain();
     end
 
     // Reads of the data register return zero
