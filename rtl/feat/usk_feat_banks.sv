@@ -145,12 +145,11 @@ module usk_feat_banks
     end else begin
       inject_hit_q <= inject_hit;
       read_q2      <= lane_read;
-      if (|lane_read) begin
-        inject_pending <= 1'b0;
-      end
-      if (inject_hit && !inject_hit_q) begin
-        inject_pending <= 1'b1;
-      end
+
+      // A rewrite of INJECT drops ARM for a cycle, so the old choice is
+      // cancelled and a new one for this memory arms again.
+      if (inject_hit && !inject_hit_q) inject_pending <= 1'b1;
+      else if (|lane_read || !inject_hit) inject_pending <= 1'b0;
     end
   end
 

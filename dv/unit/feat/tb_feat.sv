@@ -1042,11 +1042,15 @@ module tb_feat;
     inject.double_bit <= double_bit;
     inject.bit_a      <= 10'(bit_a);
     inject.bit_b      <= 10'(bit_b);
-    @(posedge clk);
-    inject.arm <= 1'b0;
     if (double_bit) doubles_armed++;
     else singles_armed++;
   endtask
+
+  // ARM stays set until the store's first ECC event, as in the register block
+  always @(posedge clk) begin
+    if (!rst_n || (inject.arm && inject.mem == MEM_FEAT && (ecc_corr || ecc_uncorr)))
+      inject.arm <= 1'b0;
+  end
 
   // A run at fixed columns with consistent sums
   function automatic usk_run_feat_t fixed_run(input int label, input int slot, input int row,
@@ -1214,6 +1218,81 @@ module tb_feat;
       p_close = 20;
       do send(make_transfer(slot, width, 7, 1'b1, 8)); while (live.size() > 0);
       wait_drained(4000);
+      slot = (slot + 1) % SLOTS;
+    end
+    p_merge = 25;
+  endtask
+
+  // An armed and unread injection of bits 2 and 5 meets, in turn, a refused
+  // write, a write naming the free lists and a single-bit rewrite. A rewrite
+  // drops ARM for one cycle, as the register block does.
+  task automatic directed_rearm(input int slot, input int width);
+    usk_featop_t t;
+    int          label;
+    int          corr_before;
+    int          uncorr_before;
+    int          guard;
+    for (int kind = 0; kind < 3; kind++) begin
+      open_slot(slot, width, 8, 1'b0);
+      slot_if.info[slot].ctx.area_min      = '0;
+      slot_if.info[slot].ctx.area_max      = '0;
+      slot_if.info[slot].ctx.border_remove = 1'b0;
+      live.delete();
+      p_merge = 0;
+      p_close = 0;
+      for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
+      while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
+      wait_drained(2000);
+      corr_before   = corr_seen;
+      uncorr_before = uncorr_seen;
+
+      arm_inject(1'b1, 2, 5);
+      doubles_armed--;
+      repeat (4) @(posedge clk);
+      inject.arm <= 1'b0;
+      @(posedge clk);
+      case (kind)
+        0: ;  // refused, ARM stays clear
+        1: begin
+          inject.arm <= 1'b1;
+          inject.mem <= MEM_FREE;
+        end
+        default: begin
+          inject.arm        <= 1'b1;
+          inject.double_bit <= 1'b0;
+          inject.bit_a      <= 10'd9;
+          singles_armed++;
+        end
+      endcase
+      @(posedge clk);
+
+      // Close one record, which reads the store
+      label            = pick_live();
+      t                = '0;
+      t.close_valid[0] = 1'b1;
+      t.close[0].label = LABEL_W'(label);
+      t.close[0].slot  = SLOT_W'(slot);
+      drop_live(label);
+      expect_close(label, slot);
+      send(t);
+      if (kind == 2) begin
+        guard = 0;
+        while (corr_seen == corr_before && guard < 2000) begin
+          @(posedge clk);
+          guard++;
+        end
+      end
+      wait_drained(2000);
+      inject.arm <= 1'b0;
+
+      p_close = 20;
+      do send(make_transfer(slot, width, 7, 1'b1, 8)); while (live.size() > 0);
+      wait_drained(4000);
+      if (uncorr_seen != uncorr_before || corr_seen != corr_before + (kind == 2)) begin
+        $error("rearm case %0d: %0d corrected and %0d uncorrected, want %0d and 0", kind,
+               corr_seen - corr_before, uncorr_seen - uncorr_before, kind == 2);
+        errors++;
+      end
       slot = (slot + 1) % SLOTS;
     end
     p_merge = 25;
@@ -1762,6 +1841,8 @@ module tb_feat;
     $display("phase: error injection");
     table_ecc_permille = 900;
     directed_inject(slot_next, 48);
+    wait_drained(20000);
+    directed_rearm(slot_next, 48);
     slot_next = 0;
     wait_drained(20000);
     // The injector stops only between injections, and traffic runs on until
