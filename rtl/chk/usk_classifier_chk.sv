@@ -48,9 +48,13 @@ module usk_classifier_chk
   assert property (@(posedge clk) csr_ack |=> !csr_ack);
 
   // PREADY follows the ack by a cycle, which leaves 14 of the 16 cycles that
-  // a LUT_DATA write may take.
+  // a LUT_DATA write may take. A new request may follow an ack at once.
   ack_bound :
-  assert property (@(posedge clk) $rose(csr_req) |-> ##[1:ACK_LIMIT] csr_ack);
+  assert property (@(posedge clk) csr_req && (!$past(
+      csr_req
+  ) || $past(
+      csr_ack
+  )) |-> ##[1:ACK_LIMIT] csr_ack);
 
   // ===========================================================================
   // Foreground
