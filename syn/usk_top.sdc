@@ -28,20 +28,30 @@ set_clock_uncertainty -hold  20.0 [get_clocks {clk clk_io}]
 # Port budgets
 # =============================================================================
 # Every neighbor (camera receivers, APB host, AXI interconnect, or another
-# unit when one is laid out alone) launches and captures on clk. It is
-# given up to 40% of the period for its own register, logic and wire on each
-# side, which leaves the block 60%. The earliest change at a port is 50 ps
-# after the edge, a fast clock-to-output delay with no logic behind it.
-set port_max  [expr {0.40 * $clk_period}]
+# unit when one is laid out alone) launches and captures on clk. The period
+# is split evenly at each port, so two units that meet at their ports are
+# signed off against one period between them. The neighbor's half holds its
+# register and its own logic and wire. At the slow corner a DFFHQNx1 switches
+# 68.9 ps after the clock and needs 20.6 ps of setup (smallest slew and load).
+set port_max  [expr {0.50 * $clk_period}]
 set reset_max [expr {0.20 * $clk_period}]
-set port_min  50.0
+
+# The earliest input change is a fast-corner DFFHQNx1 with no logic behind
+# it. Its QN falls 32.2 ps after the clock at the smallest slew and load.
+set input_min  32.2
+
+# An output may reach a neighbor register with no logic in front of it, so
+# it gets no credit for external delay. The minimum is set below zero by the
+# hold of that register, which at the fast corner is up to 15.3 ps for a
+# falling D with data and clock transitions of 40 ps or less.
+set output_min -15.3
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay  -clock clk_io -max $port_max $data_inputs
-set_input_delay  -clock clk_io -min $port_min $data_inputs
-set_output_delay -clock clk_io -max $port_max [all_outputs]
-set_output_delay -clock clk_io -min $port_min [all_outputs]
+set_input_delay  -clock clk_io -max $port_max   $data_inputs
+set_input_delay  -clock clk_io -min $input_min  $data_inputs
+set_output_delay -clock clk_io -max $port_max   [all_outputs]
+set_output_delay -clock clk_io -min $output_min [all_outputs]
 
 # The reset comes straight from the SoC's reset synchronizer register, with
 # no logic behind it, so it gets 20%. The block needs the rest for the reset's
