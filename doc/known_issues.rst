@@ -372,13 +372,30 @@ own.
        layouts charged the difference to every output as hold delay. The
        early and late values of the virtual clock still span the block's
        earliest and latest registers, so a path from an input straight to
-       an output still loses that spread from the 260 ps that the port
-       budgets leave it. Only the steps that time the design run in two
+       an output still loses that spread (item on such paths below). Only
+       the steps that time the design run in two
        modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
        under the single latency, was not laid out again with this setup. The
        feature store, laid out with it, reaches its registers in 520.6 ps to
        596.7 ps at the slow corner and in 319.2 ps to 368.6 ps at the fast
        one, and meets at both.
+   * - Paths from an input straight to an output
+     - The port budgets give each side half the period, so that two units
+       that meet at their ports are timed against one period together. A
+       path from an input straight to an output is then left no time. Alone,
+       the classifier misses by 43.5 ps from ``out.ready`` to ``in.ready``
+       and the error log by 43.2 ps from ``irq_enable`` to ``irq_err`` in
+       the synthesis estimate (``make synth-unit UNIT=classifier``,
+       ``make synth-unit UNIT=error_log``). Every unit that passes a ready or
+       similar signal through without a register is affected. Laid out
+       alone, the error log misses setup on ``irq_err`` alone, by 178.3 ps
+       at the slow corner and 133.3 ps at the fast one, and meets hold at
+       both corners, by 16.7 ps at the fast one (``make pnr-block
+       BLOCK=error_log PNR_CORES=2``, ``make pnr-report``). The other
+       layouts in the item on place and route were timed with the earlier
+       budgets of 60% a side. Such paths do not yet have a budget of their
+       own, and the units around them would have to leave it from their
+       halves.
    * - Equivalence of the routed blocks
      - Ingress, the run encoder, the gray stage, the label image and the
        feature store are proved module by module (``tools/README.rst``, section
