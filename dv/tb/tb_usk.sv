@@ -1177,6 +1177,7 @@ module tb_usk;
   `include "usk_tb_tests_errs.svh"
   `include "usk_tb_tests_release.svh"
   `include "usk_tb_tests_relabel.svh"
+  `include "usk_tb_tests_fixes.svh"
 
   // ===========================================================================
   // Test entries
@@ -1237,6 +1238,7 @@ module tb_usk;
   task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
   task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
+  task automatic run_dust_filtered();   /*verilator no_inline_task*/ test_dust_filtered();  endtask
 
   // ===========================================================================
   // Main
@@ -1321,6 +1323,7 @@ module tb_usk;
       "relabel_errors": run_relabel_errors();
       "relabel_ids":    run_relabel_ids();
       "relabel_reset":  run_relabel_reset();
+      "dust_filtered":  run_dust_filtered();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
