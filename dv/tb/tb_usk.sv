@@ -1239,6 +1239,7 @@ module tb_usk;
   task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
   task automatic run_dust_filtered();   /*verilator no_inline_task*/ test_dust_filtered();  endtask
+  task automatic run_lut_load();        /*verilator no_inline_task*/ test_lut_load();       endtask
 
   // ===========================================================================
   // Main
@@ -1324,6 +1325,7 @@ module tb_usk;
       "relabel_ids":    run_relabel_ids();
       "relabel_reset":  run_relabel_reset();
       "dust_filtered":  run_dust_filtered();
+      "lut_load":       run_lut_load();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
