@@ -1240,6 +1240,8 @@ module tb_usk;
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
   task automatic run_dust_filtered();   /*verilator no_inline_task*/ test_dust_filtered();  endtask
   task automatic run_lut_load();        /*verilator no_inline_task*/ test_lut_load();       endtask
+  task automatic run_inj_refused();     /*verilator no_inline_task*/ test_inject_refused(); endtask
+  task automatic run_inj_replaced();    /*verilator no_inline_task*/ test_inject_replaced(); endtask
 
   // ===========================================================================
   // Main
@@ -1326,6 +1328,8 @@ module tb_usk;
       "relabel_reset":  run_relabel_reset();
       "dust_filtered":  run_dust_filtered();
       "lut_load":       run_lut_load();
+      "inj_refused":    run_inj_refused();
+      "inj_replaced":   run_inj_replaced();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once

@@ -1,5 +1,5 @@
 // =============================================================================
-// usk_tb_tests_fixes.svh : filtered dust and LUT writes under load
+// usk_tb_tests_fixes.svh : filtered dust, LUT writes under load, cancelled injections
 // =============================================================================
 
 // ===========================================================================
@@ -308,4 +308,83 @@ task automatic test_lut_load();
          ));
   set_backpressure(100, 100, 100, 2, 12);
   check_error_log("lut load");
+endtask
+
+// ===========================================================================
+// Armed injection cancelled or replaced
+// ===========================================================================
+// A double-bit injection is armed for the feature store, then a refused
+// write cancels it or an armed single-bit write to the free lists replaces
+// it. The frames let the scoreboard pair a poisoned record, so that one is
+// counted here rather than reported as a wrong record.
+task automatic inject_cancel(bit replace);
+  string              what;
+  logic        [31:0] data;
+  usk_ref_ctx         ctx;
+  usk_tb_frame        job;
+
+  what            = replace ? "inject replaced by free lists" : "inject cancelled by a refused write";
+  ctx             = make_ctx(64, 12);
+  ctx.label_image = 0;
+  ctx.relabel     = 0;
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+
+  apb.wr(REG_ECC_CORR, 0);
+  apb.wr(REG_ECC_UNCORR, 0);
+  ecc_corrected_seen   = 0;
+  ecc_uncorrected_seen = 0;
+  poisoned_seen        = 0;
+  apb.wr(REG_INJECT_BITS, 32'h0005_0002);
+  apb.wr(REG_INJECT, {27'b0, 1'b1, 3'(MEM_FEATURES), 1'b1});
+  expect_reg(REG_INJECT, '1, {26'b0, 1'b0, 1'b1, 3'(MEM_FEATURES), 1'b1},
+             {what, ": INJECT when armed"});
+
+  if (replace) begin
+    apb.wr(REG_INJECT_BITS, 3);
+    apb.wr(REG_INJECT, {27'b0, 1'b0, 3'(MEM_FREE_LISTS), 1'b1});
+  end else begin
+    apb.wr(REG_INJECT_BITS, 1023);
+    apb.wr(REG_INJECT, {27'b0, 1'b0, 3'(MEM_FEATURES), 1'b1});
+    expect_reg(REG_INJECT, '1, 32'h26, {what, ": INJECT after the refused write"});
+  end
+
+  for (int i = 0; i < 2; i++) begin
+    job = new_frame(0, 1);
+    job.fill_random(40);
+    job.ecc_tolerant  = 1;
+    job.inject_memory = MEM_FEATURES;
+    job.inject_double = 1;
+    job.name          = $sformatf("%s, frame %0d", what, i);
+    send(job);
+  end
+  wait_done(50_000, what);
+
+  // Only the free-list injection is seen, once, and corrected
+  if (replace) expect_reg(REG_INJECT, 32'h1, 0, {what, ": INJECT.ARM after two frames"});
+  else expect_reg(REG_INJECT, '1, 32'h26, {what, ": INJECT after two frames"});
+  apb.rd(REG_ECC_CORR, data);
+  if (data != (replace ? 1 : 0))
+    fail($sformatf("%s: ECC_CORR reads %0d, expected %0d", what, data, replace ? 1 : 0));
+  apb.rd(REG_ECC_UNCORR, data);
+  if (data != 0) fail($sformatf("%s: ECC_UNCORR reads %0d, expected 0", what, data));
+  if (ecc_uncorrected_seen != 0 || ecc_corrected_seen > (replace ? 1 : 0))
+    fail($sformatf(
+         "%s: frame-end records count %0d corrected and %0d uncorrected errors, at most %0d and 0 expected",
+         what,
+         ecc_corrected_seen,
+         ecc_uncorrected_seen,
+         replace ? 1 : 0
+         ));
+  if (poisoned_seen != 0)
+    fail($sformatf("%s: %0d poisoned records, none expected", what, poisoned_seen));
+  check_error_log(what);
+endtask
+
+task automatic test_inject_refused();
+  inject_cancel(0);
+endtask
+
+task automatic test_inject_replaced();
+  inject_cancel(1);
 endtask
