@@ -107,6 +107,19 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
        injection cancelled, and bits kept through an INJECT_BITS write
      - ``regs*``
+   * - Register access under load
+     - Four cameras send 16 frames back to back with 0 to 8 cycles of
+       blanking after each line, with the gray stage, both LUT pages, pair
+       addressing and one dilation in their contexts, and the memory taking
+       a tenth of the address and data beats. Before each frame firmware
+       writes LUT_ADDR and short runs of LUT_DATA across 64-entry boundaries
+       into entries 2,048 to 4,095, which no frame looks up because every
+       gray value is below 2,048. Every APB access is timed on the bus from
+       its first access-phase cycle to PREADY and held to its bound
+       (16 cycles for a LUT_DATA write or a context-set access, four for the
+       others), and every record is checked. The test prints the LUT_DATA
+       writes by cycles taken
+     - ``top_default_lut_load``
    * - Throughput and latency
      - Comb, checkerboard, spiral, two-sided comb, staircase, stripes and
        dust at width 8,192, with the latency of every record counted from
@@ -140,6 +153,16 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
        ``core_store_checker``, ``core_store_comb2``
+   * - Filtered dust at full rate
+     - One camera at width 8,192 with 32 cycles of blanking and a bus that
+       is always ready. Even rows hold one pixel on every other column,
+       starting at column 0 on rows 0, 4, 8 and so on and at column 1 on
+       rows 2, 6, 10 and so on, and odd rows are empty. SET_AREA_MIN is 2,
+       so all 4,096 components of each dust row are dropped and no record is
+       written. The frame has 8 rows in the minimal build and 12 in the
+       default build. Any input stall fails the test as a stall miss, and
+       the stall cycles are printed by row. The frame-end record is checked
+     - ``top_dust_filtered``, ``top_default_dust_filtered``
    * - Merge sets
      - Patterns for the per-row merge sets of the equivalence table. They
        use only the block's ports and the probes that the labeling-core
@@ -214,6 +237,16 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
      - ``label_inject*``, ``feat``, ``top_inject`` (memories 0 to 2),
        ``top_inject_feat``, ``top_inject_free``, ``top_inject_watch``,
        ``top_default_inject``, ``top_inject_range``, ``top_inject_twice``
+   * - Injection cancelled or replaced
+     - A double-bit injection of bits 2 and 5 is armed for the feature
+       store. It is then cancelled by a write refused for bit 1023 (INJECT
+       reads 0x26), after which no ECC count, poisoned record or log entry
+       may follow, or replaced by a single-bit injection of bit 3 into the
+       free lists, which must clear ARM and be counted once in ECC_CORR with
+       nothing else. Two frames of 64 x 12 random pixels follow, in the
+       minimal and the default build
+     - ``top_inject_refused``, ``top_inject_replaced``,
+       ``top_default_inject_refused``, ``top_default_inject_replaced``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with
