@@ -17,6 +17,12 @@
 `ifndef USK_RELABEL
 `define USK_RELABEL 1
 `endif
+`ifndef USK_MAX_WIDTH
+`define USK_MAX_WIDTH 8192
+`endif
+`ifndef USK_MAX_HEIGHT
+`define USK_MAX_HEIGHT 8192
+`endif
 
 package usk_ref_pkg;
 
@@ -33,6 +39,8 @@ package usk_ref_pkg;
   localparam int STAGES_3X3 = (GRAY_BUILT ? 1 : 0) + (MORPH_BUILT ? 2 : 0);
   localparam int SOURCES = 5;
   localparam int ROIS = 8;
+  localparam int BUILD_MAX_WIDTH = `USK_MAX_WIDTH;
+  localparam int BUILD_MAX_HEIGHT = `USK_MAX_HEIGHT;
 
   // Label image: IDs 0 to 65,533, and the code of a pixel without one
   localparam longint LIMG_MAX_IDS = 65534;
@@ -128,6 +136,20 @@ package usk_ref_pkg;
         c.morph_mode[k] = morph_mode[k];
       end
       return c;
+    endfunction
+
+    // Frame size as taken: 0 counts as 1, and a size above the build's
+    // maximum as that maximum
+    static function int unsigned taken_size(int unsigned value, int unsigned limit);
+      return value == 0 ? 1 : (value > limit ? limit : value);
+    endfunction
+
+    function int unsigned frame_width();
+      return taken_size(width, BUILD_MAX_WIDTH);
+    endfunction
+
+    function int unsigned frame_height();
+      return taken_size(height, BUILD_MAX_HEIGHT);
     endfunction
 
     // Source codes 5 to 7 select the raw gray
@@ -534,7 +556,7 @@ package usk_ref_pkg;
       this.camera  = camera;
       this.set     = set;
       this.seq     = seq;
-      gray         = new[ctx.width * ctx.height];
+      gray         = new[ctx.frame_width() * ctx.frame_height()];
       cut          = 0;
       cut_row      = 0;
       cut_col      = 0;
@@ -580,8 +602,8 @@ package usk_ref_pkg;
       bit              [11:0] pixels   [];
       bit              [11:0] sources  [];
 
-      w        = ctx.width;
-      h        = ctx.height;
+      w        = ctx.frame_width();
+      h        = ctx.frame_height();
       fg       = new[w * h];
       lab      = new[w * h];
       fg_total = 0;
@@ -870,7 +892,7 @@ package usk_ref_pkg;
       int         id_comp  [int];
       int         used     [int];
       bit [511:0] key;
-      w            = ctx.width;
+      w            = ctx.frame_width();
       rows         = frame_end.last_row + 1;
       faults       = 0;
       final_pixels = new[w * rows];

@@ -150,8 +150,8 @@ package usk_tb_pkg;
       this.camera = camera;
       this.set    = set;
       this.ctx    = ctx.copy();
-      width       = ctx.width;
-      height      = ctx.height;
+      width       = ctx.frame_width();
+      height      = ctx.frame_height();
       gray        = new[width * height];
     endfunction
 
