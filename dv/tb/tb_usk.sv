@@ -1177,6 +1177,7 @@ module tb_usk;
   `include "usk_tb_tests_errs.svh"
   `include "usk_tb_tests_release.svh"
   `include "usk_tb_tests_relabel.svh"
+  `include "usk_tb_tests_sizes.svh"
 
   // ===========================================================================
   // Test entries
@@ -1237,6 +1238,11 @@ module tb_usk;
   task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
   task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
+  task automatic run_size_clamp();      /*verilator no_inline_task*/ test_size_clamp();     endtask
+  task automatic run_size_border();     /*verilator no_inline_task*/ test_size_border();    endtask
+  task automatic run_size_edge();       /*verilator no_inline_task*/ test_size_edge();      endtask
+  task automatic run_size_relabel();    /*verilator no_inline_task*/ test_size_relabel();   endtask
+  task automatic run_sof_enable();      /*verilator no_inline_task*/ test_sof_enable();     endtask
 
   // ===========================================================================
   // Main
@@ -1321,6 +1327,11 @@ module tb_usk;
       "relabel_errors": run_relabel_errors();
       "relabel_ids":    run_relabel_ids();
       "relabel_reset":  run_relabel_reset();
+      "size_clamp":     run_size_clamp();
+      "size_border":    run_size_border();
+      "size_edge":      run_size_edge();
+      "size_relabel":   run_size_relabel();
+      "sof_enable":     run_sof_enable();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
