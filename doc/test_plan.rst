@@ -280,6 +280,24 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        again for a second frame, which has it
      - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_*``,
        ``top_stages_rel_faults``
+   * - Frame sizes and late enables
+     - SET_FRAME_SIZE with a width or height of 0, and with widths of 8,193
+       to 16,383, checked against the reference model, which takes such a
+       size as 1 or as the build's maximum. The camera sends the lines of
+       the frame as taken, one beat for width 0 and 2,048 beats above the
+       maximum. A frame of 0 x 0 and one pixel, frames of 16,383 x 2 and
+       16,383 x 0, and a run on column 8,191 of a frame over 8,192 wide and
+       six rows high, which is a border record and is dropped under border
+       removal. Width 0 under the smoothed, Sobel, maximum and minimum
+       sources, with random pixels past the width on every beat. Relabel
+       jobs of two-row frames programmed 0, 16,383 and 8,200 wide, with
+       every final-image burst held to 16 beats inside 256 bytes and to the
+       final image of the frame as taken. Beats without a start of frame
+       after reset logged once as NO_SOF, and no entry when CAM_CTRL.ENABLE
+       is set, or set, cleared and set, or CTRL.ENABLE is set during a
+       frame that started disabled, with the camera's next frame published
+     - ``top_size_*``, ``top_default_size_*``, ``top_sof_enable``,
+       ``top_default_sof_enable``
    * - Synthesized netlist
      - One top-level test on the synthesized top, and every control output
        known after reset from an unknown state. The netlist runs the same
