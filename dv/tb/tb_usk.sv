@@ -1178,6 +1178,7 @@ module tb_usk;
   `include "usk_tb_tests_release.svh"
   `include "usk_tb_tests_relabel.svh"
   `include "usk_tb_tests_fixes.svh"
+  `include "usk_tb_tests_sizes.svh"
 
   // ===========================================================================
   // Test entries
@@ -1242,6 +1243,11 @@ module tb_usk;
   task automatic run_lut_load();        /*verilator no_inline_task*/ test_lut_load();       endtask
   task automatic run_inj_refused();     /*verilator no_inline_task*/ test_inject_refused(); endtask
   task automatic run_inj_replaced();    /*verilator no_inline_task*/ test_inject_replaced(); endtask
+  task automatic run_size_clamp();      /*verilator no_inline_task*/ test_size_clamp();     endtask
+  task automatic run_size_border();     /*verilator no_inline_task*/ test_size_border();    endtask
+  task automatic run_size_edge();       /*verilator no_inline_task*/ test_size_edge();      endtask
+  task automatic run_size_relabel();    /*verilator no_inline_task*/ test_size_relabel();   endtask
+  task automatic run_sof_enable();      /*verilator no_inline_task*/ test_sof_enable();     endtask
 
   // ===========================================================================
   // Main
@@ -1330,6 +1336,11 @@ module tb_usk;
       "lut_load":       run_lut_load();
       "inj_refused":    run_inj_refused();
       "inj_replaced":   run_inj_replaced();
+      "size_clamp":     run_size_clamp();
+      "size_border":    run_size_border();
+      "size_edge":      run_size_edge();
+      "size_relabel":   run_size_relabel();
+      "sof_enable":     run_sof_enable();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
