@@ -12,7 +12,12 @@ SIM_WRAPPER    = tools/sim.sh
 SIM_THREADS   ?= 1
 SIM_CACHE     ?= $(BUILD_DIR)/sim_cache
 SIM_ENV        = SIM_BIN=$(SIM_BIN) SIM_WRAPPER=$(SIM_WRAPPER) SIM_THREADS=$(SIM_THREADS) \
-                 SIM_CACHE=$(SIM_CACHE)
+                 SIM_CACHE=$(SIM_CACHE) SIM_ERROR_PATTERN='$(SIM_ERROR_PATTERN)'
+
+# Error lines of a run
+# poppy starts the line of every $error and failed assertion with "ERROR:"
+# and that of $fatal with "FATAL:", and exits 1 after either.
+SIM_ERROR_PATTERN = ^(ERROR|FATAL):
 
 # Elaboration check: $(call ELAB_CMD,file-list,top,defines)
 ELAB_BIN      ?= gatesyn
