@@ -162,18 +162,39 @@ module usk_gls_reset_tb;
   // ===========================================================================
   // Output groups
   // ===========================================================================
-  // Handshakes and interrupts must be low from the first edge in reset.
+  // Handshakes and interrupts must be low from the first edge in reset. The
+  // bready and rready outputs follow rst_n and may rise in the cycle it rises,
+  // so the reset window is checked only while rst_n is low.
   // Tie-offs and the APB error flag must be known once reset ends. Payloads
   // qualified by a valid are only reported. The write strobe is payload of
   // the W channel, and it is no tie-off in a build with the label image.
-  logic [12:0] low_in_reset;
+  logic [14:0] low_in_reset;
   logic        payload_unknown;
 
   assign low_in_reset = {
-    s_axis_tready, pready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq_cam, irq_err
+    s_axis_tready,
+    pready,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    irq_cam,
+    irq_err
   };
   assign payload_unknown = $isunknown(
-      {prdata, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+      {
+        prdata,
+        m_axi_awid,
+        m_axi_awaddr,
+        m_axi_awlen,
+        m_axi_wdata,
+        m_axi_wstrb,
+        m_axi_wlast,
+        m_axi_arid,
+        m_axi_araddr,
+        m_axi_arlen
+      }
   );
 
   function automatic string unknown_controls();
@@ -189,6 +210,12 @@ module usk_gls_reset_tb;
     if ($isunknown(m_axi_awprot)) text = {text, " m_axi_awprot"};
     if ($isunknown(m_axi_wvalid)) text = {text, " m_axi_wvalid"};
     if ($isunknown(m_axi_bready)) text = {text, " m_axi_bready"};
+    if ($isunknown(m_axi_arvalid)) text = {text, " m_axi_arvalid"};
+    if ($isunknown(m_axi_arsize)) text = {text, " m_axi_arsize"};
+    if ($isunknown(m_axi_arburst)) text = {text, " m_axi_arburst"};
+    if ($isunknown(m_axi_arcache)) text = {text, " m_axi_arcache"};
+    if ($isunknown(m_axi_arprot)) text = {text, " m_axi_arprot"};
+    if ($isunknown(m_axi_rready)) text = {text, " m_axi_rready"};
     if ($isunknown(irq_cam)) text = {text, " irq_cam"};
     if ($isunknown(irq_err)) text = {text, " irq_err"};
     return text;
@@ -233,6 +260,8 @@ module usk_gls_reset_tb;
         fail($sformatf("s_axis_tready %b in the first cycle after reset", s_axis_tready));
       if (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0)
         fail($sformatf("cycle %0d after reset: a write leaves with idle inputs", i));
+      if (m_axi_arvalid !== 1'b0)
+        fail($sformatf("cycle %0d after reset: a read leaves with idle inputs", i));
       if (irq_cam !== '0 || irq_err !== 1'b0)
         fail($sformatf(
              "cycle %0d after reset: interrupt %b %b with idle inputs", i, irq_cam, irq_err));
