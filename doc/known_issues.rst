@@ -6,9 +6,13 @@ Ustka-CCL Known Issues
 ============
 
 This list holds every failing test, missed target and feature not yet built
-in this release, one line each with its reason. A failing test named here as
-``test NAME`` does not fail ``make test``, which reports it on a line of its
-own.
+in this release, one line each with its reason. A failing test is named here
+as test ``NAME`` (misses ``FIGURE``), where the figure is ``stall`` for input
+stall cycles or ``latency`` for record latency, and two figures are joined by
+"and". Such a test does not fail ``make test`` or ``make coverage`` when every
+error it reports is a miss of a figure named for it, and it is then reported
+on a line of its own. Any other error, a failed assertion or a watchdog stop
+fails the run as it does for any other test.
 
 .. list-table::
    :header-rows: 1
@@ -24,50 +28,49 @@ own.
        elastic buffer (``top_stair_chain``, ``top_stair_split``). Chains of 3
        to 127 merges repeated as often as their ranks allow are not kept up
        with (interface specification, section 12.2). test ``top_rate_chain``
-       and test ``top_default_rate_chain``, with 64 chains of 63 merges every
-       67 rows, stall the input 5,815 cycles over 268 rows in the minimal
-       build, with the lag peaking at 4,526 cycles, and 6,402 cycles in the
-       default build (``make test`` in the CI run of release 1.1). Release 1.0
-       stalled 11,936 and 11,140 cycles. The row after each chain row is held longer than the 2,033
+       (misses ``stall``) and test ``top_default_rate_chain`` (misses
+       ``stall``), with 64 chains of 63 merges every 67 rows, stall the input
+       5,815 cycles over 268 rows in the minimal build, with the lag peaking
+       at 4,526 cycles, and 6,402 cycles in the default build (``make test``
+       in the CI run of release 1.1). Release 1.0 stalled 11,936 and 11,140
+       cycles. The row after each chain row is held longer than the 2,033
        cycles of the flatten alone, because the flatten also waits for the
        feature store to take its merges, and the rows between recover only
-       part of their blanking. The flatten was not widened. By
-       the count of section 12.2, chains of 63 merges would need five entries
-       per clock with the feature store's wait removed, and chains of 31
-       merges or fewer more than eight. The fix chosen is per-row merge sets,
-       in which a chain of any length only renames one set and the next row
-       reads each merged label's root from its set's entry, with a union log
-       flattened newest first and lookups that follow up to two forward hops
-       themselves (design review M1 to M5). It has not been built, so the
-       table and its proofs are unchanged.
+       part of their blanking. The flatten was not widened. By the count of
+       section 12.2, chains of 63 merges would need five entries per clock
+       with the feature store's wait removed, and chains of 31 merges or fewer
+       more than eight. The fix chosen is per-row merge sets, in which a chain
+       of any length only renames one set and the next row reads each merged
+       label's root from its set's entry, with a union log flattened newest
+       first and lookups that follow up to two forward hops themselves (design
+       review M1 to M5). It has not been built, so the table and its proofs
+       are unchanged.
    * - Merge-set rate tests
      - These tests hold patterns for the merge sets to zero input stalls at
-       width 8,192. They stall on the present table, which flattens
-       merge-log entries newest first, and the stalls were not traced to
-       their cause.
-       test ``top_rate_stairs``, with bands of staircases of 3, 7 and 15
-       merges over 268 rows, stalls the input 98,398 cycles, with the lag
-       peaking at 7,146 cycles and the latency at most 2,633 cycles.
-       test ``top_default_rate_stairs`` stalls 113,222 cycles, with the lag
-       peaking 7,882 cycles above its least row. That frame uses more than
-       65,534 IDs, so its label image is marked invalid and LIMG_FULL is
-       logged, as the testbench expects. test ``top_rate_three_hop``, with
-       three-level nests every 16 rows over 270 rows, stalls the input 222
-       cycles, with the lag peaking at 2,731 cycles and the latency at most
-       2,462 cycles. test ``top_default_rate_three_hop`` stalls 14,591
-       cycles, with the lag peaking 3,715 cycles above its least row and the
-       latency at most 3,184 cycles. Its densest rows, the stripes under
-       each lookup row, lose 125 cycles on average and 261 at most with the
-       label image on, against a mean of 14 in the minimal build.
-       The comb of review case M1 (``top_rate_m1_comb``,
-       ``top_default_rate_m1_comb``) passes with no stall. The present
-       labeler folds merges of one clock that form a chain into merges to
-       the last winner, so a probe outside the suite found that comb's
-       7-column form logging 588 unions per union row rather than about
-       1,170, and no lookup of a forwarded set on the row below, because
-       every run stores its final root. Its 12-column arch form logs 681
-       unions per union row and is looked up in forwarded sets
-       (``core_unwritten``).
+       width 8,192. They stall on the present table, which flattens merge-log
+       entries newest first, and the stalls were not traced to their cause.
+       test ``top_rate_stairs`` (misses ``stall``), with bands of staircases
+       of 3, 7 and 15 merges over 268 rows, stalls the input 98,398 cycles,
+       with the lag peaking at 7,146 cycles and the latency at most 2,633
+       cycles. test ``top_default_rate_stairs`` (misses ``stall``) stalls
+       113,222 cycles, with the lag peaking 7,882 cycles above its least row.
+       That frame uses more than 65,534 IDs, so its label image is marked
+       invalid and LIMG_FULL is logged, as the testbench expects. test
+       ``top_rate_three_hop`` (misses ``stall``), with three-level nests every
+       16 rows over 270 rows, stalls the input 222 cycles, with the lag
+       peaking at 2,731 cycles and the latency at most 2,462 cycles. test
+       ``top_default_rate_three_hop`` (misses ``stall``) stalls 14,591 cycles,
+       with the lag peaking 3,715 cycles above its least row and the latency
+       at most 3,184 cycles. Its densest rows, the stripes under each lookup
+       row, lose 125 cycles on average and 261 at most with the label image
+       on, against a mean of 14 in the minimal build. The comb of review case
+       M1 (``top_rate_m1_comb``, ``top_default_rate_m1_comb``) passes with no
+       stall. The present labeler folds merges of one clock that form a chain
+       into merges to the last winner, so a probe outside the suite found that
+       comb's 7-column form logging 588 unions per union row rather than about
+       1,170, and no lookup of a forwarded set on the row below, because every
+       run stores its final root. Its 12-column arch form logs 681 unions per
+       union row and is looked up in forwarded sets (``core_unwritten``).
    * - Row overhead above 16 cycles on some dense rows
      - The densest row must leave 16 of its 32 blanking cycles (interface
        specification, section 12.3). The comb meets it in the default build
@@ -497,44 +500,43 @@ own.
        batch mode, which elaborates once for many tests, took 653 processor
        seconds for the ten tests above. Neither was taken.
    * - Record latency beside full-rate relabeling
-     - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
-       high back to back with the label image on (comb, checkerboard, spiral
-       and 327 blobs), first with relabeling off and then with each frame
-       relabeled while the next one is labeled, under 70% bus backpressure
-       (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 7,938 cycles after its last pixel
-       entered the run encoder with relabeling off and up to 9,300 with it on
-       (means 3,923 and 4,588), against 4,416, in the simulator
+     - test ``top_relabel_rate`` (misses ``latency``) streams four frames
+       8,192 wide and 16 rows high back to back with the label image on (comb,
+       checkerboard, spiral and 327 blobs), first with relabeling off and then
+       with each frame relabeled while the next one is labeled, under 70% bus
+       backpressure (review E4). Neither pass stalls the input, and all four
+       final images are correct. A record leaves up to 7,938 cycles after its
+       last pixel entered the run encoder with relabeling off and up to 9,300
+       with it on (means 3,923 and 4,588), against 4,416, in the simulator
        (``dv/scripts/run_tests.sh`` on that test alone). Every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
-       last row ends about 512 components, which complete at about one
-       record per four cycles while the first row of the blobs frame is
-       swept, and that row's label image needs 1,024 beats of the same line.
-       The line then asks for about 3,070 write beats, against 2,080 cycles
-       with a ready bus and about 1,460 at 70% readiness, so the records
-       leave one every 17 cycles or so and fall behind. This record rate is
-       beyond the bus bandwidth for which section 12 of the specification
-       states the bound, so the test holds the design to more than the
-       specification asks. The same test on three frames
-       (``top_relabel_rate_idle``), with the spiral last and followed by
-       idle, keeps every record within the bound (3,959 and 3,954 cycles).
-       A probe of the first pass over the 7,600 cycles after the spiral's
-       last row found 1,852 record beats and 3,303 label-image beats on the
-       data channel, the response tracker never full and the DMA's record
-       input held in 6,395 cycles. A record's address wins, but its data
-       waits in the arbiter's order behind the label-image bursts granted
-       before it, and once four records wait the record queue is held. An
-       arbiter that let at most two label-image bursts wait ahead of the
-       records lowered the maxima to 7,554 and 7,491 cycles but not the
-       record rate, and was not kept. Giving the records the data channel
-       outright would take about 2,900 cycles for their 2,048 beats, and by
-       an estimate the label image would then hold back the labeler for
-       about 2,400 input beats, close to the 2,560 that the elastic buffer
-       holds, so it would trade the latency miss for a likely input stall.
-       Whether the pattern or the bound of this test changes is open. Note
-       that the arbiter gives record writes priority on the address channel
-       only, while section 7.4 of the specification gives them priority
-       without that limit.
+       last row ends about 512 components, which complete at about one record
+       per four cycles while the first row of the blobs frame is swept, and
+       that row's label image needs 1,024 beats of the same line. The line
+       then asks for about 3,070 write beats, against 2,080 cycles with a
+       ready bus and about 1,460 at 70% readiness, so the records leave one
+       every 17 cycles or so and fall behind. This record rate is beyond the
+       bus bandwidth for which section 12 of the specification states the
+       bound, so the test holds the design to more than the specification
+       asks. The same test on three frames (``top_relabel_rate_idle``), with
+       the spiral last and followed by idle, keeps every record within the
+       bound (3,959 and 3,954 cycles). A probe of the first pass over the
+       7,600 cycles after the spiral's last row found 1,852 record beats and
+       3,303 label-image beats on the data channel, the response tracker never
+       full and the DMA's record input held in 6,395 cycles. A record's
+       address wins, but its data waits in the arbiter's order behind the
+       label-image bursts granted before it, and once four records wait the
+       record queue is held. An arbiter that let at most two label-image
+       bursts wait ahead of the records lowered the maxima to 7,554 and 7,491
+       cycles but not the record rate, and was not kept. Giving the records
+       the data channel outright would take about 2,900 cycles for their 2,048
+       beats, and by an estimate the label image would then hold back the
+       labeler for about 2,400 input beats, close to the 2,560 that the
+       elastic buffer holds, so it would trade the latency miss for a likely
+       input stall. Whether the pattern or the bound of this test changes is
+       open. Note that the arbiter gives record writes priority on the address
+       channel only, while section 7.4 of the specification gives them
+       priority without that limit.
    * - Relabel ID-limit test
      - ``top_relabel_ids`` reaches 65,534 and 65,535 IDs with combs of one
        tooth per ID, which give 16 records a frame. The remap table at the

@@ -6,6 +6,7 @@
 # Each list line: name | file list | top | seed | random-start modules | args.
 # The simulator is reached through $SIM_WRAPPER, so this script names no tool.
 set -u
+here=$(dirname "$0")
 list=$1
 out=$2
 jobs=${3:-4}
@@ -30,8 +31,17 @@ run_one() {
   if [ "$rc" -eq 0 ] && grep -q "^PASS" "$log" && ! grep -q "^FAIL" "$log"; then
     echo "PASS $name ${cpu} s" >"$out/$name.result"
   else
+    local verdict="" note=""
+    if [ -n "${KNOWN_ISSUES:-}" ]; then
+      if verdict=$(python3 "$here/known_failures.py" --error-pattern "${SIM_ERROR_PATTERN:-}" \
+                     "$KNOWN_ISSUES" "$name" "$log" "$rc"); then
+        note=" known failure: $verdict"
+      elif [ "$verdict" != "not listed" ]; then
+        note=" listed, but $verdict"
+      fi
+    fi
     {
-      echo "FAIL $name (exit $rc, ${cpu} s, log $log)"
+      echo "FAIL $name (exit $rc, ${cpu} s, log $log)$note"
       tail -n 5 "$log" | sed 's/^/    /'
     } >"$out/$name.result"
   fi
@@ -86,15 +96,14 @@ wait
 cat "$out"/*.result >"$out/results.txt" 2>/dev/null || : >"$out/results.txt"
 cat "$out"/*.time 2>/dev/null | LC_ALL=C sort >"$out/times.txt"
 
-# A failing test named as ``test NAME`` in the known-issues list does not
-# fail the run, and is reported on its own line. The list is read as one
-# line, so that a name wrapped onto the next line still counts.
+# A listed test that fails by its listed misses alone does not fail the run,
+# and is reported on a line of its own. known_failures.py judges each failed
+# run against $KNOWN_ISSUES, with the simulator's error lines matched by
+# $SIM_ERROR_PATTERN.
 known=""
 unexpected=0
-listed=""
-[ -f "${KNOWN_ISSUES:-}" ] && listed=$(tr -s ' \n' '  ' <"$KNOWN_ISSUES")
-while read -r _ name _; do
-  if [[ "$listed" == *"test \`\`$name\`\`"* ]]; then
+while read -r _ name rest; do
+  if [[ "$rest" == *") known failure: "* ]]; then
     known="$known $name"
   else
     unexpected=$((unexpected + 1))
