@@ -219,12 +219,6 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def known_failures(path):
-    """Tests that the known-issues list names as failing."""
-    with open(path, encoding="utf-8") as handle:
-        return set(re.findall(r"test\s+``([A-Za-z0-9_]+)``", handle.read()))
-
-
 def selected_tests(data):
     """Tests the run selected, and those it left out with the reason."""
     path = os.path.join(data, "selection.txt")
@@ -244,13 +238,13 @@ def selected_tests(data):
     return run, left_out
 
 
-def test_results(data, selected, known):
+def test_results(data, selected):
     """Coverage files of the passing tests, and every problem of the others.
 
     A selected test without a result, a passing test without data, a test
-    not run because its build failed, and a failing test that the known
-    issues do not name are problems. A known failure is listed but merges
-    no data.
+    not run because its build failed, and a failing test that the runner did
+    not judge a known failure are problems. A known failure is listed but
+    merges no data.
     """
     inputs = []
     known_failed = []
@@ -266,7 +260,7 @@ def test_results(data, selected, known):
             inputs.append(dat)
         elif status[0] == "PASS":
             problems.append(f"{name}: passed but left no coverage data")
-        elif status[0] == "FAIL" and name in known:
+        elif status[0] == "KNOWN":
             known_failed.append(name)
         else:
             problems.append(f"{name}: {' '.join(status)}")
@@ -282,8 +276,6 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--missed", type=int, default=0, help="list up to N missed lines per file")
     parser.add_argument("--tests-shown", type=int, default=4, help="tests named per cover point")
-    parser.add_argument("--known", default="doc/known_issues.rst",
-                        help="known issues, whose failing tests are listed but do not fail the report")
     parser.add_argument("--plan", default="doc/test_plan.rst",
                         help="test plan whose cover table names the points that must be hit")
     args = parser.parse_args()
@@ -293,7 +285,7 @@ def main():
     if selected is None:
         print(f"FAIL no list of selected tests in {args.data}")
         return 1
-    inputs, known_failed, problems = test_results(args.data, selected, known_failures(args.known))
+    inputs, known_failed, problems = test_results(args.data, selected)
     if not inputs:
         print("FAIL no passing test left coverage data")
         return 1

@@ -88,7 +88,6 @@ def main():
     parser.add_argument("--lists", nargs="+", required=True, help="test lists of the survey")
     parser.add_argument("--fold", action="append", default=[])
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
-    parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--keep", default="", help="tests kept whatever they add, as a regex")
     parser.add_argument("--spare", type=int, default=0,
                         help="line and branch points of the union that may go unreached")
@@ -102,7 +101,6 @@ def main():
     tests = {}
     runner.read_lists(args.lists, builds, tests, runner.parse_folds(args.fold))
     entries = coverage_report.parse_exclusions(args.exclusions)
-    known = coverage_report.known_failures(args.known)
     build_cost = build_seconds(args.log)
 
     # Points and cost of every test that ran and passed
@@ -219,7 +217,7 @@ def main():
     lines = []
     for name in sorted(set(tests) - kept):
         own = sorted(point for point, owner in spared.items() if owner == name)
-        if status.get(name) == "FAIL" and name in known:
+        if status.get(name) == "KNOWN":
             reason = "fails (known issue) and merges no data"
         elif own:
             reason = f"reaches {len(own)} spared point{'s' if len(own) > 1 else ''} alone"
@@ -229,7 +227,7 @@ def main():
             continue
         lines.append(f"{name:36} | {reason}")
     unmeasured = sorted(name for name in tests if name not in points and name not in kept
-                        and not (status.get(name) == "FAIL" and name in known))
+                        and status.get(name) != "KNOWN")
     compared = len([name for name in points if name.endswith(SHORT)])
     with open(args.output, "w", encoding="utf-8") as handle:
         handle.write("# " + "=" * 77 + "\n")

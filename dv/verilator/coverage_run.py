@@ -19,6 +19,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import known_failures  # noqa: E402
+
 # The unroll limits let the simulator unroll the SECDED position loops and fold
 # their constant function calls. At the default limits the function runs on
 # every evaluation, and the top-level tests take about thirty times as long.
@@ -32,6 +35,14 @@ BUILD_OPTIONS = [
     "-Wno-fatal", "-Wno-IMPURE", "--x-assign", "unique", "--x-initial", "unique",
     "--unroll-count", "512", "--unroll-stmts", "1000000", "--output-groups", "0",
 ]
+
+# Error lines of a Verilator run: $error, $fatal and failed assertions
+ERROR_PATTERN = r"%(Error|Fatal)"
+
+# A Verilator run stops at its first $error, so a listed test would never
+# reach its misses-only result line. Listed tests run on past their errors,
+# and every test is held to a log without error lines.
+ERROR_LIMIT = "+verilator+error+limit+1000000"
 
 
 class Build:
@@ -170,14 +181,6 @@ def read_times(path):
     return times
 
 
-def known_failures(path):
-    """Tests that the known-issues list names as failing."""
-    if not path or not os.path.exists(path):
-        return set()
-    with open(path, encoding="utf-8") as handle:
-        return set(re.findall(r"test\s+``([A-Za-z0-9_]+)``", handle.read()))
-
-
 def build_command(build, out, jobs, unoptimised=""):
     """Generate the model, then compile it once the generator has exited.
 
@@ -222,7 +225,7 @@ def passed(log_path, code):
     with open(log_path, encoding="utf-8", errors="replace") as handle:
         lines = handle.read().splitlines()
     return any(line.startswith("PASS") for line in lines) and \
-        not any(line.startswith("FAIL") for line in lines)
+        not any(line.startswith("FAIL") or re.search(ERROR_PATTERN, line) for line in lines)
 
 
 def main():
@@ -260,6 +263,13 @@ def main():
     builds = {}
     tests = {}
     read_lists(args.lists, builds, tests, parse_folds(args.fold))
+    try:
+        known = known_failures.listed(args.known) if args.known else {}
+    except (OSError, ValueError) as error:
+        sys.exit(str(error))
+    for name in known:
+        if name in tests:
+            tests[name].plusargs.append(ERROR_LIMIT)
 
     # A plusarg read with $value$plusargs takes its first match, so arguments
     # put first override those of the list
@@ -344,7 +354,6 @@ def main():
                 print(f"    {test.name} seed {test.seed} start {test.random} {' '.join(test.plusargs)}")
         print(f"{len(builds)} builds, {len(tests)} tests")
         return 0
-    known = known_failures(args.known)
     times = read_times(os.path.join(args.out, "times.txt"))
 
     # Without an earlier run here, a test is weighed by its seconds in the
@@ -506,9 +515,15 @@ def main():
             folder = os.path.join(args.out, "tests", item.name)
             log_path = os.path.join(folder, "sim.log")
             item.state = "PASS" if passed(log_path, code) else "FAIL"
-            note = " known issue" if item.state == "FAIL" and item.name in known else ""
+            note = ""
+            if item.state == "FAIL" and item.name in known:
+                with open(log_path, encoding="utf-8", errors="replace") as handle:
+                    listed, verdict = known_failures.judge(handle.read(), code, known[item.name],
+                                                           ERROR_PATTERN)
+                item.state = "KNOWN" if listed else "FAIL"
+                note = f", known failure: {verdict}" if listed else f", listed, but {verdict}"
             line = f"{item.state:6} {item.name} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu"
-            line += f", exit {code}, log {log_path}{note})" if item.state == "FAIL" else ")"
+            line += f", exit {code}, log {log_path}{note})" if item.state != "PASS" else ")"
             print(line, flush=True)
             with open(os.path.join(folder, "result"), "w", encoding="utf-8") as result:
                 result.write(line + "\n")
@@ -523,7 +538,7 @@ def main():
         if build.state == "built":
             times[("build", build.key)] = build.seconds
     for test in tests.values():
-        if test.state in ("PASS", "FAIL"):
+        if test.state in ("PASS", "FAIL", "KNOWN"):
             times[("test", test.name)] = test.seconds
     with open(os.path.join(args.out, "times.txt"), "w", encoding="utf-8") as handle:
         for (kind, name), seconds in sorted(times.items()):
@@ -558,7 +573,7 @@ def main():
                          f"{' '.join(build.defines)}\n")
 
     failed = [t for t in tests.values() if t.state != "PASS"]
-    unexpected = [t for t in failed if t.name not in known]
+    unexpected = [t for t in failed if t.state != "KNOWN"]
     print(f"{len(tests) - len(failed)} passed, {len(failed)} failed "
           f"({len(failed) - len(unexpected)} known), wall time {elapsed:.0f} s", flush=True)
     return 1 if unexpected else 0
