@@ -42,6 +42,17 @@ module usk_context_chk
   a_release_busy :
   assert property (@(posedge clk) release_valid |-> info[release_slot].busy);
 
+  // Frame size as taken
+  for (genvar s = 0; s < SLOTS; s++) begin : g_size
+    a_slot_width :
+    assert property (@(posedge clk) info[s].busy |->
+        info[s].ctx.width != '0 && info[s].ctx.width <= DIM_W'(MAX_WIDTH));
+
+    a_slot_height :
+    assert property (@(posedge clk) info[s].busy |->
+        info[s].ctx.height != '0 && info[s].ctx.height <= HEIGHT_W'(MAX_HEIGHT));
+  end
+
   // ===========================================================================
   // Register bus
   // ===========================================================================

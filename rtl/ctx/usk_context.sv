@@ -314,11 +314,25 @@ module usk_context
   assign commit.ack  = (commit_state == C_ACK);
   assign commit.slot = free_slot;
 
+  // A size of 0 is taken as 1 and one above the build maximum as the maximum.
+  // Only the slot copy is clamped, and the set reads back as written.
+  function automatic logic [DIM_W-1:0] width_taken(input logic [DIM_W-1:0] written);
+    if (written == '0) return DIM_W'(1);
+    if (written > DIM_W'(MAX_WIDTH)) return DIM_W'(MAX_WIDTH);
+    return written;
+  endfunction
+
+  function automatic logic [HEIGHT_W-1:0] height_taken(input logic [HEIGHT_W-1:0] written);
+    if (written == '0) return HEIGHT_W'(1);
+    if (written > HEIGHT_W'(MAX_HEIGHT)) return HEIGHT_W'(MAX_HEIGHT);
+    return written;
+  endfunction
+
   // Register images back into the context fields
   always_comb begin
     ctx               = '0;
-    ctx.width         = stored[IDX_FRAME_SIZE][DIM_W-1:0];
-    ctx.height        = stored[IDX_FRAME_SIZE][HI+:HEIGHT_W];
+    ctx.width         = width_taken(stored[IDX_FRAME_SIZE][DIM_W-1:0]);
+    ctx.height        = height_taken(stored[IDX_FRAME_SIZE][HI+:HEIGHT_W]);
     ctx.timeout       = stored[IDX_TIMEOUT][TIMEOUT_W-1:0];
     ctx.thr_lo        = stored[IDX_THRESH][PIX_W-1:0];
     ctx.thr_hi        = stored[IDX_THRESH][HI+:PIX_W];

@@ -42,11 +42,9 @@ package usk_ingress_pkg;
     logic              trunc;
   } usk_ebeat_t;
 
-  // Last column of a row, with zero and oversize widths clamped
+  // The context copy in a slot already holds the frame size as taken
   function automatic logic [COL_W-1:0] last_col_of(input logic [DIM_W-1:0] width);
-    if (width == '0) return '0;
-    else if (width > DIM_W'(MAX_WIDTH)) return COL_W'(MAX_WIDTH - 1);
-    else return COL_W'(width - 1'b1);
+    return COL_W'(width - 1'b1);
   endfunction
 
   function automatic logic [BEAT_W-1:0] last_beat_of(input logic [DIM_W-1:0] width);
@@ -62,9 +60,7 @@ package usk_ingress_pkg;
   endfunction
 
   function automatic logic [ROW_W-1:0] last_row_of(input logic [HEIGHT_W-1:0] height);
-    if (height == '0) return '0;
-    else if (height > HEIGHT_W'(MAX_HEIGHT)) return ROW_W'(MAX_HEIGHT - 1);
-    else return ROW_W'(height - 1'b1);
+    return ROW_W'(height - 1'b1);
   endfunction
 
 endpackage

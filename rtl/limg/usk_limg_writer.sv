@@ -84,8 +84,6 @@ module usk_limg_writer
   logic    [BURST_LEN_W-1:0] burst_beats;
   pixels_t                   pixels;
 
-  // Effective width, with 0 taken as 1 and values above the build limit
-  // taken as the limit
   logic    [      DIM_W-1:0] start_width;
   logic    [      COL_W-1:0] start_last;
   logic    [      CAM_W-1:0] start_cam;
@@ -99,10 +97,8 @@ module usk_limg_writer
 
   always_comb begin
     start_width = slot_info[order_slot].ctx.width;
-    if (start_width == '0) start_width = DIM_W'(1);
-    if (start_width > DIM_W'(MAX_WIDTH)) start_width = DIM_W'(MAX_WIDTH);
-    start_last = COL_W'(start_width - 1'b1);
-    start_mask = {BEAT_PIXELS{1'b1}} >> (~start_last[BEAT_PIXEL_W-1:0]);
+    start_last  = COL_W'(start_width - 1'b1);
+    start_mask  = {BEAT_PIXELS{1'b1}} >> (~start_last[BEAT_PIXEL_W-1:0]);
   end
 
   // ===========================================================================
