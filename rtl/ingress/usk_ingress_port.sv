@@ -32,6 +32,7 @@ module usk_ingress_port
   // ===========================================================================
   logic                       live;
   logic                       take;
+  logic                       sof_seen;
   logic                       in_logged;
   logic                       accept;
   logic                       keep;
@@ -45,7 +46,11 @@ module usk_ingress_port
   assign tready       = rst_n & live & (buf_count != BUF_FULL);
   assign accept       = tvalid & tready;
   assign keep         = accept & (tuser ? enable : take);
-  assign stray_input  = accept & ~tuser & ~take & enable;
+
+  // Only beats before the first start of frame are stray here. The rest of
+  // a frame that started while disabled is dropped without a log entry, even
+  // if the enable is set in the middle of it.
+  assign stray_input  = accept & ~tuser & ~sof_seen & enable;
 
   assign in_beat.sof  = tuser;
   assign in_beat.eol  = tlast;
@@ -59,9 +64,11 @@ module usk_ingress_port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       take      <= 1'b0;
+      sof_seen  <= 1'b0;
       in_logged <= 1'b0;
     end else if (accept && tuser) begin
       take      <= enable;
+      sof_seen  <= 1'b1;
       in_logged <= 1'b0;
     end else if (stray_input) begin
       in_logged <= 1'b1;
