@@ -285,6 +285,13 @@ module usk_ingress_tb;
     end
   endfunction
 
+  // A size of 0 is taken as 1 and one above the maximum as the maximum
+  function automatic int size_taken(input int written, input int maximum);
+    if (written == 0) return 1;
+    if (written > maximum) return maximum;
+    return written;
+  endfunction
+
   // One frame from camera cam under set set, with an optional fault
   function automatic void add_frame(input int cam, input int set, input fault_e fault,
                                     input int fault_row, input int fault_beats);
@@ -296,8 +303,8 @@ module usk_ingress_tb;
     f.cam     = cam;
     f.set     = set;
     f.seq     = cam_seq[cam]++;
-    f.width   = set_width[cam][set];
-    f.height  = set_height[cam][set];
+    f.width   = size_taken(set_width[cam][set], MAX_WIDTH);
+    f.height  = size_taken(set_height[cam][set], MAX_HEIGHT);
     f.cut     = 0;
     f.cut_row = 0;
     f.cut_col = 0;
@@ -398,6 +405,22 @@ module usk_ingress_tb;
     if (fault == FAULT_EXTRA) push_stray(cam, fault_row + 1, wb);
   endfunction
 
+  // A frame of a disabled camera, with blank cycles ahead of every line
+  function automatic void push_discarded(input int cam, input int beats, input int lines,
+                                         input int blank);
+    cam_beat_t b;
+    for (int l = 0; l < lines; l++) begin
+      for (int i = 0; i < beats; i++) begin
+        b.data         = random_beat();
+        b.user         = (l == 0 && i == 0);
+        b.last         = (i == beats - 1);
+        b.gap          = (i == 0) ? blank : 0;
+        b.after_starts = 0;
+        cam_queue[cam].push_back(b);
+      end
+    end
+  endfunction
+
   // A new start of frame ends a run of dropped data
   function automatic void next_sof(input int cam);
     cam_hunt_logged[cam] = 0;
@@ -409,11 +432,23 @@ module usk_ingress_tb;
   int gap_left[CAMERAS];
   int starts  [CAMERAS];
 
+  int accepted[CAMERAS];
+
+  // A start is counted only out of reset, because a random initial state can
+  // show a pulse on the first edge before the reset has cleared it
   always @(posedge clk) begin
     for (int c = 0; c < CAMERAS; c++) begin
-      if (frame_start[c]) starts[c]++;
+      if (rst_n && frame_start[c]) starts[c]++;
+      if (cam_tvalid[c] && cam_tready[c]) accepted[c]++;
     end
   end
+
+  task automatic wait_accepted(input int cam, input int beats);
+    int target;
+    target = accepted[cam] + beats;
+    while (accepted[cam] < target) @(posedge clk);
+    @(negedge clk);
+  endtask
 
   always @(posedge clk) begin
     for (int c = 0; c < CAMERAS; c++) begin
@@ -802,6 +837,71 @@ module usk_ingress_tb;
     next_sof(3);
     add_frame(3, 0, FAULT_NONE, 0, 0);
     wait_idle();
+
+    // Enable set while a disabled frame is still arriving
+    $display("test: enable set inside a discarded frame");
+    cam_cfg[1].enable = 1'b0;
+    push_discarded(1, 5, 3, 60);
+    wait_accepted(1, 3);
+    cam_cfg[1].enable = 1'b1;
+    wait_idle();
+    next_sof(1);
+    add_frame(1, 0, FAULT_NONE, 0, 0);
+    wait_idle();
+
+    $display("test: enable toggled twice inside a discarded frame");
+    cam_cfg[1].enable = 1'b0;
+    push_discarded(1, 5, 3, 60);
+    wait_accepted(1, 2);
+    cam_cfg[1].enable = 1'b1;
+    wait_accepted(1, 4);
+    cam_cfg[1].enable = 1'b0;
+    wait_accepted(1, 4);
+    cam_cfg[1].enable = 1'b1;
+    wait_idle();
+    next_sof(1);
+    add_frame(1, 0, FAULT_NONE, 0, 0);
+    wait_idle();
+
+    // A discarded frame is never granted, so a pause runs no timer
+    $display("test: pause inside a discarded frame");
+    cam_cfg[1].enable = 1'b0;
+    push_discarded(1, 5, 3, TIMEOUT + 200);
+    wait_accepted(1, 1);
+    cam_cfg[1].enable = 1'b1;
+    wait_idle();
+    next_sof(1);
+    add_frame(1, 0, FAULT_NONE, 0, 0);
+    wait_idle();
+
+    $display("test: enable cleared inside an accepted frame");
+    next_sof(1);
+    add_frame(1, 0, FAULT_NONE, 0, 0);
+    wait_accepted(1, 3);
+    cam_cfg[1].enable = 1'b0;
+    wait_idle();
+    cam_cfg[1].enable = 1'b1;
+
+    // Sizes of 0 and above the maximum read back as written
+    $display("test: frame sizes of 0 and above the maximum");
+    program_set(1, 5, 0, 0);
+    program_set(2, 5, 16383, 0);
+    program_set(3, 5, 1, MAX_HEIGHT + 1);
+    begin
+      logic [31:0] rdata;
+      csr_access(0, set_addr(2, 5, SET_FRAME_SIZE), '0, rdata);
+      if (rdata !== 32'h0000_3FFF) fail($sformatf("FRAME_SIZE reads %h", rdata));
+      csr_access(0, set_addr(3, 5, SET_FRAME_SIZE), '0, rdata);
+      if (rdata !== {2'b0, 14'(MAX_HEIGHT + 1), 2'b0, 14'(1)})
+        fail($sformatf("FRAME_SIZE reads %h", rdata));
+    end
+    for (int c = 1; c < CAMERAS; c++) begin
+      cam_cfg[c].select = 3'd5;
+      next_sof(c);
+      add_frame(c, 5, FAULT_NONE, 0, 0);
+    end
+    wait_idle();
+    for (int c = 1; c < CAMERAS; c++) cam_cfg[c].select = '0;
 
     // Random mix
     $display("test: random mix");
