@@ -38,7 +38,10 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
    * - Ingress and context
      - Every integrity rule, one-row frames behind a waiting frame, set
        rewrite during a frame, injection with the next frame arriving,
-       reset in mid-traffic
+       reset in mid-traffic. Frame sizes of 0 and above the maximum, taken
+       in the slot and read back as written. The camera enable set or
+       toggled twice inside a discarded frame, also across a pause longer
+       than the timeout, and cleared inside an accepted frame
      - ``ingress*``, ``top_faults``, ``top_contexts``
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
