@@ -338,12 +338,18 @@ module tb_usk;
   longint unsigned         ecc_uncorrected_seen = 0;
   longint unsigned         poisoned_seen = 0;
 
-  // Latency figures, from the run encoder input and from the block input
+  // Latency figures, from the block input and from the run encoder input
   bit                      measure_latency = 0;
   longint unsigned         latency_max = 0;
   longint unsigned         latency_sum = 0;
   longint unsigned         latency_count = 0;
-  longint unsigned         input_latency_max = 0;
+  longint unsigned         encoder_latency_max = 0;
+  longint unsigned         frame_latency_max[int];
+  longint unsigned         frame_latency_pixel[int];
+  int unsigned             frame_latency_count[int];
+
+  // 3x3 stages built, each of which looks one row and one column ahead
+  localparam int WINDOW_STAGES = `USK_GRAY_STAGE + 2 * `USK_MORPH;
 
   function void fail(string msg);
     errors++;
@@ -602,13 +608,11 @@ module tb_usk;
   endfunction
 
   // The frame as the run encoder took it. Frames are measured one at a time,
-  // so it is the oldest one the probe holds.
+  // so it is the oldest one the probe holds. Without the probe only the run
+  // encoder figure is lost.
   function automatic usk_tb_encoder_frame latency_frame(usk_tb_frame job);
     usk_tb_encoder_frame encoder;
-    if (!encoder_probed) begin
-      fail("latency: the run encoder input is not probed, so no latency can be measured");
-      return null;
-    end
+    if (!encoder_probed) return null;
     if (encoder_frames.size() == 0) begin
       fail($sformatf("latency: %s never reached the run encoder", job.name));
       return null;
@@ -624,29 +628,64 @@ module tb_usk;
     return encoder;
   endfunction
 
-  // Latency of one record from the cycle its component's last pixel entered
-  // the run encoder, and for comparison from the cycle it entered the block
+  // Input cycle that completes the 3x3 windows of a pixel, WINDOW_STAGES rows
+  // and columns further on. Below the frame the count goes on from the
+  // frame's last beat at one padded beat per cycle.
+  function automatic longint unsigned window_time(usk_tb_frame job, longint unsigned pixel);
+    int bpl;
+    int row;
+    int column;
+    int beat;
+    bpl    = job.beats_per_line();
+    row    = pixel / job.width + WINDOW_STAGES;
+    column = pixel % job.width + WINDOW_STAGES;
+    if (column >= int'(job.width)) column = job.width - 1;
+    beat = column / 4;
+    if (row < int'(job.height)) return job.beat_time[row*bpl+beat];
+    return job.beat_time[job.height*bpl-1] + longint'(row - int'(job.height)) * bpl + beat + 1;
+  endfunction
+
+  function automatic int latency_key(usk_tb_frame job);
+    return job.camera * 65536 + job.seq;
+  endfunction
+
+  // Latency of one record from the input beat that completes its last
+  // pixel's windows, and for diagnosis from the run encoder input
   function automatic void record_latency(usk_tb_frame job, usk_tb_encoder_frame encoder,
                                          longint unsigned pixel, longint unsigned written);
-    int              row;
-    int              beat;
     int              key;
     longint unsigned latency;
-    if (encoder == null) return;
-    row  = pixel / job.width;
-    beat = (pixel % job.width) / 4;
-    key  = encoder_key(row, beat);
-    if (!encoder.beat_time.exists(key)) begin
-      fail($sformatf("latency: no run encoder time for row %0d beat %0d of %s", row, beat, job.name
-           ));
+    if (job.beat_time.size() != job.beats_per_line() * job.height) begin
+      fail($sformatf("latency: no input times for %s", job.name));
       return;
     end
-    latency = written - encoder.beat_time[key];
+    if (written < window_time(job, pixel)) begin
+      fail($sformatf("latency: a record of %s is written before its windows are complete",
+                     job.name));
+      return;
+    end
+    latency = written - window_time(job, pixel);
     latency_sum += latency;
     latency_count++;
     if (latency > latency_max) latency_max = latency;
-    latency = written - job.beat_time[row*job.beats_per_line()+beat];
-    if (latency > input_latency_max) input_latency_max = latency;
+
+    // Worst record of each frame, by camera and sequence number
+    key = latency_key(job);
+    if (!frame_latency_max.exists(key) || latency > frame_latency_max[key]) begin
+      frame_latency_max[key]   = latency;
+      frame_latency_pixel[key] = pixel;
+    end
+    if (frame_latency_count.exists(key)) frame_latency_count[key]++;
+    else frame_latency_count[key] = 1;
+
+    if (encoder == null) return;
+    key = encoder_key(pixel / job.width, (pixel % job.width) / 4);
+    if (!encoder.beat_time.exists(key)) begin
+      fail($sformatf("latency: no run encoder time for pixel %0d of %s", pixel, job.name));
+      return;
+    end
+    latency = written - encoder.beat_time[key];
+    if (latency > encoder_latency_max) encoder_latency_max = latency;
   endfunction
 
   function automatic void check_frame(int c, input usk_ref_comp_t recs[$],

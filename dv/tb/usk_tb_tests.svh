@@ -1526,9 +1526,9 @@ task automatic test_throughput();
     fits = 100 * (4 * longint'(burst) + (job.limg_on ? (2 * width + 15) / 16 : 0)) <=
         longint'(line_time) * bus;
     $display(
-        "[%0d] throughput %s %0dx%0d: %0d input stall cycles, %0d records, latency from the run encoder input max %0d mean %0d against %0d, from the block input max %0d, %0d records end on one row, %s",
+        "[%0d] throughput %s %0dx%0d: %0d input stall cycles, %0d records, latency max %0d mean %0d against %0d (%0d from the run encoder input), %0d records end on one row, %s",
         cycle, patterns[p], width, job.height, cam_stalls(0) - stalls, job.model.kept.size(),
-        latency_max, latency_count ? latency_sum / latency_count : 0, bound, input_latency_max,
+        latency_max, latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max,
         burst, fits ? "within the bus bandwidth" : "beyond the bus bandwidth");
     if (fits && latency_count != job.model.kept.size())
       fail($sformatf(
@@ -1539,15 +1539,15 @@ task automatic test_throughput();
            ));
     if (fits && latency_max > bound)
       miss("latency", $sformatf(
-           "throughput %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
+           "throughput %s: a record is written %0d cycles after the input beat that completes its last pixel's windows, beyond two line times plus 256 cycles (%0d)",
            patterns[p],
            latency_max,
            bound
            ));
-    latency_max       = 0;
-    latency_sum       = 0;
-    latency_count     = 0;
-    input_latency_max = 0;
+    latency_max         = 0;
+    latency_sum         = 0;
+    latency_count       = 0;
+    encoder_latency_max = 0;
   end
   measure_latency    = 0;
   encoder_beat_times = 0;

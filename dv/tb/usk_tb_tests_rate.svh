@@ -673,10 +673,10 @@ task automatic test_rate();
     rate_row_overhead(job.name);
 
     $display(
-        "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d, lag at the run encoder input peak %0d cycles on row %0d and %0d above the least row, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
+        "[%0d] rate %s %0dx%0d%s: %0d input stall cycles, %0d records (at most %0d end on one row), latency max %0d mean %0d against %0d (%0d from the run encoder input), lag at the run encoder input peak %0d cycles on row %0d and %0d above the least row, peak %0d beats between the block input and the run encoder input, run encoder input held %0d cycles (at most %0d on one row)",
         cycle, job.name, width, job.height, job.limg_on ? " with label image" : "", stalls,
         job.model.kept.size(), burst, latency_max, latency_count ? latency_sum / latency_count : 0,
-        bound, lag_peak, lag_row, lag_peak - lag_floor, fill_peak, held, held_peak);
+        bound, encoder_latency_max, lag_peak, lag_row, lag_peak - lag_floor, fill_peak, held, held_peak);
     $display(
         "[%0d] rate %s: lag %0d cycles on the first row and %0d on the last, at most %0d recovered from one row to the next, label-image run queue peak %0d of 16 entries",
         cycle, job.name, lag_first, lag_last, recovered_peak, limg_queue_peak);
@@ -701,15 +701,15 @@ task automatic test_rate();
            ));
     if (latency_max > bound)
       miss("latency", $sformatf(
-           "rate %s: a record is written %0d cycles after its last pixel entered the run encoder, beyond two line times plus 256 cycles (%0d)",
+           "rate %s: a record is written %0d cycles after the input beat that completes its last pixel's windows, beyond two line times plus 256 cycles (%0d)",
            job.name,
            latency_max,
            bound
            ));
-    latency_max       = 0;
-    latency_sum       = 0;
-    latency_count     = 0;
-    input_latency_max = 0;
+    latency_max         = 0;
+    latency_sum         = 0;
+    latency_count       = 0;
+    encoder_latency_max = 0;
   end
   measure_latency    = 0;
   encoder_beat_times = 0;

@@ -1111,12 +1111,13 @@ task automatic test_relabel_rate();
     stalls[on]  = cam_stalls(0) - stalls[on];
     latency[on] = latency_max;
     $display(
-        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d",
+        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d (%0d from the run encoder input)",
         cycle, frames, MAX_WIDTH, height, on, stalls[on], per_frame, latency_max,
-        latency_count ? latency_sum / latency_count : 0, bound);
-    latency_max   = 0;
-    latency_sum   = 0;
-    latency_count = 0;
+        latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max);
+    latency_max         = 0;
+    latency_sum         = 0;
+    latency_count       = 0;
+    encoder_latency_max = 0;
   end
   for (int on = 0; on < 2; on++) begin
     if (stalls[on] != 0)
@@ -1127,7 +1128,7 @@ task automatic test_relabel_rate();
            ));
     if (latency[on] > bound)
       miss("latency", $sformatf(
-           "relabel_rate: a record is written %0d cycles after its last pixel entered the run encoder with relabeling %s, beyond %0d",
+           "relabel_rate: a record is written %0d cycles after the input beat that completes its last pixel's windows with relabeling %s, beyond %0d",
            latency[on],
            on ? "on" : "off",
            bound
