@@ -1216,6 +1216,7 @@ module tb_usk;
   `include "usk_tb_tests_errs.svh"
   `include "usk_tb_tests_release.svh"
   `include "usk_tb_tests_relabel.svh"
+  `include "usk_tb_tests_latency.svh"
 
   // ===========================================================================
   // Test entries
@@ -1276,6 +1277,7 @@ module tb_usk;
   task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
   task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
+  task automatic run_latency();         /*verilator no_inline_task*/ test_latency();        endtask
 
   // ===========================================================================
   // Main
@@ -1360,6 +1362,7 @@ module tb_usk;
       "relabel_errors": run_relabel_errors();
       "relabel_ids":    run_relabel_ids();
       "relabel_reset":  run_relabel_reset();
+      "latency":        run_latency();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
