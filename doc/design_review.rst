@@ -146,8 +146,10 @@ The table below lists every finding.
      - Serious
      - Counted from the block input, three 3x3 stages alone take three lines
        against two lines plus 256 cycles.
-     - Latency is counted from the run encoder input.
-     - Latency measurement from the run encoder input in ``top_throughput``
+     - Latency is counted from the block input beat that completes the
+       last pixel's 3x3 windows, which credits the stages' look-ahead of one
+       row and one column each and nothing more.
+     - Latency measurement from that block input beat in ``top_throughput``
        and ``top_default_throughput``
      - Passes on every pattern whose records fit the bus
    * - R12

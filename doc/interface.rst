@@ -1423,9 +1423,20 @@ as listed below.
 The block sustains four pixels per clock with no input stall at widths up to
 8,192 and 32 cycles of horizontal blanking, as long as the record rate stays
 within the bus bandwidth. Each component record is on the bus within two line
-times plus 256 cycles of the cycle its component's last pixel enters the run
-encoder. Records beyond the bus bandwidth queue, and a full queue holds back
-the labeler and then the input, without losing a record.
+times plus 256 cycles of the input beat that completes the 3x3 windows of its
+component's last pixel. A line time is the frame's ceil(W/4) beats plus its
+horizontal blanking. Records beyond the bus bandwidth queue, and a full queue
+holds back the labeler and then the input, without losing a record.
+
+The reference beat credits the look-ahead of the 3x3 stages and nothing
+else. For a last pixel (x, y) it is the beat that carries pixel (x + S,
+y + S), where S is the number of 3x3 stages built (0 in the minimal build, 3
+wherever the gray stage and both morphology stages are built). Every
+built stage holds back one row and one column in each of its modes, pass
+included, so S depends on the build and not on the frame's context. Where
+x + S lies past the row, the row's last beat is taken. Where y + S lies below
+the frame, the count starts from the frame's last beat and each padded row
+adds ceil(W/4) beats at one beat per cycle.
 
 With the label image on, its writer adds no stall of its own while the bus
 takes the image beside the records. The densest row at width 8,192 (4,096
@@ -1447,12 +1458,39 @@ cycles after the last beat of that frame. A frame of the camera that was
 granted last starts when the camera offers it, after the camera's own line
 blanking. Neither case depends on a change of width or of context set.
 
-Inside the block, a switch can cost one row time. The pipeline is padded
-after a frame ends (section 4), and where it had caught up with the input,
-the run encoder took no beat of either frame for about ceil(W/4) cycles of
-the ended frame's width. The next frame's beats waited in the elastic buffer
-meanwhile, and the lag was recovered from the line blanking of the rows that
-followed, so it never reached the input.
+A switch also delays the next frame inside the block. The pipeline is
+padded after a frame ends (section 4), and the ended frame pushes its last
+rows out at its own width, each taking ceil(W/4) cycles at the run encoder
+input, while the next frame's beats wait in the elastic buffer. In the
+minimal build that is the ended frame's padding row. In the default build it
+is also the three rows that drain the 3x3 stages, so the next frame waits
+about four row times of the ended frame. The lag is recovered from the line
+blanking of the rows that follow, so it does not reach the input, but the
+records of the next frame's first rows are late by that much and miss the
+bound of section 12 where the next frame is narrow (known issue).
+
+The table below gives the worst record latency from the block input, for
+frames 312 to 576 wide and 6 rows high on camera 1 that were offered while a
+frame of 8,192 x 6 was on the wire from camera 0, with 32 cycles of blanking
+per line (``make test``, tests ``top_latency_switch`` and
+``top_default_latency_switch``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - Frames measured
+     - Worst latency, cycles
+     - Bound, cycles
+   * - Minimal
+     - 4
+     - 2,112 to 2,250
+     - 476 to 608
+   * - Default
+     - 4
+     - 9,897 to 10,215
+     - 476 to 608
 
 The table below gives the switches measured at width 5,120 with 32 cycles of
 blanking per line and random memory backpressure, in the minimal and the

@@ -110,8 +110,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
    * - Throughput and latency
      - Comb, checkerboard, spiral, two-sided comb, staircase, stripes and
        dust at width 8,192, with the latency of every record counted from
-       the cycle its last pixel enters the run encoder and held to the bound
-       on each pattern whose records fit the bus. A staircase whose row of
+       the block input beat that completes its last pixel's 3x3 windows
+       (section 12 of the interface specification) and held to the bound on
+       each pattern whose records fit the bus. A staircase whose row of
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
        of their own, with zero input stalls (review R8 and F5). Sustained
@@ -140,6 +141,18 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
        ``core_store_checker``, ``core_store_comb2``
+   * - Latency after a frame switch or an idle block
+     - Frames of camera 1 offered while a frame of 8,192 x 6 with a few
+       rectangles is on the wire from camera 0, 344, 312, 456 and 576 wide
+       and 6 rows high with small blobs, both with 32 cycles of blanking, in
+       the minimal and the default build. A frame of 2,808 x 11 on camera 3
+       published and followed by idle, then a frame of 1,754 x 11 on camera
+       1 with single pixels on its first row, in the default build. Every
+       frame is held to two line times of its own width plus 256 cycles,
+       counted from the block input, and the test prints each frame's worst
+       record with its last pixel
+     - ``top_latency_switch``, ``top_default_latency_switch``,
+       ``top_default_latency_idle``
    * - Merge sets
      - Patterns for the per-row merge sets of the equivalence table. They
        use only the block's ports and the probes that the labeling-core
