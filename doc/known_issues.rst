@@ -47,16 +47,17 @@ own.
        their cause.
        test ``top_rate_stairs``, with bands of staircases of 3, 7 and 15
        merges over 268 rows, stalls the input 98,398 cycles, with the lag
-       peaking at 7,146 cycles and the latency at most 2,633 cycles.
+       peaking at 7,146 cycles and the latency at most 7,320 cycles.
        test ``top_default_rate_stairs`` stalls 113,222 cycles, with the lag
-       peaking 7,882 cycles above its least row. That frame uses more than
+       peaking 7,882 cycles above its least row and the latency at most
+       7,326 cycles. That frame uses more than
        65,534 IDs, so its label image is marked invalid and LIMG_FULL is
        logged, as the testbench expects. test ``top_rate_three_hop``, with
        three-level nests every 16 rows over 270 rows, stalls the input 222
        cycles, with the lag peaking at 2,731 cycles and the latency at most
-       2,462 cycles. test ``top_default_rate_three_hop`` stalls 14,591
+       4,992 cycles. test ``top_default_rate_three_hop`` stalls 14,591
        cycles, with the lag peaking 3,715 cycles above its least row and the
-       latency at most 3,184 cycles. Its densest rows, the stripes under
+       latency at most 5,786 cycles. Its densest rows, the stripes under
        each lookup row, lose 125 cycles on average and 261 at most with the
        label image on, against a mean of 14 in the minimal build.
        The comb of review case M1 (``top_rate_m1_comb``,
@@ -502,10 +503,11 @@ own.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 7,938 cycles after its last pixel
-       entered the run encoder with relabeling off and up to 9,300 with it on
-       (means 3,923 and 4,588), against 4,416, in the simulator
-       (``dv/scripts/run_tests.sh`` on that test alone). Every late record
+       are correct. A record leaves up to 8,939 cycles after the block input
+       beat that completes its last pixel's windows with relabeling off and
+       up to 10,645 with it on (means 4,741 and 5,743), against 4,416, and up
+       to 7,938 and 9,300 cycles after its last pixel entered the run encoder
+       (``make test``). Counted from the run encoder input, every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
        last row ends about 512 components, which complete at about one
        record per four cycles while the first row of the blobs frame is
@@ -517,7 +519,8 @@ own.
        states the bound, so the test holds the design to more than the
        specification asks. The same test on three frames
        (``top_relabel_rate_idle``), with the spiral last and followed by
-       idle, keeps every record within the bound (3,959 and 3,954 cycles).
+       idle, keeps every record within 3,959 and 3,954 cycles of the run
+       encoder input, but misses the bound from the block input (next item).
        A probe of the first pass over the 7,600 cycles after the spiral's
        last row found 1,852 record beats and 3,303 label-image beats on the
        data channel, the response tracker never full and the DMA's record
@@ -535,6 +538,33 @@ own.
        that the arbiter gives record writes priority on the address channel
        only, while section 7.4 of the specification gives them priority
        without that limit.
+   * - Record latency from the block input
+     - Section 12 of the interface specification counts a record's latency
+       from the block input beat that completes the 3x3 windows of its
+       component's last pixel. After a frame ends, its last rows pass the
+       run encoder at its own width before the next frame's first beat does
+       (section 12.1), so a narrow frame that follows a wide one has late
+       records. test ``top_latency_switch`` offers frames 312 to 576 wide
+       and 6 rows high on camera 1 while a frame of 8,192 x 6 is on the wire
+       from camera 0, with 32 cycles of blanking, and their worst records
+       leave 2,112 to 2,250 cycles after the reference beat, against bounds
+       of 476 to 608. test ``top_default_latency_switch`` gives 9,897 to
+       10,215 cycles against the same bounds. The frames of 8,192 stay within
+       their bound of 4,416, at most 2,151 and 4,106 cycles.
+       test ``top_default_latency_idle`` sends a frame of 1,754 x 11 on
+       camera 1 once a frame of 2,808 x 11 on camera 3 has been published
+       and the block has gone idle. The record of a component ending at
+       (10, 0) is written 1,483 cycles after input pixel (13, 3) is taken,
+       against 2 x 471 + 256 = 1,198. The run encoder took that pixel at
+       least 688 cycles after input pixel (13, 3), more than the three rows
+       and three columns that the stages are credited, and the cause was not
+       traced. test ``top_relabel_rate_idle`` misses at 4,965 cycles with
+       relabeling off and 4,951 with it on, against 4,416. Which of its
+       frames holds the worst record was not traced. The tests that stall
+       the input miss as well, because their beats wait in the elastic
+       buffer: test ``top_rate_chain`` at 7,129 cycles and test
+       ``top_default_rate_chain`` at 8,031, besides the merge-set tests
+       above. All figures are from ``make test``.
    * - Relabel ID-limit test
      - ``top_relabel_ids`` reaches 65,534 and 65,535 IDs with combs of one
        tooth per ID, which give 16 records a frame. The remap table at the
