@@ -559,10 +559,13 @@ own.
        least 688 cycles after input pixel (13, 3), more than the three rows
        and three columns that the stages are credited, and the cause was not
        traced. test ``top_relabel_rate_idle`` misses at 4,965 cycles with
-       relabeling off and 4,951 with it on, against 4,416. Which of its
-       frames holds the worst record was not traced. The tests that stall
-       the input miss as well, because their beats wait in the elastic
-       buffer: test ``top_rate_chain`` at 7,129 cycles and test
+       relabeling off and 4,951 with it on, against 4,416, on the last row of
+       the spiral, its third frame. The worst record of each frame grows from
+       the first frame to the third (2,211, 3,976 and 4,965 cycles with
+       relabeling off), which suggests that the lag left by each switch adds
+       up over frames sent back to back, but this was not traced. The tests
+       that stall the input miss as well, because their beats wait in the
+       elastic buffer: test ``top_rate_chain`` at 7,129 cycles and test
        ``top_default_rate_chain`` at 8,031, besides the merge-set tests
        above. All figures are from ``make test``.
    * - Relabel ID-limit test
