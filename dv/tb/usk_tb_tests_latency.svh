@@ -13,19 +13,20 @@ endfunction
 function automatic void latency_frame_check(string what, usk_tb_frame job);
   int              key;
   int unsigned     bound;
+  int unsigned     measured;
   longint unsigned worst;
   longint unsigned pixel;
   int              x;
   int              y;
 
-  key   = latency_key(job);
-  bound = latency_bound(job);
-  if (!frame_latency_count.exists(key) ||
-      frame_latency_count[key] != job.model.kept.size()) begin
+  key      = latency_key(job);
+  bound    = latency_bound(job);
+  measured = frame_latency_count.exists(key) ? frame_latency_count[key] : 0;
+  if (measured != job.model.kept.size()) begin
     fail($sformatf(
          "%s: latency measured for %0d of %0d records of %s",
          what,
-         frame_latency_count.exists(key) ? frame_latency_count[key] : 0,
+         measured,
          job.model.kept.size(),
          job.name
          ));
@@ -82,7 +83,7 @@ endfunction
 // Camera 1 offers each narrow frame while camera 0's frame of 8,192 is on
 // the wire, so it is granted as soon as that frame ends.
 task automatic latency_switch();
-  int          widths[$] = '{344, 312, 456, 576};
+  int          widths [$] = '{344, 312, 456, 576};
   usk_tb_frame wide;
   usk_tb_frame narrow;
 
@@ -140,7 +141,7 @@ task automatic latency_idle();
   second.fill_random(0);
   for (int x = 10; x < 1754; x += 40) second.put(x, 0, 1);
   for (int x0 = 30; x0 + 8 < 1754; x0 += 120)
-  for (int y = 4; y < 8; y++) for (int x = x0; x < x0 + 8; x++) second.put(x, y, 1);
+    for (int y = 4; y < 8; y++) for (int x = x0; x < x0 + 8; x++) second.put(x, y, 1);
   latency_blanking(second);
   second.name = "frame after idle";
   send(second);

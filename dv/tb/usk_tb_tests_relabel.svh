@@ -1114,10 +1114,12 @@ task automatic test_relabel_rate();
         "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d (%0d from the run encoder input)",
         cycle, frames, MAX_WIDTH, height, on, stalls[on], per_frame, latency_max,
         latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max);
-    foreach (frame_latency_max[key])
-      $display("[%0d] relabel_rate: relabel %0d, seq %0d: latency max %0d, component ending at (%0d, %0d)",
-               cycle, on, key % 65536, frame_latency_max[key],
-               frame_latency_pixel[key] % MAX_WIDTH, frame_latency_pixel[key] / MAX_WIDTH);
+    foreach (frame_latency_max[key]) begin
+      $display(
+          "[%0d] relabel_rate: relabel %0d, seq %0d: latency max %0d, component ending at (%0d, %0d)",
+          cycle, on, key % 65536, frame_latency_max[key], frame_latency_pixel[key] % MAX_WIDTH,
+          frame_latency_pixel[key] / MAX_WIDTH);
+    end
     frame_latency_max.delete();
     frame_latency_pixel.delete();
     frame_latency_count.delete();
