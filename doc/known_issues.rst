@@ -281,9 +281,10 @@ fails the run as it does for any other test.
        test whose build serves no other kept test: ``usk_dma_ring.sv`` line
        342 (``top_rel_ring_edge``, the minimal top-level build),
        ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
-       ``usk_classifier.sv`` line 229 (``classifier``). A test that fails
-       is not merged and is left out, so the points that only the seven
-       failing rate tests reach are not counted. Lines 341 and 342 of
+       ``usk_classifier.sv`` line 229 (``classifier``). The rate tests listed for
+       input stalls are left out of the run, so the points that only they
+       reach are not counted. A listed test that runs under coverage and fails
+       by its listed misses alone merges its data. Lines 341 and 342 of
        ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
        ``usk_ingress_frame.sv`` 5, two in ``usk_limg_pass.sv``, one each in
        ``usk_context.sv``, ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit

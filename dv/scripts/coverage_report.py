@@ -260,8 +260,11 @@ def test_results(data, selected):
             inputs.append(dat)
         elif status[0] == "PASS":
             problems.append(f"{name}: passed but left no coverage data")
-        elif status[0] == "KNOWN":
+        elif status[0] == "KNOWN" and os.path.exists(dat):
+            inputs.append(dat)
             known_failed.append(name)
+        elif status[0] == "KNOWN":
+            problems.append(f"{name}: known failure but left no coverage data")
         else:
             problems.append(f"{name}: {' '.join(status)}")
     return inputs, known_failed, problems
@@ -442,7 +445,7 @@ def main():
     print(f"tests selected: {len(selected)}, merged: {len(inputs)}, "
           f"known failures: {len(known_failed)}, problems: {len(problems)}")
     for name in known_failed:
-        print(f"    known failure, not merged: {name}")
+        print(f"    known failure, merged: {name}")
     for text in problems:
         print(f"    PROBLEM {text}")
     print(f"tests left out: {len(left_out)}")

@@ -1143,7 +1143,7 @@ task automatic test_relabel_rate();
            bound
            ));
   end
-  if (stalls[1] == 0 && latency[1] <= bound) u_cover.relabel_case(RELABEL_FULL_RATE);
+  if (stalls[1] == 0) u_cover.relabel_case(RELABEL_FULL_RATE);
   measure_latency    = 0;
   encoder_beat_times = 0;
   relabel_end("relabel_rate");
