@@ -97,8 +97,9 @@ module usk_feat_apply
     end
     source_next[OLD_RAM] = source_next == '0;
 
-    // A folded loser carries the runs folded with it, or an empty run
-    if (prep_ctl.kind == OP_ADD || prep_ctl.kind == OP_FOLD)
+    // A folded loser carries the runs folded with it, or an empty run, and
+    // a close carries its label's last tally
+    if (prep_ctl.kind == OP_ADD || prep_ctl.kind == OP_FOLD || prep_ctl.kind == OP_CLOSE)
       delta_next = frec_from_run(prep_run, prep_ctl.poison, prep_ctl.slot);
     else if (prep_ctl.chain) delta_next = chain_rec;
     else delta_next = frec_identity();

@@ -509,6 +509,9 @@ module usk_feat_delta
       ops6[SLOT_CLOSE0+i].ctl.kind  = OP_CLOSE;
       ops6[SLOT_CLOSE0+i].ctl.label = t6.close[i].label;
       ops6[SLOT_CLOSE0+i].ctl.slot  = t6.close[i].slot;
+      ops6[SLOT_CLOSE0+i].run       = run_empty();
+      ops6[SLOT_CLOSE0+i].run.q1    = t6.close[i].q1;
+      ops6[SLOT_CLOSE0+i].run.q2    = t6.close[i].q2;
       mask6[SLOT_CLOSE0+i]          = t6.close_valid[i];
     end
 

@@ -22,6 +22,7 @@ module usk_label_ops
     input usk_lab_tally_t [LAB_LANES-1:0] add_tally,
     input logic [LAB_LANES-1:0] close_valid,
     input logic [LAB_LANES-1:0][LABEL_W-1:0] close_label,
+    input usk_lab_tally_t [LAB_LANES-1:0] close_carry,
     input logic [ROW_W-1:0] up_row,
     input logic [SLOT_W-1:0] up_slot,
     // Flatten merges from the table
@@ -288,6 +289,8 @@ module usk_label_ops
       fo_next.close_valid[lane] = close_valid[lane];
       fo_next.close[lane].label = close_label[lane];
       fo_next.close[lane].slot  = up_slot;
+      fo_next.close[lane].q1    = close_carry[lane].q1;
+      fo_next.close[lane].q2    = close_carry[lane].q2;
     end
 
     // Progress

@@ -31,6 +31,7 @@ module usk_label_retire
     output usk_lab_tally_t  [LAB_LANES-1:0]              add_tally,
     output logic            [LAB_LANES-1:0]              close_valid,
     output logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label,
+    output usk_lab_tally_t  [LAB_LANES-1:0]              close_carry,
     output logic            [          1:0]              watch_full,
     output logic                                         empty
 );
@@ -308,15 +309,20 @@ module usk_label_retire
   assign drain = go && retiring && (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0);
 
   // An upper run that keeps its root but lost its mark sends a poisoned add,
-  // tally or not, so the root's record is poisoned before any merge moves it
+  // tally or not, so the root's record is poisoned before any merge moves it.
+  // The tally of a run that closes its root rides on the close instead,
+  // which saves the store one update for every such component.
   logic [LAB_LANES-1:0] lost;
+  logic [LAB_LANES-1:0] folded;
 
   always_comb begin
     tally_take = 2'd0;
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       lost[lane] = retire[lane] && head[lane].poison && (head[lane].root != NO_LABEL);
+      folded[lane] = closes[lane] && tally_valid[lane] && !head[lane].poison;
       if ((retire[lane] || drain) && tally_valid[lane]) tally_take = 2'(lane + 1);
       add_valid[lane] = (retire[lane] && tally_valid[lane] && (head[lane].root != NO_LABEL) &&
+                         !folded[lane] &&
                          ((tally_data[lane].q1 != '0) || (tally_data[lane].q2 != '0))) || lost[lane];
       add_run[lane] = head[lane];
       add_tally[lane] = tally_valid[lane] ? tally_data[lane] : '0;
@@ -375,6 +381,7 @@ module usk_label_retire
   // Close queue
   // ===========================================================================
   logic [    LABEL_W-1:0] close_mem [CLOSE_DEPTH];
+  usk_lab_tally_t         close_tally[CLOSE_DEPTH];
   logic [CLOSE_PTR_W-1:0] close_rd;
   logic [CLOSE_PTR_W-1:0] close_wr;
   logic [            1:0] close_pop;
@@ -388,6 +395,7 @@ module usk_label_retire
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       close_valid[lane] = close_pop > 2'(lane);
       close_label[lane] = close_mem[close_rd+CLOSE_PTR_W'(lane)];
+      close_carry[lane] = close_tally[close_rd+CLOSE_PTR_W'(lane)];
     end
   end
 
@@ -407,10 +415,22 @@ module usk_label_retire
   // Watched roots complete only after every retirement of the row, so they
   // never share a cycle with the marked runs' closes
   always_ff @(posedge clk) begin
-    if (closes[0]) close_mem[close_wr] <= head[0].root;
-    if (closes[1]) close_mem[close_wr+CLOSE_PTR_W'(closes[0])] <= head[1].root;
-    if (watch_close[0]) close_mem[close_wr] <= watch_close_root[0];
-    if (watch_close[1]) close_mem[close_wr+CLOSE_PTR_W'(1)] <= watch_close_root[1];
+    if (closes[0]) begin
+      close_mem[close_wr]   <= head[0].root;
+      close_tally[close_wr] <= folded[0] ? tally_data[0] : '0;
+    end
+    if (closes[1]) begin
+      close_mem[close_wr+CLOSE_PTR_W'(closes[0])]   <= head[1].root;
+      close_tally[close_wr+CLOSE_PTR_W'(closes[0])] <= folded[1] ? tally_data[1] : '0;
+    end
+    if (watch_close[0]) begin
+      close_mem[close_wr]   <= watch_close_root[0];
+      close_tally[close_wr] <= '0;
+    end
+    if (watch_close[1]) begin
+      close_mem[close_wr+CLOSE_PTR_W'(1)]   <= watch_close_root[1];
+      close_tally[close_wr+CLOSE_PTR_W'(1)] <= '0;
+    end
   end
 
   assign empty = (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0) &&

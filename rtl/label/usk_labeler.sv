@@ -238,6 +238,7 @@ module usk_labeler
   usk_lab_tally_t  [LAB_LANES-1:0]              add_tally;
   logic            [LAB_LANES-1:0]              close_valid;
   logic            [LAB_LANES-1:0][LABEL_W-1:0] close_label;
+  usk_lab_tally_t  [LAB_LANES-1:0]              close_carry;
   logic            [          1:0]              watch_full;
 
   usk_label_retire u_retire (
@@ -262,6 +263,7 @@ module usk_labeler
       .add_tally   (add_tally),
       .close_valid (close_valid),
       .close_label (close_label),
+      .close_carry (close_carry),
       .watch_full  (watch_full),
       .empty       (retire_empty)
   );
@@ -319,6 +321,7 @@ module usk_labeler
       .add_tally   (add_tally),
       .close_valid (close_valid),
       .close_label (close_label),
+      .close_carry (close_carry),
       .up_row      (up_row),
       .up_slot     (up_slot),
       .flat_valid  (eqt.flat_valid & {LAB_LANES{!flat_wait}}),

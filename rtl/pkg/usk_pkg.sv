@@ -269,9 +269,13 @@ package usk_pkg;
     logic               poison;
   } usk_merge_t;
 
+  // A close may carry the bit-quad tally of the upper run that closed its
+  // label, which the store adds as it reads the record out
   typedef struct packed {
-    logic [LABEL_W-1:0] label;
-    logic [SLOT_W-1:0]  slot;
+    logic [LABEL_W-1:0]    label;
+    logic [SLOT_W-1:0]     slot;
+    logic [RUN_QUAD_W-1:0] q1;
+    logic [RUN_QUAD_W-1:0] q2;
   } usk_close_t;
 
   typedef struct packed {

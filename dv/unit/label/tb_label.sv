@@ -666,6 +666,7 @@ module tb_label;
           while (frame < frames_sent && frame_slot[frame] != slot) frame++;
           closes++;
           if (!record[l].live) fail($sformatf("close of dead label %0d", l));
+          record[l].tally += op.close[lane].q1;
           found = -1;
           foreach (expected[frame][i]) begin
             if (found < 0 && expected[frame][i].area == record[l].area &&
