@@ -83,6 +83,26 @@ own.
        the suite, on the first 12 rows of the comb, found 5 of its 14 cycles
        in the feature store, whose bank queues were full at one cluster of
        labels in one bank.
+   * - Dust rows stall the input
+     - Rows that open and close 4,096 one-pixel components every two line
+       times at width 8,192 hold the input (interface specification, section
+       12). Each such component takes two of the feature store's update
+       slots, a fresh add and a close that carries its tally, and its close
+       leaves through a done path of one record a clock. The closes of a dust
+       row all reach the store while the empty row below it is swept, at up
+       to two a clock, so the done path runs at one a clock on that row and
+       the next dust row's adds then share the lanes with the closes left
+       over. A period of two rows takes about 6,150 cycles against 4,160.
+       test ``core_tp_dust`` (``make test``), 12 rows of dust every second
+       column with SET_AREA_MIN 2 and the bus always ready, stalls the input
+       9,767 cycles in the minimal build, and the same test run outside the
+       suite with 8 rows stalls 5,640. Before the tally was carried on the
+       close, these rows stalled 12,305 and 7,254 cycles. Probes outside the
+       suite found that a done queue of 16 or 32 entries, or a close queue in
+       the labeler of 256 or 2,048, gains less than 1%. Holding no input on
+       such rows would need their closes to leave at close to two a clock
+       through the done path and the completion, or an issue slot of their
+       own beside the two update lanes. Neither was built.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the

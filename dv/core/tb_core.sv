@@ -411,6 +411,7 @@ module tb_core;
   longint                      flatten_longest_entries;
   bit                          need_lanes;
   longint                      max_input_stalls;
+  bit                          probe_rows;
 
   // Set by a case that breaks the tally rule on purpose, so the labeler's
   // checker must have caught it
@@ -2199,6 +2200,94 @@ module tb_core;
   endfunction
 
   // ===========================================================================
+  // Operation and store probes per row
+  // ===========================================================================
+  // Counted by the labeler's row, as the stall figures above. A lane of the
+  // dispatch is lost when it holds an operation that does not go, and it is
+  // starved when the store has nothing to send.
+  typedef struct {
+    longint xfers;
+    longint runs;
+    longint tallies;
+    longint merges;
+    longint closes;
+    longint pushes;
+    longint issues;
+    longint starved;
+    longint lost_queue;
+    longint lost_done;
+    longint lost_other;
+    longint lone;
+    longint close_limited;
+    longint done_held;
+    longint done_out;
+    longint cycles;
+  } row_probe_t;
+
+  row_probe_t row_probe[int];
+  longint     row_input_stall[int];
+
+  always @(posedge clk) begin
+    if (rst_n && probe_rows) begin
+      row_probe_t p;
+      if (row_probe.exists(label_row)) p = row_probe[label_row];
+      else p = '{default: 0};
+      p.cycles++;
+      if (featop.valid && featop.ready) begin
+        p.xfers++;
+        for (int i = 0; i < FEAT_ADD_LANES; i++) begin
+          if (featop.data.add_valid[i] && featop.data.add[i].area != 0) p.runs++;
+          else if (featop.data.add_valid[i]) p.tallies++;
+        end
+        for (int i = 0; i < FEAT_MERGE_LANES; i++) p.merges += featop.data.merge_valid[i];
+        for (int i = 0; i < FEAT_CLOSE_LANES; i++) p.closes += featop.data.close_valid[i];
+      end
+      p.pushes += $countones(u_store.u_dispatch.push_valid);
+      p.issues += $countones(u_store.u_sched.issue_valid);
+      if (!u_store.u_dispatch.present[0]) p.starved++;
+      for (int l = 0; l < usk_feat_pkg::LANES_UPD; l++) begin
+        if (u_store.u_dispatch.present[l] && !u_store.u_dispatch.go[l] &&
+            (l == 0 || u_store.u_dispatch.go[0])) begin
+          usk_feat_pkg::usk_fop_ctl_t c;
+          c = u_store.u_dispatch.op[l].ctl;
+          if (c.kind == usk_feat_pkg::OP_CLOSE && !u_store.u_dispatch.fits[l] &&
+              u_store.u_dispatch.done_room <= (l == 1 && u_store.u_dispatch.is_close[0]))
+            p.lost_done++;
+          else if (u_store.u_dispatch.queue_count[c.label[2:0]] >= 5'(usk_feat_pkg::QUEUE_DEPTH - l))
+            p.lost_queue++;
+          else p.lost_other++;
+        end
+      end
+      if (u_store.u_dispatch.present[0] && !u_store.u_dispatch.present[1]) p.lone++;
+      if (u_store.u_sched.first_close && u_store.u_sched.second_pick == '0 &&
+          $countones(u_store.u_sched.candidate) > 1)
+        p.close_limited++;
+      if (done.valid && !done.ready) p.done_held++;
+      if (done.valid && done.ready) p.done_out++;
+      row_probe[label_row] = p;
+      if (run_in.valid && !run_in.ready && (!rate_mode || feed[0].due > 0)) begin
+        int r;
+        r = int'(run_in.data.row);
+        row_input_stall[r] = row_input_stall.exists(r) ? row_input_stall[r] + 1 : 1;
+      end
+    end
+  end
+
+  function automatic void report_probes();
+    $display("PROBE %s: row: cycles xfers runs tallies merges closes | pushes issues | starved lone lost_queue lost_done lost_other close_limited | done_out done_held | input stall",
+             test_name);
+    foreach (row_probe[r]) begin
+      row_probe_t p;
+      p = row_probe[r];
+      $display("PROBE %s: %0d: %0d %0d %0d %0d %0d %0d | %0d %0d | %0d %0d %0d %0d %0d %0d | %0d %0d | %0d",
+               test_name, r, p.cycles, p.xfers, p.runs, p.tallies, p.merges, p.closes, p.pushes,
+               p.issues, p.starved, p.lone, p.lost_queue, p.lost_done, p.lost_other,
+               p.close_limited, p.done_out, p.done_held,
+               row_input_stall.exists(r) ? row_input_stall[r] : 0);
+    end
+  endfunction
+
+  // ===========================================================================
   // Reports
   // ===========================================================================
   function automatic void report_stalls(bit per_row);
@@ -2334,6 +2423,17 @@ module tb_core;
           for (int y = k; y < 24; y += 2) for (int x = y % 4; x < 512; x += 3) f.put(x, y);
           list.push_back(f);
         end
+      end
+      "tp_dust": begin
+        core_frame f;
+        if (!$value$plusargs("height=%d", tall)) tall = 8;
+        rate_mode     = 1'b1;
+        rec_ready_pct = 100;
+        probe_rows    = 1'b1;
+        f             = new("dust_rows", wide, tall);
+        f.area_min    = 2;
+        for (int y = 0; y < tall; y += 2) for (int x = (y / 2) % 2; x < wide; x += 2) f.put(x, y);
+        list.push_back(f);
       end
       "tally_ahead": begin
         enc_opts.lazy     = 1'b1;
@@ -2598,6 +2698,7 @@ module tb_core;
     trace                   = $test$plusargs("trace");
     store_queue             = $test$plusargs("store_queue");
     need_lanes              = $test$plusargs("need_lanes");
+    probe_rows              = 1'b0;
     tally_rule_broken       = 1'b0;
     need_cases              = 1'b0;
     need_rename_union_clock = 1'b0;
@@ -2631,6 +2732,7 @@ module tb_core;
     $display("%s: %0d frames, %0d records, %0d labels released, %0d transfers, %0d cycles",
              test_name, frames_sent, records_seen, frees_seen, xfers_sent, cycle);
     report_stalls(rate_mode);
+    if (probe_rows) report_probes();
     report_sets();
     if (max_input_stalls >= 0 && input_stalls > max_input_stalls)
       fail($sformatf("%0d input stall cycles, at most %0d allowed", input_stalls, max_input_stalls
