@@ -93,7 +93,7 @@ own.
        to two a clock, so the done path runs at one a clock on that row and
        the next dust row's adds then share the lanes with the closes left
        over. A period of two rows takes about 6,150 cycles against 4,160.
-       test ``core_tp_dust`` (``make test``), 12 rows of dust every second
+       test ``core_tp_dust`` (misses ``stall``), 12 rows of dust every second
        column with SET_AREA_MIN 2 and the bus always ready, stalls the input
        9,767 cycles in the minimal build, and the same test run outside the
        suite with 8 rows stalls 5,640. Before the tally was carried on the

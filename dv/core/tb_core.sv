@@ -211,6 +211,20 @@ module tb_core;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, msg);
   endfunction
 
+  // Measured target missed, reported apart so that the test runner can hold
+  // a listed test to the figure it is listed for
+  int     misses = 0;
+  string  miss_figures = "";
+
+  function automatic void miss(string figure, string msg);
+    if (errors == 0) first_error = msg;
+    errors++;
+    misses++;
+    $error("tb: miss %s: %s", figure, msg);
+    if (miss_figures == "") miss_figures = figure;
+    else if (miss_figures != figure) miss_figures = {miss_figures, " ", figure};
+  endfunction
+
   // The merge log takes no merge between a reset and the first log swap,
   // because the first row swept after a reset has no upper runs
   logic logs_swapped;
@@ -2735,7 +2749,7 @@ module tb_core;
     if (probe_rows) report_probes();
     report_sets();
     if (max_input_stalls >= 0 && input_stalls > max_input_stalls)
-      fail($sformatf("%0d input stall cycles, at most %0d allowed", input_stalls, max_input_stalls
+      miss("stall", $sformatf("%0d input stall cycles, at most %0d allowed", input_stalls, max_input_stalls
            ));
     if (need_lanes && (same_root_pairs == 0 || shared_uppers == 0 || piece_pairs == 0 ||
                        lane_forwards == 0))
@@ -2748,6 +2762,9 @@ module tb_core;
     end
     if (errors == 0) begin
       $display("PASS %s", test_name);
+      $finish;
+    end else if (errors == misses) begin
+      $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures);
       $finish;
     end else begin
       $display("FAIL %s: %s", test_name, first_error);
