@@ -97,16 +97,29 @@ fails the run as it does for any other test.
        to two a clock, so the done path runs at one a clock on that row and
        the next dust row's adds then share the lanes with the closes left
        over. A period of two rows takes about 6,150 cycles against 4,160.
+       At the block input, with one camera, a bus that is always ready and
+       SET_AREA_MIN 2, test ``top_dust_filtered`` (misses ``stall``) on 8 rows
+       of the minimal build and test ``top_default_dust_filtered`` (misses
+       ``stall``) on 12 rows of the default build stall the input 2,906
+       cycles each,
+       against 4,338 and 4,416 before the tally was carried on the close.
        test ``core_tp_dust`` (misses ``stall``), 12 rows of dust every second
-       column with SET_AREA_MIN 2 and the bus always ready, stalls the input
-       9,767 cycles in the minimal build, and the same test run outside the
-       suite with 8 rows stalls 5,640. Before the tally was carried on the
-       close, these rows stalled 12,305 and 7,254 cycles. Probes outside the
+       column in the labeling core alone, stalls its input 9,767 cycles in
+       the minimal build, and the same test run outside the suite with 8 rows
+       stalls 5,640. Before the tally was carried on the close, these rows
+       stalled 12,305 and 7,254 cycles. Probes outside the
        suite found that a done queue of 16 or 32 entries, or a close queue in
        the labeler of 256 or 2,048, gains less than 1%. Holding no input on
        such rows would need their closes to leave at close to two a clock
        through the done path and the completion, or an issue slot of their
        own beside the two update lanes. Neither was built.
+   * - Frame sizes in a build narrower than the register fields
+     - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
+       MAX_HEIGHT need, so in a build with a smaller maximum, such as the
+       2,048-pixel layout build, a written size above the field wraps before
+       it is taken (a width of 4,096 becomes 0 and is taken as 1, not as
+       2,048), and it reads back wrapped. The shipped builds keep the whole
+       field. No test runs such a build at the top level.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
