@@ -340,6 +340,12 @@ fails the run as it does for any other test.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
+       No block has been laid out since the RTL of the context, ingress,
+       classifier, labeler, feature store and label image changed (frame
+       sizes taken at the slot copy, discarded frames, the LUT write's read
+       slot, the injection choice and the tally carried on a close) and the
+       port budgets of ``syn/usk_top.sdc`` were split evenly, so the figures
+       below are of the earlier RTL and budgets.
        Every block routes with no DRC violation and no unrouted net. Of the
        15 blocks, 13 meet setup and hold at both corners in their last
        layouts, the labeling core misses setup at the slow corner and the
