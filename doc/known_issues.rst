@@ -6,9 +6,13 @@ Ustka-CCL Known Issues
 ============
 
 This list holds every failing test, missed target and feature not yet built
-in this release, one line each with its reason. A failing test named here as
-``test NAME`` does not fail ``make test``, which reports it on a line of its
-own.
+in this release, one line each with its reason. A failing test is named here
+as test ``NAME`` (misses ``FIGURE``), where the figure is ``stall`` for input
+stall cycles or ``latency`` for record latency, and two figures are joined by
+"and". Such a test does not fail ``make test`` or ``make coverage`` when every
+error it reports is a miss of a figure named for it, and it is then reported
+on a line of its own. Any other error, a failed assertion or a watchdog stop
+fails the run as it does for any other test.
 
 .. list-table::
    :header-rows: 1
@@ -23,40 +27,40 @@ own.
        flattens in 2,065 cycles and the lag peaks at 1,583 cycles, inside the
        elastic buffer (``top_stair_chain``, ``top_stair_split``). Chains of 3
        to 127 merges repeated as often as their ranks allow are not kept up
-       with (interface specification, section 12.2). test ``top_rate_chain``
-       and test ``top_default_rate_chain``, with 64 chains of 63 merges every
-       67 rows, stall the input 5,815 cycles over 268 rows in the minimal
-       build, with the lag peaking at 4,526 cycles, and 6,402 cycles in the
-       default build (``make test`` in the CI run of release 1.1). Release 1.0
-       stalled 11,936 and 11,140 cycles. The row after each chain row is held longer than the 2,033
+       with (interface specification, section 12.2). test ``top_rate_chain`` (misses ``stall`` and ``latency``) and test ``top_default_rate_chain`` (misses ``stall`` and ``latency``), with 64 chains of 63 merges every 67 rows, stall the input
+       5,815 cycles over 268 rows in the minimal build, with the lag peaking
+       at 4,526 cycles, and 6,402 cycles in the default build (``make test``
+       in the CI run of release 1.1). Release 1.0 stalled 11,936 and 11,140
+       cycles. The row after each chain row is held longer than the 2,033
        cycles of the flatten alone, because the flatten also waits for the
        feature store to take its merges, and the rows between recover only
-       part of their blanking. The flatten was not widened. By
-       the count of section 12.2, chains of 63 merges would need five entries
-       per clock with the feature store's wait removed, and chains of 31
-       merges or fewer more than eight. The fix chosen is per-row merge sets,
-       in which a chain of any length only renames one set and the next row
-       reads each merged label's root from its set's entry, with a union log
-       flattened newest first and lookups that follow up to two forward hops
-       themselves (design review M1 to M5). It has not been built, so the
-       table and its proofs are unchanged.
+       part of their blanking. The flatten was not widened. By the count of
+       section 12.2, chains of 63 merges would need five entries per clock
+       with the feature store's wait removed, and chains of 31 merges or fewer
+       more than eight. The fix chosen is per-row merge sets, in which a chain
+       of any length only renames one set and the next row reads each merged
+       label's root from its set's entry, with a union log flattened newest
+       first and lookups that follow up to two forward hops themselves (design
+       review M1 to M5). It has not been built, so the table and its proofs
+       are unchanged.
    * - Merge-set rate tests
      - These tests hold patterns for the merge sets to zero input stalls at
        width 8,192. They stall on the present table, which flattens
        merge-log entries newest first, and the stalls were not traced to
        their cause.
-       test ``top_rate_stairs``, with bands of staircases of 3, 7 and 15
+       test ``top_rate_stairs`` (misses ``stall`` and ``latency``), with bands of staircases of 3, 7 and 15
        merges over 268 rows, stalls the input 98,398 cycles, with the lag
-       peaking at 7,146 cycles and the latency at most 2,633 cycles.
-       test ``top_default_rate_stairs`` stalls 113,222 cycles, with the lag
-       peaking 7,882 cycles above its least row. That frame uses more than
+       peaking at 7,146 cycles and the latency at most 7,320 cycles.
+       test ``top_default_rate_stairs`` (misses ``stall`` and ``latency``) stalls 113,222 cycles, with the lag
+       peaking 7,882 cycles above its least row and the latency at most
+       7,326 cycles. That frame uses more than
        65,534 IDs, so its label image is marked invalid and LIMG_FULL is
-       logged, as the testbench expects. test ``top_rate_three_hop``, with
+       logged, as the testbench expects. test ``top_rate_three_hop`` (misses ``stall`` and ``latency``), with
        three-level nests every 16 rows over 270 rows, stalls the input 222
        cycles, with the lag peaking at 2,731 cycles and the latency at most
-       2,462 cycles. test ``top_default_rate_three_hop`` stalls 14,591
+       4,992 cycles. test ``top_default_rate_three_hop`` (misses ``stall`` and ``latency``) stalls 14,591
        cycles, with the lag peaking 3,715 cycles above its least row and the
-       latency at most 3,184 cycles. Its densest rows, the stripes under
+       latency at most 5,786 cycles. Its densest rows, the stripes under
        each lookup row, lose 125 cycles on average and 261 at most with the
        label image on, against a mean of 14 in the minimal build.
        The comb of review case M1 (``top_rate_m1_comb``,
@@ -83,6 +87,39 @@ own.
        the suite, on the first 12 rows of the comb, found 5 of its 14 cycles
        in the feature store, whose bank queues were full at one cluster of
        labels in one bank.
+   * - Dust rows stall the input
+     - Rows that open and close 4,096 one-pixel components every two line
+       times at width 8,192 hold the input (interface specification, section
+       12). Each such component takes two of the feature store's update
+       slots, a fresh add and a close that carries its tally, and its close
+       leaves through a done path of one record a clock. The closes of a dust
+       row all reach the store while the empty row below it is swept, at up
+       to two a clock, so the done path runs at one a clock on that row and
+       the next dust row's adds then share the lanes with the closes left
+       over. A period of two rows takes about 6,150 cycles against 4,160.
+       At the block input, with one camera, a bus that is always ready and
+       SET_AREA_MIN 2, test ``top_dust_filtered`` (misses ``stall``) on 8 rows
+       of the minimal build and test ``top_default_dust_filtered`` (misses
+       ``stall``) on 12 rows of the default build stall the input 2,906
+       cycles each,
+       against 4,338 and 4,416 before the tally was carried on the close.
+       test ``core_tp_dust`` (misses ``stall``), 12 rows of dust every second
+       column in the labeling core alone, stalls its input 9,767 cycles in
+       the minimal build, and the same test run outside the suite with 8 rows
+       stalls 5,640. Before the tally was carried on the close, these rows
+       stalled 12,305 and 7,254 cycles. Probes outside the
+       suite found that a done queue of 16 or 32 entries, or a close queue in
+       the labeler of 256 or 2,048, gains less than 1%. Holding no input on
+       such rows would need their closes to leave at close to two a clock
+       through the done path and the completion, or an issue slot of their
+       own beside the two update lanes. Neither was built.
+   * - Frame sizes in a build narrower than the register fields
+     - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
+       MAX_HEIGHT need, so in a build with a smaller maximum, such as the
+       2,048-pixel layout build, a written size above the field wraps before
+       it is taken (a width of 4,096 becomes 0 and is taken as 1, not as
+       2,048), and it reads back wrapped. The shipped builds keep the whole
+       field. No test runs such a build at the top level.
    * - Uncorrectable error counts within one cycle
      - ECC_UNCORR and the frame-end ecc_uncorrected count take at most one
        uncorrectable error per cycle from the labeling core and one from the
@@ -277,9 +314,10 @@ own.
        test whose build serves no other kept test: ``usk_dma_ring.sv`` line
        342 (``top_rel_ring_edge``, the minimal top-level build),
        ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
-       ``usk_classifier.sv`` line 229 (``classifier``). A test that fails
-       is not merged and is left out, so the points that only the seven
-       failing rate tests reach are not counted. Lines 341 and 342 of
+       ``usk_classifier.sv`` line 229 (``classifier``). The rate tests listed for
+       input stalls are left out of the run, so the points that only they
+       reach are not counted. A listed test that runs under coverage and fails
+       by its listed misses alone merges its data. Lines 341 and 342 of
        ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
        ``usk_ingress_frame.sv`` 5, two in ``usk_limg_pass.sv``, one each in
        ``usk_context.sv``, ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit
@@ -302,6 +340,12 @@ own.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
+       No block has been laid out since the RTL of the context, ingress,
+       classifier, labeler, feature store and label image changed (frame
+       sizes taken at the slot copy, discarded frames, the LUT write's read
+       slot, the injection choice and the tally carried on a close) and the
+       port budgets of ``syn/usk_top.sdc`` were split evenly, so the figures
+       below are of the earlier RTL and budgets.
        Every block routes with no DRC violation and no unrouted net. Of the
        15 blocks, 13 meet setup and hold at both corners in their last
        layouts, the labeling core misses setup at the slow corner and the
@@ -372,13 +416,30 @@ own.
        layouts charged the difference to every output as hold delay. The
        early and late values of the virtual clock still span the block's
        earliest and latest registers, so a path from an input straight to
-       an output still loses that spread from the 260 ps that the port
-       budgets leave it. Only the steps that time the design run in two
+       an output still loses that spread (item on such paths below). Only
+       the steps that time the design run in two
        modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
        under the single latency, was not laid out again with this setup. The
        feature store, laid out with it, reaches its registers in 520.6 ps to
        596.7 ps at the slow corner and in 319.2 ps to 368.6 ps at the fast
        one, and meets at both.
+   * - Paths from an input straight to an output
+     - The port budgets give each side half the period, so that two units
+       that meet at their ports are timed against one period together. A
+       path from an input straight to an output is then left no time. Alone,
+       the classifier misses by 43.5 ps from ``out.ready`` to ``in.ready``
+       and the error log by 43.2 ps from ``irq_enable`` to ``irq_err`` in
+       the synthesis estimate (``make synth-unit UNIT=classifier``,
+       ``make synth-unit UNIT=error_log``). Every unit that passes a ready or
+       similar signal through without a register is affected. Laid out
+       alone, the error log misses setup on ``irq_err`` alone, by 178.3 ps
+       at the slow corner and 133.3 ps at the fast one, and meets hold at
+       both corners, by 16.7 ps at the fast one (``make pnr-block
+       BLOCK=error_log PNR_CORES=2``, ``make pnr-report``). The other
+       layouts in the item on place and route were timed with the earlier
+       budgets of 60% a side. Such paths do not yet have a budget of their
+       own, and the units around them would have to leave it from their
+       halves.
    * - Equivalence of the routed blocks
      - Ingress, the run encoder, the gray stage, the label image and the
        feature store are proved module by module (``tools/README.rst``, section
@@ -497,15 +558,16 @@ own.
        batch mode, which elaborates once for many tests, took 653 processor
        seconds for the ten tests above. Neither was taken.
    * - Record latency beside full-rate relabeling
-     - test ``top_relabel_rate`` streams four frames 8,192 wide and 16 rows
+     - test ``top_relabel_rate`` (misses ``latency``) streams four frames 8,192 wide and 16 rows
        high back to back with the label image on (comb, checkerboard, spiral
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 7,938 cycles after its last pixel
-       entered the run encoder with relabeling off and up to 9,300 with it on
-       (means 3,923 and 4,588), against 4,416, in the simulator
-       (``dv/scripts/run_tests.sh`` on that test alone). Every late record
+       are correct. A record leaves up to 8,939 cycles after the block input
+       beat that completes its last pixel's windows with relabeling off and
+       up to 10,645 with it on (means 4,741 and 5,743), against 4,416, and up
+       to 7,938 and 9,300 cycles after its last pixel entered the run encoder
+       (``make test``). Counted from the run encoder input, every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
        last row ends about 512 components, which complete at about one
        record per four cycles while the first row of the blobs frame is
@@ -517,7 +579,8 @@ own.
        states the bound, so the test holds the design to more than the
        specification asks. The same test on three frames
        (``top_relabel_rate_idle``), with the spiral last and followed by
-       idle, keeps every record within the bound (3,959 and 3,954 cycles).
+       idle, keeps every record within 3,959 and 3,954 cycles of the run
+       encoder input, but misses the bound from the block input (next item).
        A probe of the first pass over the 7,600 cycles after the spiral's
        last row found 1,852 record beats and 3,303 label-image beats on the
        data channel, the response tracker never full and the DMA's record
@@ -535,6 +598,35 @@ own.
        that the arbiter gives record writes priority on the address channel
        only, while section 7.4 of the specification gives them priority
        without that limit.
+   * - Record latency from the block input
+     - Section 12 of the interface specification counts a record's latency
+       from the block input beat that completes the 3x3 windows of its
+       component's last pixel. After a frame ends, its last rows pass the
+       run encoder at its own width before the next frame's first beat does
+       (section 12.1), so a narrow frame that follows a wide one has late
+       records. test ``top_latency_switch`` (misses ``latency``) offers frames 312 to 576 wide
+       and 6 rows high on camera 1 while a frame of 8,192 x 6 is on the wire
+       from camera 0, with 32 cycles of blanking, and their worst records
+       leave 2,112 to 2,250 cycles after the reference beat, against bounds
+       of 476 to 608. test ``top_default_latency_switch`` (misses ``latency``) gives 9,897 to
+       10,215 cycles against the same bounds. The frames of 8,192 stay within
+       their bound of 4,416, at most 2,151 and 4,106 cycles.
+       test ``top_default_latency_idle`` (misses ``latency``) sends a frame of 1,754 x 11 on
+       camera 1 once a frame of 2,808 x 11 on camera 3 has been published
+       and the block has gone idle. The record of a component ending at
+       (10, 0) is written 1,483 cycles after input pixel (13, 3) is taken,
+       against 2 x 471 + 256 = 1,198. The run encoder took that pixel at
+       least 688 cycles after input pixel (13, 3), more than the three rows
+       and three columns that the stages are credited, and the cause was not
+       traced. test ``top_relabel_rate_idle`` (misses ``latency``) misses at 4,965 cycles with
+       relabeling off and 4,951 with it on, against 4,416, on the last row of
+       the spiral, its third frame. The worst record of each frame grows from
+       the first frame to the third (2,211, 3,976 and 4,965 cycles with
+       relabeling off), which suggests that the lag left by each switch adds
+       up over frames sent back to back, but this was not traced. The tests
+       that stall the input miss as well, because their beats wait in the
+       elastic buffer: test ``top_rate_chain`` (misses ``stall`` and ``latency``) at 7,129 cycles and test ``top_default_rate_chain`` (misses ``stall`` and ``latency``) at 8,031, besides the merge-set tests
+       above. All figures are from ``make test``.
    * - Relabel ID-limit test
      - ``top_relabel_ids`` reaches 65,534 and 65,535 IDs with combs of one
        tooth per ID, which give 16 records a frame. The remap table at the

@@ -38,7 +38,10 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
    * - Ingress and context
      - Every integrity rule, one-row frames behind a waiting frame, set
        rewrite during a frame, injection with the next frame arriving,
-       reset in mid-traffic
+       reset in mid-traffic. Frame sizes of 0 and above the maximum, taken
+       in the slot and read back as written. The camera enable set or
+       toggled twice inside a discarded frame, also across a pause longer
+       than the timeout, and cleared inside an accepted frame
      - ``ingress*``, ``top_faults``, ``top_contexts``
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
@@ -107,11 +110,25 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
        injection cancelled, and bits kept through an INJECT_BITS write
      - ``regs*``
+   * - Register access under load
+     - Four cameras send 16 frames back to back with 0 to 8 cycles of
+       blanking after each line, with the gray stage, both LUT pages, pair
+       addressing and one dilation in their contexts, and the memory taking
+       a tenth of the address and data beats. Before each frame firmware
+       writes LUT_ADDR and short runs of LUT_DATA across 64-entry boundaries
+       into entries 2,048 to 4,095, which no frame looks up because every
+       gray value is below 2,048. Every APB access is timed on the bus from
+       its first access-phase cycle to PREADY and held to its bound
+       (16 cycles for a LUT_DATA write or a context-set access, four for the
+       others), and every record is checked. The test prints the LUT_DATA
+       writes by cycles taken
+     - ``top_default_lut_load``
    * - Throughput and latency
      - Comb, checkerboard, spiral, two-sided comb, staircase, stripes and
        dust at width 8,192, with the latency of every record counted from
-       the cycle its last pixel enters the run encoder and held to the bound
-       on each pattern whose records fit the bus. A staircase whose row of
+       the block input beat that completes its last pixel's 3x3 windows
+       (section 12 of the interface specification) and held to the bound on
+       each pattern whose records fit the bus. A staircase whose row of
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
        of their own, with zero input stalls (review R8 and F5). Sustained
@@ -140,6 +157,28 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
        ``core_store_checker``, ``core_store_comb2``
+   * - Filtered dust at full rate
+     - One camera at width 8,192 with 32 cycles of blanking and a bus that
+       is always ready. Even rows hold one pixel on every other column,
+       starting at column 0 on rows 0, 4, 8 and so on and at column 1 on
+       rows 2, 6, 10 and so on, and odd rows are empty. SET_AREA_MIN is 2,
+       so all 4,096 components of each dust row are dropped and no record is
+       written. The frame has 8 rows in the minimal build and 12 in the
+       default build. Any input stall fails the test as a stall miss, and
+       the stall cycles are printed by row. The frame-end record is checked
+     - ``top_dust_filtered``, ``top_default_dust_filtered``
+   * - Latency after a frame switch or an idle block
+     - Frames of camera 1 offered while a frame of 8,192 x 6 with a few
+       rectangles is on the wire from camera 0, 344, 312, 456 and 576 wide
+       and 6 rows high with small blobs, both with 32 cycles of blanking, in
+       the minimal and the default build. A frame of 2,808 x 11 on camera 3
+       published and followed by idle, then a frame of 1,754 x 11 on camera
+       1 with single pixels on its first row, in the default build. Every
+       frame is held to two line times of its own width plus 256 cycles,
+       counted from the block input, and the test prints each frame's worst
+       record with its last pixel
+     - ``top_latency_switch``, ``top_default_latency_switch``,
+       ``top_default_latency_idle``
    * - Merge sets
      - Patterns for the per-row merge sets of the equivalence table. They
        use only the block's ports and the probes that the labeling-core
@@ -214,6 +253,16 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
      - ``label_inject*``, ``feat``, ``top_inject`` (memories 0 to 2),
        ``top_inject_feat``, ``top_inject_free``, ``top_inject_watch``,
        ``top_default_inject``, ``top_inject_range``, ``top_inject_twice``
+   * - Injection cancelled or replaced
+     - A double-bit injection of bits 2 and 5 is armed for the feature
+       store. It is then cancelled by a write refused for bit 1023 (INJECT
+       reads 0x26), after which no ECC count, poisoned record or log entry
+       may follow, or replaced by a single-bit injection of bit 3 into the
+       free lists, which must clear ARM and be counted once in ECC_CORR with
+       nothing else. Two frames of 64 x 12 random pixels follow, in the
+       minimal and the default build
+     - ``top_inject_refused``, ``top_inject_replaced``,
+       ``top_default_inject_refused``, ``top_default_inject_replaced``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with
@@ -280,6 +329,24 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        again for a second frame, which has it
      - ``top_rel_*``, ``top_default_rel_*``, ``top_stats_rel_*``,
        ``top_stages_rel_faults``
+   * - Frame sizes and late enables
+     - SET_FRAME_SIZE with a width or height of 0, and with widths of 8,193
+       to 16,383, checked against the reference model, which takes such a
+       size as 1 or as the build's maximum. The camera sends the lines of
+       the frame as taken, one beat for width 0 and 2,048 beats above the
+       maximum. A frame of 0 x 0 and one pixel, frames of 16,383 x 2 and
+       16,383 x 0, and a run on column 8,191 of a frame over 8,192 wide and
+       six rows high, which is a border record and is dropped under border
+       removal. Width 0 under the smoothed, Sobel, maximum and minimum
+       sources, with random pixels past the width on every beat. Relabel
+       jobs of two-row frames programmed 0, 16,383 and 8,200 wide, with
+       every final-image burst held to 16 beats inside 256 bytes and to the
+       final image of the frame as taken. Beats without a start of frame
+       after reset logged once as NO_SOF, and no entry when CAM_CTRL.ENABLE
+       is set, or set, cleared and set, or CTRL.ENABLE is set during a
+       frame that started disabled, with the camera's next frame published
+     - ``top_size_*``, ``top_default_size_*``, ``top_sof_enable``,
+       ``top_default_sof_enable``
    * - Synthesized netlist
      - One top-level test on the synthesized top, and every control output
        known after reset from an unknown state. The netlist runs the same
@@ -484,9 +551,10 @@ only where each point of the full form is reached by the short form or by
 another test. A build or test is then left out where it alone reaches at
 most ``COVERAGE_SPARE`` line or branch points (10 in all) and saves at least
 ``COVERAGE_SPARE_RATE`` processor seconds (120) for each of them. A cover
-point is never spared, and the list names every spared point. A known
-failure merges no data, so it is left out, and once it is fixed it runs
-under coverage only after the next selection. Every other test is named in
+point is never spared, and the list names every spared point. A listed test
+that fails by its listed misses alone runs to its end and merges its data,
+but the selection leaves out the long rate tests listed for stalls, and once
+one is fixed it runs under coverage only after the next selection. Every other test is named in
 the list with its reason. The selection is repeated when
 tests or RTL change much, because a test left out may become the only one to
 reach a point after an RTL change, and the report then shows the loss.

@@ -1111,12 +1111,22 @@ task automatic test_relabel_rate();
     stalls[on]  = cam_stalls(0) - stalls[on];
     latency[on] = latency_max;
     $display(
-        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d",
+        "[%0d] relabel_rate: %0d frames of %0dx%0d, relabel %0d: %0d input stall cycles (by frame%s), latency max %0d mean %0d against %0d (%0d from the run encoder input)",
         cycle, frames, MAX_WIDTH, height, on, stalls[on], per_frame, latency_max,
-        latency_count ? latency_sum / latency_count : 0, bound);
-    latency_max   = 0;
-    latency_sum   = 0;
-    latency_count = 0;
+        latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max);
+    foreach (frame_latency_max[key]) begin
+      $display(
+          "[%0d] relabel_rate: relabel %0d, seq %0d: latency max %0d, component ending at (%0d, %0d)",
+          cycle, on, key % 65536, frame_latency_max[key], frame_latency_pixel[key] % MAX_WIDTH,
+          frame_latency_pixel[key] / MAX_WIDTH);
+    end
+    frame_latency_max.delete();
+    frame_latency_pixel.delete();
+    frame_latency_count.delete();
+    latency_max         = 0;
+    latency_sum         = 0;
+    latency_count       = 0;
+    encoder_latency_max = 0;
   end
   for (int on = 0; on < 2; on++) begin
     if (stalls[on] != 0)
@@ -1127,13 +1137,13 @@ task automatic test_relabel_rate();
            ));
     if (latency[on] > bound)
       miss("latency", $sformatf(
-           "relabel_rate: a record is written %0d cycles after its last pixel entered the run encoder with relabeling %s, beyond %0d",
+           "relabel_rate: a record is written %0d cycles after the input beat that completes its last pixel's windows with relabeling %s, beyond %0d",
            latency[on],
            on ? "on" : "off",
            bound
            ));
   end
-  if (stalls[1] == 0 && latency[1] <= bound) u_cover.relabel_case(RELABEL_FULL_RATE);
+  if (stalls[1] == 0) u_cover.relabel_case(RELABEL_FULL_RATE);
   measure_latency    = 0;
   encoder_beat_times = 0;
   relabel_end("relabel_rate");

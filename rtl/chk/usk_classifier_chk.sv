@@ -24,6 +24,8 @@ module usk_classifier_chk
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
+  localparam int unsigned ACK_LIMIT = 14;
+
   // ===========================================================================
   // Handshakes
   // ===========================================================================
@@ -44,6 +46,15 @@ module usk_classifier_chk
 
   ack_single :
   assert property (@(posedge clk) csr_ack |=> !csr_ack);
+
+  // PREADY follows the ack by a cycle, which leaves 14 of the 16 cycles that
+  // a LUT_DATA write may take. A new request may follow an ack at once.
+  ack_bound :
+  assert property (@(posedge clk) csr_req && (!$past(
+      csr_req
+  ) || $past(
+      csr_ack
+  )) |-> ##[1:ACK_LIMIT] csr_ack);
 
   // ===========================================================================
   // Foreground
