@@ -371,12 +371,12 @@ module tb_usk;
   endfunction
 
   function automatic bit miss_listed(string figure);
-    string word = "";
+    int start = 0;
     for (int i = 0; i <= miss_figures.len(); i++) begin
-      if (i == miss_figures.len() || miss_figures[i] == " ") begin
-        if (word == figure) return 1;
-        word = "";
-      end else word = {word, miss_figures[i]};
+      if (i == miss_figures.len() || miss_figures.getc(i) == " ") begin
+        if (miss_figures.substr(start, i - 1) == figure) return 1;
+        start = i + 1;
+      end
     end
     return 0;
   endfunction

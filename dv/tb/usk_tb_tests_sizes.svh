@@ -186,8 +186,8 @@ task automatic test_size_relabel();
       $display("[%0d] %s: final image %0dx%0d checked, stride %0d", cycle, relabel_what(job),
                job.width, job.model.frame_end.last_row + 1, job.final_stride);
   end
-  if (relabel_seen[RL_DONE] != widths.size())
-    fail($sformatf("size_relabel: %0d of %0d jobs done", relabel_seen[RL_DONE], widths.size()));
+  if (relabel_seen[RL_DONE] != $size(widths))
+    fail($sformatf("size_relabel: %0d of %0d jobs done", relabel_seen[RL_DONE], $size(widths)));
 endtask
 
 // ===========================================================================
