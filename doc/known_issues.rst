@@ -326,15 +326,16 @@ fails the run as it does for any other test.
        2,064), and all 72 cover points of the plan.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
-       the minimal build by 44.7 ps (``make synth``) and the default build,
-       with the relabel engine, by 55.5 ps (``make synth
-       SYN_BUILD=default``). The worst path of the minimal build runs in the
-       feature store's delta stage, through the adders that join folded runs
-       (``t5`` to ``joined6``), and that of the default build in the run
-       encoder, from a run's pixel count to its square. Alone, the labeler
-       meets by 5.2 ps (``make synth-unit UNIT=labeler``), down from 38.8 ps
-       before its row-overhead change, and the relabel engine by 7.3 ps
-       (``make synth-unit UNIT=relabel``). Runs of the same build have moved
+       under the even port budgets, the minimal build by 25.2 ps (``make
+       synth``) and the default build, with the relabel engine, by 10.1 ps
+       (``make synth SYN_BUILD=default``). The worst path of the minimal
+       build runs in the completion, from its input register
+       (``u_skid.out_data``) to its record stage (``c2_rec``), and that of the
+       default build from ``rst_n`` to ``s_axis_tready``, a path from an input
+       to an output that the budgets leave 30% of the period (item on such
+       paths). Alone, under the earlier budgets, the labeler meets by 12.1 ps (``make synth-unit
+       UNIT=labeler``) and the relabel engine by 45.5 ps (``make synth-unit
+       UNIT=relabel``). Runs of the same build have moved
        by 30 ps after changes away from their worst paths, so a margin of a
        few picoseconds can become a miss after an unrelated change.
    * - Place and route
