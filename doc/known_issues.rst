@@ -279,14 +279,15 @@ fails the run as it does for any other test.
      - CI runs ``make lint elab mutants test coverage formal`` and must take
        at most 100 processor-minutes, which it does not. This is the third
        attempt at that budget. On a clean clone of this release with an
-       empty HOME on eight cores, ``.ci/run`` took 1.7 processor-minutes for
-       ``make lint``, 0.3 for ``make elab``, 11.5 for ``make mutants``, 200.4
-       for ``make test`` (30.5 minutes wall), 55.1 for ``make coverage``
-       (17.7 wall) and 22.0 for ``make formal`` (7.2 wall), 291 in all in 59
+       empty HOME on eight cores, ``.ci/run`` took 1.5 processor-minutes for
+       ``make lint``, 0.2 for ``make elab``, 11.7 for ``make mutants``, 213.2
+       for ``make test`` (29.3 minutes wall), 65.0 for ``make coverage``
+       (12.1 wall) and 17.2 for ``make formal`` (5.2 wall), 309 in all in 50
        minutes wall. A two-core machine would need about two and a half
-       hours, over the two-hour limit. ``make coverage`` runs the 32 tests
-       that ``dv/coverage_skip.txt`` leaves in, in 12 builds (2,431 s of
-       builds and 866 s of tests). ``make formal`` leaves out five of the
+       hours, over the two-hour limit. ``make coverage`` runs the 51 tests
+       that ``dv/coverage_skip.txt`` leaves in, the 19 tests added since the
+       last selection among them, in 14 builds (3,263 s of builds and 630 s
+       of tests). ``make formal`` leaves out five of the
        table's induction tasks (``make formal-slow``), the table's bounded
        tasks (``make formal-eqt-bounded``) and the feature-store proof
        (``make formal-feat``). ``make test`` is most of the rest, and the
@@ -314,16 +315,19 @@ fails the run as it does for any other test.
        test whose build serves no other kept test: ``usk_dma_ring.sv`` line
        342 (``top_rel_ring_edge``, the minimal top-level build),
        ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
-       ``usk_classifier.sv`` line 229 (``classifier``). The rate tests listed for
+       ``usk_classifier.sv`` line 229 (``classifier``), of which the last is
+       gone since the classifier's LUT read changed. The rate tests listed for
        input stalls are left out of the run, so the points that only they
        reach are not counted. A listed test that runs under coverage and fails
        by its listed misses alone merges its data. Lines 341 and 342 of
-       ``usk_eqt_replay.sv`` and 15 branches (``usk_eqt_flatten.sv`` 5,
-       ``usk_ingress_frame.sv`` 5, two in ``usk_limg_pass.sv``, one each in
-       ``usk_context.sv``, ``usk_feat_burst.sv`` and ``usk_regs.sv``) are hit
-       by no test and have no exclusion. ``make coverage`` on this release
-       gave 99.9% of lines (3,275 of 3,277) and 99.1% of branches (2,046 of
-       2,064), and all 72 cover points of the plan.
+       ``usk_eqt_replay.sv`` and 19 branches (``usk_eqt_flatten.sv`` 5,
+       ``usk_ingress_frame.sv`` 5, ``usk_context.sv`` 5, two in
+       ``usk_limg_pass.sv``, one each in ``usk_feat_burst.sv`` and
+       ``usk_regs.sv``) are hit by no test of the list and have no exclusion.
+       The four new ones in ``usk_context.sv`` came with the frame-size
+       clamp, and which of its branches they are was not looked up. ``make coverage`` on this release
+       gave 99.9% of lines (3,290 of 3,292) and 99.0% of branches (2,055 of
+       2,076), and all 72 cover points of the plan.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
        under the even port budgets, the minimal build by 25.2 ps (``make
