@@ -380,8 +380,13 @@ module usk_label_retire
   // ===========================================================================
   // Close queue
   // ===========================================================================
-  logic [    LABEL_W-1:0] close_mem [CLOSE_DEPTH];
-  usk_lab_tally_t         close_tally[CLOSE_DEPTH];
+  typedef struct packed {
+    logic [LABEL_W-1:0] label;
+    usk_lab_tally_t     carry;
+  } close_entry_t;
+
+  close_entry_t           close_mem  [CLOSE_DEPTH];
+  close_entry_t           close_entry[LAB_LANES];
   logic [CLOSE_PTR_W-1:0] close_rd;
   logic [CLOSE_PTR_W-1:0] close_wr;
   logic [            1:0] close_pop;
@@ -394,8 +399,9 @@ module usk_label_retire
     end
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       close_valid[lane] = close_pop > 2'(lane);
-      close_label[lane] = close_mem[close_rd+CLOSE_PTR_W'(lane)];
-      close_carry[lane] = close_tally[close_rd+CLOSE_PTR_W'(lane)];
+      close_label[lane] = close_mem[close_rd+CLOSE_PTR_W'(lane)].label;
+      close_carry[lane] = close_mem[close_rd+CLOSE_PTR_W'(lane)].carry;
+      close_entry[lane] = '{label: head[lane].root, carry: folded[lane] ? tally_data[lane] : '0};
     end
   end
 
@@ -415,22 +421,10 @@ module usk_label_retire
   // Watched roots complete only after every retirement of the row, so they
   // never share a cycle with the marked runs' closes
   always_ff @(posedge clk) begin
-    if (closes[0]) begin
-      close_mem[close_wr]   <= head[0].root;
-      close_tally[close_wr] <= folded[0] ? tally_data[0] : '0;
-    end
-    if (closes[1]) begin
-      close_mem[close_wr+CLOSE_PTR_W'(closes[0])]   <= head[1].root;
-      close_tally[close_wr+CLOSE_PTR_W'(closes[0])] <= folded[1] ? tally_data[1] : '0;
-    end
-    if (watch_close[0]) begin
-      close_mem[close_wr]   <= watch_close_root[0];
-      close_tally[close_wr] <= '0;
-    end
-    if (watch_close[1]) begin
-      close_mem[close_wr+CLOSE_PTR_W'(1)]   <= watch_close_root[1];
-      close_tally[close_wr+CLOSE_PTR_W'(1)] <= '0;
-    end
+    if (closes[0]) close_mem[close_wr] <= close_entry[0];
+    if (closes[1]) close_mem[close_wr+CLOSE_PTR_W'(closes[0])] <= close_entry[1];
+    if (watch_close[0]) close_mem[close_wr] <= '{label: watch_close_root[0], carry: '0};
+    if (watch_close[1]) close_mem[close_wr+CLOSE_PTR_W'(1)] <= '{label: watch_close_root[1], carry: '0};
   end
 
   assign empty = (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0) &&
