@@ -214,15 +214,20 @@ module tb_core;
   // Measured target missed, reported apart so that the test runner can hold
   // a listed test to the figure it is listed for
   int     misses = 0;
-  string  miss_figures = "";
+  bit     missed       [string];
 
   function automatic void miss(string figure, string msg);
     if (errors == 0) first_error = msg;
     errors++;
     misses++;
+    missed[figure] = 1'b1;
     $error("tb: miss %s: %s", figure, msg);
-    if (miss_figures == "") miss_figures = figure;
-    else if (miss_figures != figure) miss_figures = {miss_figures, " ", figure};
+  endfunction
+
+  function automatic string miss_figures();
+    string text = "";
+    foreach (missed[figure]) text = (text == "") ? figure : {text, " ", figure};
+    return text;
   endfunction
 
   // The merge log takes no merge between a reset and the first log swap,
@@ -2764,7 +2769,7 @@ module tb_core;
       $display("PASS %s", test_name);
       $finish;
     end else if (errors == misses) begin
-      $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures);
+      $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures());
       $finish;
     end else begin
       $display("FAIL %s: %s", test_name, first_error);

@@ -360,25 +360,19 @@ module tb_usk;
   // whose errors are all misses says so on its result line, so that the test
   // runner can hold a listed test to the figure it is listed for.
   int                      misses = 0;
-  string                   miss_figures = "";
+  bit                      missed              [string];
 
   function void miss(string figure, string msg);
     errors++;
     misses++;
+    missed[figure] = 1'b1;
     $error("tb: miss %s: %s", figure, msg);
-    if (miss_figures == "") miss_figures = figure;
-    else if (!miss_listed(figure)) miss_figures = {miss_figures, " ", figure};
   endfunction
 
-  function automatic bit miss_listed(string figure);
-    int start = 0;
-    for (int i = 0; i <= miss_figures.len(); i++) begin
-      if (i == miss_figures.len() || miss_figures.getc(i) == " ") begin
-        if (miss_figures.substr(start, i - 1) == figure) return 1;
-        start = i + 1;
-      end
-    end
-    return 0;
+  function automatic string miss_figures();
+    string text = "";
+    foreach (missed[figure]) text = (text == "") ? figure : {text, " ", figure};
+    return text;
   endfunction
 
   function void progress();
@@ -1405,7 +1399,7 @@ module tb_usk;
         frames_checked[0] + frames_checked[1] + frames_checked[2] + frames_checked[3],
         records_checked, hist_frames, apb.accesses, mem.bursts);
     if (errors == 0) $display("PASS %s", test_name);
-    else if (errors == misses) $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures);
+    else if (errors == misses) $display("FAIL %s: %0d errors, misses only: %s", test_name, errors, miss_figures());
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
   end

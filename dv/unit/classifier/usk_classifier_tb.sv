@@ -203,18 +203,25 @@ module usk_classifier_tb;
   longint                     checked;
   longint                     foreground;
 
+  // Position fields of beat b on row y
+  function automatic usk_gray_beat_t frame_beat(input int slot, input int y, input int b);
+    usk_gray_beat_t beat;
+    beat                 = '0;
+    beat.base.beat       = BEAT_W'(b);
+    beat.base.row        = ROW_W'(y);
+    beat.base.slot       = SLOT_W'(slot);
+    beat.base.first_beat = (b == 0);
+    beat.base.last_beat  = (b == WIDTH / LANES - 1);
+    beat.base.first_row  = (y == 0);
+    beat.base.last_row   = (y == ROWS - 1);
+    return beat;
+  endfunction
+
   task automatic add_frame(input int slot, input bit raw_only);
     for (int y = 0; y < ROWS + 1; y++) begin
       for (int b = 0; b < WIDTH / LANES; b++) begin
         usk_gray_beat_t beat;
-        beat                 = '0;
-        beat.base.beat       = BEAT_W'(b);
-        beat.base.row        = ROW_W'(y);
-        beat.base.slot       = SLOT_W'(slot);
-        beat.base.first_beat = (b == 0);
-        beat.base.last_beat  = (b == WIDTH / LANES - 1);
-        beat.base.first_row  = (y == 0);
-        beat.base.last_row   = (y == ROWS - 1);
+        beat                 = frame_beat(slot, y, b);
         beat.base.flush      = (y == ROWS);
         beat.base.in_frame   = LANES'($urandom_range(15)) | 4'b0001;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -278,14 +285,7 @@ module usk_classifier_tb;
     for (int y = 0; y < ROWS; y++) begin
       for (int b = 0; b < WIDTH / LANES; b++) begin
         usk_gray_beat_t beat;
-        beat                 = '0;
-        beat.base.beat       = BEAT_W'(b);
-        beat.base.row        = ROW_W'(y);
-        beat.base.slot       = SLOT_W'(slot);
-        beat.base.first_beat = (b == 0);
-        beat.base.last_beat  = (b == WIDTH / LANES - 1);
-        beat.base.first_row  = (y == 0);
-        beat.base.last_row   = (y == ROWS - 1);
+        beat                 = frame_beat(slot, y, b);
         beat.base.in_frame   = '1;
         for (int lane = 0; lane < LANES; lane++) begin
           beat.base.gray[lane] = PIX_W'(indices[next]);

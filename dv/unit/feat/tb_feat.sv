@@ -1135,6 +1135,23 @@ module tb_feat;
   localparam int PID_BIT = usk_feat_pkg::STORE_W - SLOT_W - PID_W;
   localparam int SLOT_BIT = PID_BIT + PID_W;
 
+  // A slot with the filters off, and three live labels in it
+  task automatic open_unfiltered(input int slot, input int width);
+    open_slot(slot, width, 8, 1'b0);
+    slot_if.info[slot].ctx.area_min      = '0;
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+  endtask
+
+  task automatic seed_live(input int slot, input int width);
+    live.delete();
+    p_merge = 0;
+    p_close = 0;
+    for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
+    while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
+    wait_drained(2000);
+  endtask
+
   // With the pipeline idle, the next read belongs to the first operation sent
   task automatic directed_inject(input int slot, input int width);
     usk_featop_t   t;
@@ -1142,17 +1159,9 @@ module tb_feat;
     int            label;
     int            ecc_before;
     for (int kind = 0; kind < 6; kind++) begin
-      open_slot(slot, width, 8, 1'b0);
-      slot_if.info[slot].ctx.label_image   = 1'b1;
-      slot_if.info[slot].ctx.area_min      = '0;
-      slot_if.info[slot].ctx.area_max      = '0;
-      slot_if.info[slot].ctx.border_remove = 1'b0;
-      live.delete();
-      p_merge = 0;
-      p_close = 0;
-      for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
-      while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
-      wait_drained(2000);
+      open_unfiltered(slot, width);
+      slot_if.info[slot].ctx.label_image = 1'b1;
+      seed_live(slot, width);
       // A double error in a close's read lands on the record's slot, and in
       // an add's or a merge's read on its ID
       case (kind)
@@ -1233,16 +1242,8 @@ module tb_feat;
     int          uncorr_before;
     int          guard;
     for (int kind = 0; kind < 3; kind++) begin
-      open_slot(slot, width, 8, 1'b0);
-      slot_if.info[slot].ctx.area_min      = '0;
-      slot_if.info[slot].ctx.area_max      = '0;
-      slot_if.info[slot].ctx.border_remove = 1'b0;
-      live.delete();
-      p_merge = 0;
-      p_close = 0;
-      for (int i = 0; i < 4; i++) send(make_transfer(slot, width, 0, 1'b0, 8));
-      while (live.size() < 3) send(make_transfer(slot, width, 1, 1'b0, 8));
-      wait_drained(2000);
+      open_unfiltered(slot, width);
+      seed_live(slot, width);
       corr_before   = corr_seen;
       uncorr_before = uncorr_seen;
 
