@@ -29,8 +29,11 @@ module usk_classifier
   // ===========================================================================
   // Pipeline control
   // ===========================================================================
-  // All four stages move together, so the ready path is one gate deep.
+  // All four stages move together. A beat that the output refuses moves to
+  // a side register, so the stages advance on registered state alone and
+  // out.ready never reaches in.ready, which the unit's own layout needs.
   logic alive;
+  logic side_valid;
   logic advance;
   logic steal;
   logic load_wait;
@@ -43,7 +46,7 @@ module usk_classifier
   // A register write that needs a LUT word holds the input. The source stage
   // then stops taking new beats, and the read ports are free for a clock
   // within two cycles whether or not the output moves.
-  assign advance  = !valid_out || out.ready;
+  assign advance  = !valid_out || !side_valid;
   assign in.ready = alive && advance && !load_wait;
 
   always_ff @(posedge clk) begin
@@ -360,7 +363,27 @@ module usk_classifier
     end
   end
 
-  assign out.valid = valid_out;
-  assign out.data  = beat_out;
+  // ===========================================================================
+  // Side register
+  // ===========================================================================
+  // The side beat is older than beat_out and leaves first.
+  usk_beat_t beat_side;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_valid <= 1'b0;
+    end else if (side_valid) begin
+      if (out.ready) side_valid <= 1'b0;
+    end else if (valid_out && !out.ready) begin
+      side_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!side_valid && valid_out && !out.ready) beat_side <= beat_out;
+  end
+
+  assign out.valid = side_valid || valid_out;
+  assign out.data  = side_valid ? beat_side : beat_out;
 
 endmodule
