@@ -1167,7 +1167,10 @@ dropped job ends when it is dropped.
 
 Both interrupt outputs are levels. ``irq_cam[c]`` is high while any bit of
 CAM_IRQ of camera c is set together with its enable in CAM_IRQ_EN, and
-``irq_err`` likewise with ERR_IRQ and ERR_IRQ_EN. CAM_IRQ.TRUNC is set when a
+``irq_err`` likewise with ERR_IRQ and ERR_IRQ_EN. Both follow a change of an
+interrupt bit at the edge that changes the bit. ``irq_err`` follows a write
+of ERR_IRQ_EN one cycle after that register takes it, and ``irq_cam`` follows
+CAM_IRQ_EN at once. CAM_IRQ.TRUNC is set when a
 truncated frame of the camera is published, while CAM_TRUNCS counts every
 truncated frame when the ingress cuts it, so a truncated frame that is later
 dropped is counted without an interrupt. CAM_IRQ.RELABEL is set when a relabel

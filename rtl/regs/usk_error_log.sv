@@ -138,18 +138,26 @@ module usk_error_log
   // Interrupt bits
   // ===========================================================================
   logic [1:0] irq_set;
+  logic [1:0] irq_next;
+  logic       irq_line;
 
   assign irq_set[IRQ_ENTRY]    = (accepted != '0);
   assign irq_set[IRQ_OVERFLOW] = (drop_total != '0);
+  assign irq_next              = (irq_status & ~irq_clear) | irq_set;
 
+  // The enables live in the register block, so the output is registered to
+  // keep a path from irq_enable straight to irq_err out of this unit. It
+  // follows an enable write one cycle after the register takes it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
+      irq_line   <= 1'b0;
     end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      irq_status <= irq_next;
+      irq_line   <= |(irq_next & irq_enable);
     end
   end
 
-  assign irq_err = rst_n && |(irq_status & irq_enable);
+  assign irq_err = rst_n && irq_line;
 
 endmodule
