@@ -322,15 +322,23 @@ module usk_histogram
   // ===========================================================================
   // The slot is kept with the record, as the next frame's sum may start
   // before the last record is taken.
+  // The tag is taken with the slot, so that no path runs from the slot
+  // information straight to the record port.
   logic [SLOT_W-1:0] rec_slot;
+  logic [ CAM_W-1:0] rec_cam;
+  logic [ SEQ_W-1:0] rec_seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
       rec_slot  <= '0;
+      rec_cam   <= '0;
+      rec_seq   <= '0;
     end else if (s2_last) begin
       rec_valid <= 1'b1;
       rec_slot  <= owner[sum_buffer];
+      rec_cam   <= slots.info[owner[sum_buffer]].tag.cam;
+      rec_seq   <= slots.info[owner[sum_buffer]].tag.seq;
     end else if (rec_ready) begin
       rec_valid <= 1'b0;
     end
@@ -340,8 +348,8 @@ module usk_histogram
     rec_entry      = '0;
     rec_entry.kind = ENTRY_HISTOGRAM;
     rec_entry.slot = rec_slot;
-    rec_entry.cam  = slots.info[rec_slot].tag.cam;
-    rec_entry.seq  = slots.info[rec_slot].tag.seq;
+    rec_entry.cam  = rec_cam;
+    rec_entry.seq  = rec_seq;
     rec_entry.data = totals;
   end
 
