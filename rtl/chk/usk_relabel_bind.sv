@@ -18,7 +18,7 @@ bind usk_relabel usk_relabel_chk u_relabel_chk (
     .w_ready          (w_ready),
     .w_last           (w_last),
     .b_valid          (b_valid),
-    .b_expect         (b_expect),
+    .b_expect         (u_write.outstanding != '0),
     .jobs_held        (jobs_held),
     .head_valid       (head_valid),
     .job_end          (job_end),

@@ -16,6 +16,7 @@ module usk_dma_arb
     input  logic [WRITERS-1:0][  AXI_ID_W-1:0] aw_id,
     input  logic [WRITERS-1:0][AXI_ADDR_W-1:0] aw_addr,
     input  logic [WRITERS-1:0][           7:0] aw_len,
+    output logic                               aw_free,
 
     input  logic [WRITERS-1:0]                 w_valid,
     output logic [WRITERS-1:0]                 w_ready,
@@ -68,10 +69,7 @@ module usk_dma_arb
   logic                order_valid;
   logic [WRITER_W-1:0] order_writer;
   logic                order_pop;
-  // Room is taken from in_ready
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ LEVEL_W-1:0] order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     aw_pick_valid = 1'b0;
@@ -129,6 +127,9 @@ module usk_dma_arb
 
   // Valids are forced low while rst_n is low, ahead of the synchronous reset
   assign awvalid = awvalid_q && rst_n;
+
+  // An address offered now is taken whatever awready and the data channel do
+  assign aw_free = !awvalid_q && order_count != LEVEL_W'(ORDER_DEPTH);
 
   usk_fifo #(
       .WIDTH(WRITER_W),

@@ -5,7 +5,8 @@
 module usk_dma_resp
   import usk_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING = 16
+    parameter int unsigned OUTSTANDING         = 16,
+    parameter int unsigned RELABEL_OUTSTANDING = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,8 +26,7 @@ module usk_dma_resp
     output logic [SLOT_W-1:0] done_slot,
     output logic [       1:0] done_resp,
 
-    // Final-image bursts are counted by the relabel engine
-    input  logic       relabel_expect,
+    input  logic       relabel_issue,
     output logic       relabel_valid,
     output logic [1:0] relabel_resp,
 
@@ -39,6 +39,7 @@ module usk_dma_resp
   // Sizes
   // ===========================================================================
   localparam int unsigned LEVEL_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned RELABEL_LEVEL_W = $clog2(RELABEL_OUTSTANDING + 1);
 
   // ===========================================================================
   // Response capture
@@ -105,9 +106,23 @@ module usk_dma_resp
     );
   end
 
+  // Final-image bursts only need a count, because their responses carry no
+  // frame
+  logic [RELABEL_LEVEL_W-1:0] relabel_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      relabel_open <= '0;
+    end else begin
+      relabel_open <= relabel_open + RELABEL_LEVEL_W'(relabel_issue) -
+          RELABEL_LEVEL_W'(relabel_valid);
+    end
+  end
+
   assign resp_relabel = RELABEL && resp_id == RELABEL_ID;
   assign resp_known = resp_id < AXI_ID_W'(CAMERAS);
-  assign resp_stray = resp_relabel ? !relabel_expect : (!resp_known || !track_any[CAM_W'(resp_id)]);
+  assign resp_stray = resp_relabel ? relabel_open == '0 :
+      (!resp_known || !track_any[CAM_W'(resp_id)]);
   assign track_room = inflight < LEVEL_W'(OUTSTANDING);
 
   always_ff @(posedge clk) begin

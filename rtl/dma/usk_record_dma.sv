@@ -5,10 +5,11 @@
 module usk_record_dma
   import usk_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING  = 16,
-    parameter int unsigned QUEUE_DEPTH  = 4,
-    parameter int unsigned LIMG_PORTS   = 2,
-    parameter int unsigned RELABEL_IDLE = 32
+    parameter int unsigned OUTSTANDING         = 16,
+    parameter int unsigned QUEUE_DEPTH         = 4,
+    parameter int unsigned LIMG_PORTS          = 2,
+    parameter int unsigned RELABEL_IDLE        = 32,
+    parameter int unsigned RELABEL_OUTSTANDING = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +54,6 @@ module usk_record_dma
     input  logic [AXI_DATA_W-1:0] relabel_w_data = '0,
     input  logic [AXI_STRB_W-1:0] relabel_w_strb = '0,
     input  logic                  relabel_w_last = 1'b0,
-    input  logic                  relabel_b_expect = 1'b0,
     output logic                  relabel_b_valid,
     output logic [           1:0] relabel_b_resp
 );
@@ -92,6 +92,7 @@ module usk_record_dma
   usk_err_t [   SLOTS-1:0] restart_event;
   logic                    limg_issue_valid;
   logic     [  SLOT_W-1:0] limg_issue_slot;
+  logic     [   SLOTS-1:0] limg_done_clear;
 
   // Nothing is taken while rst_n is low
   assign rec.ready = rec_ready && rst_n;
@@ -124,7 +125,7 @@ module usk_record_dma
       .done_resp          (done_resp),
       .limg_issue_valid   (limg_issue_valid),
       .limg_issue_slot    (limg_issue_slot),
-      .limg_done          (limg_done),
+      .limg_done          (limg_done_clear),
       .full_busy          (full_busy),
       .full_event_valid   (full_valid),
       .full_event         (full_event),
@@ -188,6 +189,8 @@ module usk_record_dma
   logic [WRITERS-1:0][AXI_DATA_W-1:0] arb_w_data;
   logic [WRITERS-1:0][AXI_STRB_W-1:0] arb_w_strb;
   logic [WRITERS-1:0]                 arb_w_last;
+  logic                               aw_free;
+  logic                               relabel_issue;
 
   assign arb_aw_valid[REC_WRITER] = rec_aw_valid;
   assign arb_aw_id[REC_WRITER]    = rec_aw_id;
@@ -200,65 +203,202 @@ module usk_record_dma
   assign rec_aw_ready             = arb_aw_ready[REC_WRITER];
   assign rec_w_ready              = arb_w_ready[REC_WRITER];
 
-  // Like the records, a label image burst waits for room in the response
-  // tracker before its address is taken.
+  // Each label image writer meets a bypass buffer on both channels, so its
+  // readies come from flops and never from the grant.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [SLOT_W-1:0]     slot;
+  } usk_dma_limg_aw_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } usk_dma_w_t;
+
+  logic             [LIMG_PORTS-1:0] limg_aw_held;
+  logic             [LIMG_PORTS-1:0] limg_aw_offer;
+  usk_dma_limg_aw_t [LIMG_PORTS-1:0] limg_aw_head;
+
   for (genvar p = 0; p < LIMG_PORTS; p++) begin : g_limg_writer
-    assign arb_aw_valid[LIMG_WRITER+p] = limg_aw_valid[p] && track_room;
-    assign arb_aw_id[LIMG_WRITER+p]    = limg_aw_id[p];
-    assign arb_aw_addr[LIMG_WRITER+p]  = limg_aw_addr[p];
-    assign arb_aw_len[LIMG_WRITER+p]   = limg_aw_len[p];
-    assign arb_w_valid[LIMG_WRITER+p]  = limg_w_valid[p];
-    assign arb_w_data[LIMG_WRITER+p]   = limg_w_data[p];
-    assign arb_w_strb[LIMG_WRITER+p]   = limg_w_strb[p];
-    assign arb_w_last[LIMG_WRITER+p]   = limg_w_last[p];
-    assign limg_aw_ready[p]            = arb_aw_ready[LIMG_WRITER+p];
-    assign limg_w_ready[p]             = arb_w_ready[LIMG_WRITER+p];
+    usk_dma_limg_aw_t limg_aw_in;
+    usk_dma_w_t       limg_w_in;
+    usk_dma_w_t       limg_w_head;
+
+    assign limg_aw_in.id   = limg_aw_id[p];
+    assign limg_aw_in.addr = limg_aw_addr[p];
+    assign limg_aw_in.len  = limg_aw_len[p];
+    assign limg_aw_in.slot = limg_aw_slot[p];
+
+    usk_dma_skid #(
+        .WIDTH($bits(usk_dma_limg_aw_t))
+    ) u_aw_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (limg_aw_valid[p]),
+        .in_ready (limg_aw_ready[p]),
+        .in_data  (limg_aw_in),
+        .out_valid(limg_aw_offer[p]),
+        .out_ready(arb_aw_ready[LIMG_WRITER+p]),
+        .out_data (limg_aw_head[p])
+    );
+
+    assign limg_aw_held[p] = !limg_aw_ready[p];
+
+    assign limg_w_in.data = limg_w_data[p];
+    assign limg_w_in.strb = limg_w_strb[p];
+    assign limg_w_in.last = limg_w_last[p];
+
+    usk_dma_skid #(
+        .WIDTH($bits(usk_dma_w_t))
+    ) u_w_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (limg_w_valid[p]),
+        .in_ready (limg_w_ready[p]),
+        .in_data  (limg_w_in),
+        .out_valid(arb_w_valid[LIMG_WRITER+p]),
+        .out_ready(arb_w_ready[LIMG_WRITER+p]),
+        .out_data (limg_w_head)
+    );
+
+    // Like the records, a label image burst waits for room in the response
+    // tracker before its address is taken.
+    assign arb_aw_valid[LIMG_WRITER+p] = limg_aw_offer[p] && track_room;
+    assign arb_aw_id[LIMG_WRITER+p]    = limg_aw_head[p].id;
+    assign arb_aw_addr[LIMG_WRITER+p]  = limg_aw_head[p].addr;
+    assign arb_aw_len[LIMG_WRITER+p]   = limg_aw_head[p].len;
+    assign arb_w_data[LIMG_WRITER+p]   = limg_w_head.data;
+    assign arb_w_strb[LIMG_WRITER+p]   = limg_w_head.strb;
+    assign arb_w_last[LIMG_WRITER+p]   = limg_w_head.last;
   end
 
-  // The relabel engine counts its own responses, so its bursts are not
-  // tracked here and need no room. Its bursts wait until no other writer
-  // has asked for the channels for RELABEL_IDLE cycles. A lower priority
-  // alone let them take every short gap between label-image bursts, and
-  // each one then held the label image for up to 16 beats.
+  // The writer reports a frame's last burst when its address is handed
+  // over. Such a burst still held in a buffer has not reached the pending
+  // count of its slot, so the report is kept from the ring until it has.
+  always_comb begin
+    limg_done_clear = limg_done;
+    for (int p = 0; p < LIMG_PORTS; p++) begin
+      if (limg_aw_held[p]) limg_done_clear[limg_aw_head[p].slot] = 1'b0;
+    end
+  end
+
+  // The relabel engine's bursts wait until no other writer has asked for the
+  // channels for RELABEL_IDLE cycles. A lower priority alone let them take
+  // every short gap between label-image bursts, and each one then held the
+  // label image for up to 16 beats.
   if (RELABEL) begin : g_relabel_writer
     localparam int unsigned IDLE_W = $clog2(RELABEL_IDLE + 1);
 
-    logic [IDLE_W-1:0] idle;
+    typedef struct packed {
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [7:0]            len;
+    } usk_dma_relabel_aw_t;
+
+    logic [IDLE_W-1:0]   idle;
+    logic                idle_done;
+    logic                aw_window;
+    logic                aw_in_ready;
+    logic                aw_offer;
+    logic                w_held;
+    usk_dma_relabel_aw_t aw_in;
+    usk_dma_relabel_aw_t aw_head;
+    usk_dma_w_t          w_in;
+    usk_dma_w_t          w_head;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         idle <= '0;
-      end else if (rec_aw_valid || |limg_aw_valid) begin
+      end else if (rec_aw_valid || |limg_aw_offer) begin
         idle <= '0;
-      end else if (idle != IDLE_W'(RELABEL_IDLE)) begin
+      end else if (!idle_done) begin
         idle <= idle + 1'b1;
       end
     end
 
-    assign arb_aw_valid[RELABEL_WRITER] = relabel_aw_valid && idle == IDLE_W'(RELABEL_IDLE);
+    assign idle_done = idle == IDLE_W'(RELABEL_IDLE);
+
+    // An address is taken only in a cycle in which the arbiter would grant
+    // it from registered state alone. It is buffered only when a label
+    // image address arrives in that very cycle and wins, and then waits for
+    // the next idle period. Taking it only while the data buffer is empty
+    // keeps at most one beat of the previous burst ahead of it on the bus.
+    assign aw_window = idle_done && aw_free && !rec_aw_valid && (limg_aw_held == '0) && !w_held;
+    assign relabel_aw_ready = aw_in_ready && aw_window;
+
+    assign aw_in.addr = relabel_aw_addr;
+    assign aw_in.len  = relabel_aw_len;
+
+    usk_dma_skid #(
+        .WIDTH($bits(usk_dma_relabel_aw_t))
+    ) u_aw_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (relabel_aw_valid && aw_window),
+        .in_ready (aw_in_ready),
+        .in_data  (aw_in),
+        .out_valid(aw_offer),
+        .out_ready(arb_aw_ready[RELABEL_WRITER]),
+        .out_data (aw_head)
+    );
+
+    assign w_in.data = relabel_w_data;
+    assign w_in.strb = relabel_w_strb;
+    assign w_in.last = relabel_w_last;
+
+    usk_dma_skid #(
+        .WIDTH($bits(usk_dma_w_t))
+    ) u_w_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (relabel_w_valid),
+        .in_ready (relabel_w_ready),
+        .in_data  (w_in),
+        .out_valid(arb_w_valid[RELABEL_WRITER]),
+        .out_ready(arb_w_ready[RELABEL_WRITER]),
+        .out_data (w_head)
+    );
+
+    assign w_held = !relabel_w_ready;
+
+    assign arb_aw_valid[RELABEL_WRITER] = aw_offer && idle_done;
     assign arb_aw_id[RELABEL_WRITER]    = RELABEL_ID;
-    assign arb_aw_addr[RELABEL_WRITER]  = relabel_aw_addr;
-    assign arb_aw_len[RELABEL_WRITER]   = relabel_aw_len;
-    assign arb_w_valid[RELABEL_WRITER]  = relabel_w_valid;
-    assign arb_w_data[RELABEL_WRITER]   = relabel_w_data;
-    assign arb_w_strb[RELABEL_WRITER]   = relabel_w_strb;
-    assign arb_w_last[RELABEL_WRITER]   = relabel_w_last;
-    assign relabel_aw_ready             = arb_aw_ready[RELABEL_WRITER];
-    assign relabel_w_ready              = arb_w_ready[RELABEL_WRITER];
+    assign arb_aw_addr[RELABEL_WRITER]  = aw_head.addr;
+    assign arb_aw_len[RELABEL_WRITER]   = aw_head.len;
+    assign arb_w_data[RELABEL_WRITER]   = w_head.data;
+    assign arb_w_strb[RELABEL_WRITER]   = w_head.strb;
+    assign arb_w_last[RELABEL_WRITER]   = w_head.last;
+    assign relabel_issue                = arb_aw_valid[RELABEL_WRITER] &&
+        arb_aw_ready[RELABEL_WRITER];
   end else begin : g_no_relabel_writer
     assign relabel_aw_ready = 1'b0;
     assign relabel_w_ready  = 1'b0;
+    assign relabel_issue    = 1'b0;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_relabel;
     assign unused_relabel = ^{relabel_aw_valid, relabel_aw_addr, relabel_aw_len, relabel_w_valid,
-                              relabel_w_data, relabel_w_strb, relabel_w_last};
+                              relabel_w_data, relabel_w_strb, relabel_w_last, aw_free};
     // verilator lint_on UNUSEDSIGNAL
   end
 
-  assign publish_slot     = slots.release_slot;
-  assign limg_start_valid = limg_issue_valid;
-  assign limg_start_slot  = limg_issue_slot;
+  // The first label image burst of a frame is passed on a cycle after its
+  // grant, so that the port is driven from flops.
+  assign publish_slot = slots.release_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limg_start_valid <= 1'b0;
+    end else begin
+      limg_start_valid <= limg_issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (limg_issue_valid) limg_start_slot <= limg_issue_slot;
+  end
 
   // At most one writer is granted per cycle. Its burst is tracked from then.
   logic              track_valid;
@@ -274,10 +414,10 @@ module usk_record_dma
     for (int p = 0; p < LIMG_PORTS; p++) begin
       if (arb_aw_valid[LIMG_WRITER+p] && arb_aw_ready[LIMG_WRITER+p]) begin
         track_valid      = 1'b1;
-        track_cam        = CAM_W'(limg_aw_id[p]);
-        track_slot       = limg_aw_slot[p];
+        track_cam        = CAM_W'(limg_aw_head[p].id);
+        track_slot       = limg_aw_head[p].slot;
         limg_issue_valid = 1'b1;
-        limg_issue_slot  = limg_aw_slot[p];
+        limg_issue_slot  = limg_aw_head[p].slot;
       end
     end
   end
@@ -292,6 +432,7 @@ module usk_record_dma
       .aw_id   (arb_aw_id),
       .aw_addr (arb_aw_addr),
       .aw_len  (arb_aw_len),
+      .aw_free (aw_free),
       .w_valid (arb_w_valid),
       .w_ready (arb_w_ready),
       .w_data  (arb_w_data),
@@ -321,7 +462,8 @@ module usk_record_dma
   usk_err_t stray_event;
 
   usk_dma_resp #(
-      .OUTSTANDING(OUTSTANDING)
+      .OUTSTANDING        (OUTSTANDING),
+      .RELABEL_OUTSTANDING(RELABEL_OUTSTANDING)
   ) u_resp (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -337,7 +479,7 @@ module usk_record_dma
       .done_cam      (done_cam),
       .done_slot     (done_slot),
       .done_resp     (done_resp),
-      .relabel_expect(relabel_b_expect),
+      .relabel_issue (relabel_issue),
       .relabel_valid (relabel_b_valid),
       .relabel_resp  (relabel_b_resp),
       .event_busy    (resp_busy),

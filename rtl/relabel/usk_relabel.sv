@@ -36,7 +36,6 @@ module usk_relabel
     output logic                  w_last,
     input  logic                  b_valid,
     input  logic [           1:0] b_resp,
-    output logic                  b_expect,
 
     // Job ends per camera, queue level and log entries
     output usk_relabel_stat_t [       CAMERAS-1:0] stat,
@@ -252,7 +251,6 @@ module usk_relabel
       .w_last     (w_last),
       .b_valid    (b_valid),
       .b_resp     (b_resp),
-      .b_expect   (b_expect),
       .finished   (write_finished),
       .drained    (write_drained),
       .error_valid(write_error),

@@ -32,7 +32,6 @@ module usk_relabel_write
     output logic                  w_last,
     input  logic                  b_valid,
     input  logic [           1:0] b_resp,
-    output logic                  b_expect,
 
     output logic       finished,
     output logic       drained,
@@ -233,7 +232,6 @@ module usk_relabel_write
     end
   end
 
-  assign b_expect = outstanding != '0;
   assign finished = !active && !aw_valid && !burst_valid && outstanding == '0 && !error_valid;
   assign drained  = !aw_valid && !burst_valid && !head_valid && !in_valid && outstanding == '0 &&
       !error_valid;

@@ -451,11 +451,12 @@ module usk_top
   logic              [    AXI_DATA_W-1:0] relabel_w_data;
   logic              [    AXI_STRB_W-1:0] relabel_w_strb;
   logic                                   relabel_w_last;
-  logic                                   relabel_b_expect;
   logic                                   relabel_b_valid;
   logic              [               1:0] relabel_b_resp;
 
-  usk_record_dma u_record_dma (
+  usk_record_dma #(
+      .RELABEL_OUTSTANDING(usk_relabel_pkg::WRITES)
+  ) u_record_dma (
       .clk             (clk),
       .rst_n           (rst_n),
       .rec             (rec),
@@ -490,7 +491,6 @@ module usk_top
       .relabel_w_data  (relabel_w_data),
       .relabel_w_strb  (relabel_w_strb),
       .relabel_w_last  (relabel_w_last),
-      .relabel_b_expect(relabel_b_expect),
       .relabel_b_valid (relabel_b_valid),
       .relabel_b_resp  (relabel_b_resp)
   );
@@ -547,7 +547,6 @@ module usk_top
         .w_last          (relabel_w_last),
         .b_valid         (relabel_b_valid),
         .b_resp          (relabel_b_resp),
-        .b_expect        (relabel_b_expect),
         .stat            (relabel_stat),
         .jobs_held       (relabel_jobs),
         .err             (relabel_err)
@@ -585,7 +584,6 @@ module usk_top
     assign relabel_w_data    = '0;
     assign relabel_w_strb    = '0;
     assign relabel_w_last    = 1'b0;
-    assign relabel_b_expect  = 1'b0;
     assign relabel_stat      = '0;
     assign relabel_jobs      = '0;
     assign relabel_err.valid = 1'b0;
