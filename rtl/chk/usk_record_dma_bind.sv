@@ -3,7 +3,10 @@
 // =============================================================================
 
 bind usk_record_dma usk_record_dma_chk #(
-    .OUTSTANDING(OUTSTANDING)
+    .OUTSTANDING        (OUTSTANDING),
+    .LIMG_PORTS         (LIMG_PORTS),
+    .RELABEL_IDLE       (RELABEL_IDLE),
+    .RELABEL_OUTSTANDING(RELABEL_OUTSTANDING)
 ) u_record_dma_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -29,5 +32,29 @@ bind usk_record_dma usk_record_dma_chk #(
     .slot_info    (slots.info),
     .release_valid(slots.release_valid),
     .release_slot (slots.release_slot),
-    .inflight     (u_resp.inflight)
+    .inflight     (u_resp.inflight),
+    .limg_aw_valid(limg_aw_valid),
+    .limg_aw_ready(limg_aw_ready),
+    .limg_aw_slot (limg_aw_slot),
+    .limg_offer   (limg_aw_offer),
+    .limg_grant   (arb_aw_valid[LIMG_WRITER+:LIMG_PORTS] & arb_aw_ready[LIMG_WRITER+:LIMG_PORTS]),
+    .rec_offer    (rec_aw_valid),
+    .relabel_grant(relabel_take),
+    .limg_start_valid(limg_start_valid),
+    .retire       (u_ring.retire),
+    .retire_slot  (u_ring.queue_slot),
+    .relabel_open (u_resp.relabel_open)
+);
+
+bind usk_dma_skid usk_dma_skid_chk #(
+    .WIDTH(WIDTH)
+) u_dma_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
 );

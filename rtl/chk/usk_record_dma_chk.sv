@@ -5,7 +5,10 @@
 module usk_record_dma_chk
   import usk_pkg::*;
 #(
-    parameter int unsigned OUTSTANDING = 16
+    parameter int unsigned OUTSTANDING         = 16,
+    parameter int unsigned LIMG_PORTS          = 2,
+    parameter int unsigned RELABEL_IDLE        = 32,
+    parameter int unsigned RELABEL_OUTSTANDING = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +38,20 @@ module usk_record_dma_chk
     input logic                   release_valid,
     input logic      [SLOT_W-1:0] release_slot,
 
-    input logic [$clog2(OUTSTANDING+1)-1:0] inflight
+    input logic [$clog2(OUTSTANDING+1)-1:0] inflight,
+
+    input logic [LIMG_PORTS-1:0]             limg_aw_valid,
+    input logic [LIMG_PORTS-1:0]             limg_aw_ready,
+    input logic [LIMG_PORTS-1:0][SLOT_W-1:0] limg_aw_slot,
+    input logic [LIMG_PORTS-1:0]             limg_offer,
+    input logic [LIMG_PORTS-1:0]             limg_grant,
+    input logic                              rec_offer,
+    input logic                              relabel_grant,
+    input logic                              limg_start_valid,
+    input logic                              retire,
+    input logic [    SLOT_W-1:0]             retire_slot,
+
+    input logic [$clog2(RELABEL_OUTSTANDING+1)-1:0] relabel_open
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -143,6 +159,57 @@ module usk_record_dma_chk
 
   a_outstanding_bound :
   assert property (@(posedge clk) inflight <= ($bits(inflight))'(OUTSTANDING));
+
+  a_relabel_open_bound :
+  assert property (@(posedge clk) relabel_open <= ($bits(relabel_open))'(RELABEL_OUTSTANDING));
+
+  // ===========================================================================
+  // Writers
+  // ===========================================================================
+  // The label image address each writer has handed over but that is not yet
+  // granted, from the port handshakes and the grants
+  logic [LIMG_PORTS-1:0]             limg_waiting;
+  logic [LIMG_PORTS-1:0][SLOT_W-1:0] limg_waiting_slot;
+  int                                quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limg_waiting <= '0;
+    end else begin
+      for (int p = 0; p < LIMG_PORTS; p++) begin
+        if (limg_grant[p]) limg_waiting[p] <= 1'b0;
+        else if (limg_aw_valid[p] && limg_aw_ready[p]) limg_waiting[p] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < LIMG_PORTS; p++) begin
+      if (limg_aw_valid[p] && limg_aw_ready[p]) limg_waiting_slot[p] <= limg_aw_slot[p];
+    end
+  end
+
+  // Cycles since a record or label image address was last offered
+  always_ff @(posedge clk) begin
+    if (!rst_n || rec_offer || |limg_offer) quiet <= 0;
+    else if (quiet < int'(RELABEL_IDLE)) quiet <= quiet + 1;
+  end
+
+  for (genvar p = 0; p < LIMG_PORTS; p++) begin : g_limg_port
+    // A slot is never retired while a label image burst of it waits
+    a_limg_waiting_kept :
+    assert property (@(posedge clk) retire && limg_waiting[p] |->
+        limg_waiting_slot[p] != retire_slot);
+  end
+
+  a_relabel_after_records :
+  assert property (@(posedge clk) relabel_grant |-> !rec_offer && limg_waiting == '0);
+
+  a_relabel_idle :
+  assert property (@(posedge clk) relabel_grant |-> quiet == int'(RELABEL_IDLE));
+
+  a_limg_start :
+  assert property (@(posedge clk) limg_start_valid |-> $past(|limg_grant));
 
   // ===========================================================================
   // Record input and slots

@@ -190,7 +190,7 @@ module usk_record_dma
   logic [WRITERS-1:0][AXI_STRB_W-1:0] arb_w_strb;
   logic [WRITERS-1:0]                 arb_w_last;
   logic                               aw_free;
-  logic                               relabel_issue;
+  logic                               relabel_take;
 
   assign arb_aw_valid[REC_WRITER] = rec_aw_valid;
   assign arb_aw_id[REC_WRITER]    = rec_aw_id;
@@ -265,8 +265,9 @@ module usk_record_dma
     );
 
     // Like the records, a label image burst waits for room in the response
-    // tracker before its address is taken.
-    assign arb_aw_valid[LIMG_WRITER+p] = limg_aw_offer[p] && track_room;
+    // tracker before its address is taken. It also yields to a final-image
+    // address taken in the same cycle.
+    assign arb_aw_valid[LIMG_WRITER+p] = limg_aw_offer[p] && track_room && !relabel_take;
     assign arb_aw_id[LIMG_WRITER+p]    = limg_aw_head[p].id;
     assign arb_aw_addr[LIMG_WRITER+p]  = limg_aw_head[p].addr;
     assign arb_aw_len[LIMG_WRITER+p]   = limg_aw_head[p].len;
@@ -278,10 +279,29 @@ module usk_record_dma
   // The writer reports a frame's last burst when its address is handed
   // over. Such a burst still held in a buffer has not reached the pending
   // count of its slot, so the report is kept from the ring until it has.
-  always_comb begin
-    limg_done_clear = limg_done;
+  // The report is registered to keep the input off the ring's retire
+  // logic, and the held slot is copied to keep the input mux off it.
+  logic [LIMG_PORTS-1:0][SLOT_W-1:0] limg_held_slot;
+  logic [     SLOTS-1:0]             limg_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limg_done_q <= '0;
+    end else begin
+      limg_done_q <= limg_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int p = 0; p < LIMG_PORTS; p++) begin
-      if (limg_aw_held[p]) limg_done_clear[limg_aw_head[p].slot] = 1'b0;
+      if (limg_aw_ready[p]) limg_held_slot[p] <= limg_aw_slot[p];
+    end
+  end
+
+  always_comb begin
+    limg_done_clear = limg_done_q;
+    for (int p = 0; p < LIMG_PORTS; p++) begin
+      if (limg_aw_held[p]) limg_done_clear[limg_held_slot[p]] = 1'b0;
     end
   end
 
@@ -292,21 +312,10 @@ module usk_record_dma
   if (RELABEL) begin : g_relabel_writer
     localparam int unsigned IDLE_W = $clog2(RELABEL_IDLE + 1);
 
-    typedef struct packed {
-      logic [AXI_ADDR_W-1:0] addr;
-      logic [7:0]            len;
-    } usk_dma_relabel_aw_t;
-
-    logic [IDLE_W-1:0]   idle;
-    logic                idle_done;
-    logic                aw_window;
-    logic                aw_in_ready;
-    logic                aw_offer;
-    logic                w_held;
-    usk_dma_relabel_aw_t aw_in;
-    usk_dma_relabel_aw_t aw_head;
-    usk_dma_w_t          w_in;
-    usk_dma_w_t          w_head;
+    logic [IDLE_W-1:0] idle;
+    logic              idle_done;
+    usk_dma_w_t        w_in;
+    usk_dma_w_t        w_head;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -320,29 +329,14 @@ module usk_record_dma
 
     assign idle_done = idle == IDLE_W'(RELABEL_IDLE);
 
-    // An address is taken only in a cycle in which the arbiter would grant
-    // it from registered state alone. It is buffered only when a label
-    // image address arrives in that very cycle and wins, and then waits for
-    // the next idle period. Taking it only while the data buffer is empty
-    // keeps at most one beat of the previous burst ahead of it on the bus.
-    assign aw_window = idle_done && aw_free && !rec_aw_valid && (limg_aw_held == '0) && !w_held;
-    assign relabel_aw_ready = aw_in_ready && aw_window;
-
-    assign aw_in.addr = relabel_aw_addr;
-    assign aw_in.len  = relabel_aw_len;
-
-    usk_dma_skid #(
-        .WIDTH($bits(usk_dma_relabel_aw_t))
-    ) u_aw_skid (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (relabel_aw_valid && aw_window),
-        .in_ready (aw_in_ready),
-        .in_data  (aw_in),
-        .out_valid(aw_offer),
-        .out_ready(arb_aw_ready[RELABEL_WRITER]),
-        .out_data (aw_head)
-    );
+    // The address is granted from registered state alone, so that its ready
+    // is a flop. It then wins over a label image address that arrives in the
+    // same cycle, which waits in its buffer for one cycle. Granting only
+    // while the data buffer is empty keeps at most one beat of the previous
+    // burst ahead of it on the bus.
+    assign relabel_aw_ready = idle_done && aw_free && !rec_aw_valid && limg_aw_held == '0 &&
+        relabel_w_ready;
+    assign relabel_take = relabel_aw_valid && relabel_aw_ready;
 
     assign w_in.data = relabel_w_data;
     assign w_in.strb = relabel_w_strb;
@@ -361,21 +355,17 @@ module usk_record_dma
         .out_data (w_head)
     );
 
-    assign w_held = !relabel_w_ready;
-
-    assign arb_aw_valid[RELABEL_WRITER] = aw_offer && idle_done;
+    assign arb_aw_valid[RELABEL_WRITER] = relabel_take;
     assign arb_aw_id[RELABEL_WRITER]    = RELABEL_ID;
-    assign arb_aw_addr[RELABEL_WRITER]  = aw_head.addr;
-    assign arb_aw_len[RELABEL_WRITER]   = aw_head.len;
+    assign arb_aw_addr[RELABEL_WRITER]  = relabel_aw_addr;
+    assign arb_aw_len[RELABEL_WRITER]   = relabel_aw_len;
     assign arb_w_data[RELABEL_WRITER]   = w_head.data;
     assign arb_w_strb[RELABEL_WRITER]   = w_head.strb;
     assign arb_w_last[RELABEL_WRITER]   = w_head.last;
-    assign relabel_issue                = arb_aw_valid[RELABEL_WRITER] &&
-        arb_aw_ready[RELABEL_WRITER];
   end else begin : g_no_relabel_writer
     assign relabel_aw_ready = 1'b0;
     assign relabel_w_ready  = 1'b0;
-    assign relabel_issue    = 1'b0;
+    assign relabel_take     = 1'b0;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_relabel;
@@ -479,7 +469,7 @@ module usk_record_dma
       .done_cam      (done_cam),
       .done_slot     (done_slot),
       .done_resp     (done_resp),
-      .relabel_issue (relabel_issue),
+      .relabel_issue (relabel_take),
       .relabel_valid (relabel_b_valid),
       .relabel_resp  (relabel_b_resp),
       .event_busy    (resp_busy),

@@ -7,5 +7,6 @@ rtl/prim/usk_fifo_flop.sv
 rtl/prim/usk_fifo.sv
 -f rtl/dma.f
 rtl/chk/usk_record_dma_chk.sv
+rtl/chk/usk_dma_skid_chk.sv
 rtl/chk/usk_record_dma_bind.sv
 dv/unit/dma/usk_record_dma_tb.sv

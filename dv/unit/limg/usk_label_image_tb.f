@@ -13,6 +13,7 @@ rtl/chk/usk_fifo_chk.sv
 rtl/chk/usk_skid_chk.sv
 rtl/chk/usk_prim_bind.sv
 rtl/chk/usk_record_dma_chk.sv
+rtl/chk/usk_dma_skid_chk.sv
 rtl/chk/usk_record_dma_bind.sv
 rtl/chk/usk_label_image_chk.sv
 rtl/chk/usk_label_image_bind.sv
