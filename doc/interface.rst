@@ -1047,9 +1047,11 @@ beats at a time.
 Final-image writes have the lowest priority on the write channels, below
 records, the label image and the remap table. A final-image address is first
 offered at least 33 cycles after the latest record, label-image or remap
-address was first offered. Their responses carry BID 4
-and touch no ring. A response with BID 4 while no final-image burst is
-outstanding is a stray response (section 7.2).
+address was first offered. The final-image address is granted from the
+state of the cycle before, so a label-image or remap address that becomes
+ready in the cycle a final-image address is taken follows that address.
+Their responses carry BID 4 and touch no ring. A response with BID 4 while
+no final-image burst is outstanding is a stray response (section 7.2).
 
 With the bus otherwise idle and read latency below 100 cycles, the remap load
 takes one beat of eight entries per cycle and the image pass at least four
@@ -1426,7 +1428,9 @@ as listed below.
    * - Final-image writes and records, label image or remap bursts on the
        write channels
      - Records, label image and remap bursts go first. Final-image
-       addresses follow them after the gap given in section 7.5
+       addresses follow them after the gap given in section 7.5. A
+       label-image or remap address that becomes ready in the cycle a
+       final-image address is taken follows it
    * - Write to FINAL_BASE or FINAL_STRIDE while a job runs
      - The job keeps the values copied at its frame's commit
    * - RELABEL_DROPS clear in the cycle of a drop
