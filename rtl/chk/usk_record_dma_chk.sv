@@ -44,7 +44,8 @@ module usk_record_dma_chk
     input logic [LIMG_PORTS-1:0]             limg_aw_ready,
     input logic [LIMG_PORTS-1:0][SLOT_W-1:0] limg_aw_slot,
     input logic [LIMG_PORTS-1:0]             limg_offer,
-    input logic [LIMG_PORTS-1:0]             limg_grant,
+    input logic [LIMG_PORTS-1:0]             limg_arb_valid,
+    input logic [LIMG_PORTS-1:0]             limg_arb_ready,
     input logic                              rec_offer,
     input logic                              relabel_grant,
     input logic                              limg_start_valid,
@@ -168,9 +169,12 @@ module usk_record_dma_chk
   // ===========================================================================
   // The label image address each writer has handed over but that is not yet
   // granted, from the port handshakes and the grants
+  logic [LIMG_PORTS-1:0]             limg_grant;
   logic [LIMG_PORTS-1:0]             limg_waiting;
   logic [LIMG_PORTS-1:0][SLOT_W-1:0] limg_waiting_slot;
   int                                quiet;
+
+  assign limg_grant = limg_arb_valid & limg_arb_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

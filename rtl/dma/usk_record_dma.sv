@@ -247,9 +247,9 @@ module usk_record_dma
 
     assign limg_aw_held[p] = !limg_aw_ready[p];
 
-    assign limg_w_in.data = limg_w_data[p];
-    assign limg_w_in.strb = limg_w_strb[p];
-    assign limg_w_in.last = limg_w_last[p];
+    assign limg_w_in.data  = limg_w_data[p];
+    assign limg_w_in.strb  = limg_w_strb[p];
+    assign limg_w_in.last  = limg_w_last[p];
 
     usk_dma_skid #(
         .WIDTH($bits(usk_dma_w_t))
@@ -312,10 +312,10 @@ module usk_record_dma
   if (RELABEL) begin : g_relabel_writer
     localparam int unsigned IDLE_W = $clog2(RELABEL_IDLE + 1);
 
-    logic [IDLE_W-1:0] idle;
-    logic              idle_done;
-    usk_dma_w_t        w_in;
-    usk_dma_w_t        w_head;
+    logic       [IDLE_W-1:0] idle;
+    logic                    idle_done;
+    usk_dma_w_t              w_in;
+    usk_dma_w_t              w_head;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -455,26 +455,26 @@ module usk_record_dma
       .OUTSTANDING        (OUTSTANDING),
       .RELABEL_OUTSTANDING(RELABEL_OUTSTANDING)
   ) u_resp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .track_valid   (track_valid),
-      .track_cam     (track_cam),
-      .track_slot    (track_slot),
-      .track_room    (track_room),
-      .bid           (axi.bid),
-      .bresp         (axi.bresp),
-      .bvalid        (axi.bvalid),
-      .bready        (axi.bready),
-      .done_valid    (done_valid),
-      .done_cam      (done_cam),
-      .done_slot     (done_slot),
-      .done_resp     (done_resp),
-      .relabel_issue (relabel_take),
-      .relabel_valid (relabel_b_valid),
-      .relabel_resp  (relabel_b_resp),
-      .event_busy    (resp_busy),
-      .stray_valid   (stray_valid),
-      .stray_event   (stray_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .track_valid  (track_valid),
+      .track_cam    (track_cam),
+      .track_slot   (track_slot),
+      .track_room   (track_room),
+      .bid          (axi.bid),
+      .bresp        (axi.bresp),
+      .bvalid       (axi.bvalid),
+      .bready       (axi.bready),
+      .done_valid   (done_valid),
+      .done_cam     (done_cam),
+      .done_slot    (done_slot),
+      .done_resp    (done_resp),
+      .relabel_issue(relabel_take),
+      .relabel_valid(relabel_b_valid),
+      .relabel_resp (relabel_b_resp),
+      .event_busy   (resp_busy),
+      .stray_valid  (stray_valid),
+      .stray_event  (stray_event)
   );
 
   // ===========================================================================
