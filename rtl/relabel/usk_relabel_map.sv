@@ -60,9 +60,10 @@ module usk_relabel_map
   logic [BANK_ADDR_W-1:0] load_addr;
   logic [ROW_BEATS_W-1:0] column;
   logic                   b_beat;
-  logic                   c_valid;
+  logic                   c_beat;
+  logic                   d_valid;
 
-  assign pending = SPACE_W'(a_valid) + SPACE_W'(b_beat) + SPACE_W'(c_valid);
+  assign pending = SPACE_W'(a_valid) + SPACE_W'(b_beat) + SPACE_W'(c_beat) + SPACE_W'(d_valid);
   assign in_stale = in_data.gen != gen;
   assign take_table = in_valid && !in_stale && in_data.kind == BEAT_TABLE;
   assign take_image = in_valid && !in_stale && in_data.kind == BEAT_IMAGE &&
@@ -239,19 +240,62 @@ module usk_relabel_map
     end
   end
 
+  // The table words are picked here and merged a cycle later, because the
+  // bank select and the run fill behind it did not fit one clock between
+  // the macros of the laid-out block.
+  logic [COPIES-1:0][PID_W-1:0] b_value;
+
   always_comb begin
     logic [WORD_W-1:0] word;
-    logic [ PID_W-1:0] value;
-    merged = acc;
     for (int copy = 0; copy < COPIES; copy++) begin
-      word  = bank_rdata[copy][b_bank[copy]];
-      value = b_half[copy] ? word[WORD_W-1-:PID_W] : word[PID_W-1:0];
-      if (b_valid && b_read[copy]) merged[b_pos[copy]] = value;
+      word          = bank_rdata[copy][b_bank[copy]];
+      b_value[copy] = b_half[copy] ? word[WORD_W-1-:PID_W] : word[PID_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Stage C: merge and run fill
+  // ===========================================================================
+  logic                                     c_valid;
+  logic [     COPIES-1:0]                   c_read;
+  logic [     COPIES-1:0][BEAT_PIXEL_W-1:0] c_pos;
+  logic [     COPIES-1:0][       PID_W-1:0] c_value;
+  logic [BEAT_PIXELS-1:0]                   c_fg;
+  logic [BEAT_PIXELS-1:0]                   c_mapped;
+  logic [BEAT_PIXELS-1:0]                   c_need;
+  logic                                     c_row_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+      c_beat  <= 1'b0;
+    end else begin
+      c_valid <= b_valid;
+      c_beat  <= b_beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_valid) acc <= merged;
+    if (b_valid) begin
+      c_read     <= b_read;
+      c_pos      <= b_pos;
+      c_value    <= b_value;
+      c_fg       <= b_fg;
+      c_mapped   <= b_mapped;
+      c_need     <= b_need;
+      c_row_last <= b_row_last;
+    end
+  end
+
+  always_comb begin
+    merged = acc;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      if (c_valid && c_read[copy]) merged[c_pos[copy]] = c_value[copy];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_valid) acc <= merged;
   end
 
   // A remap entry of all ones marks a dropped component
@@ -259,32 +303,32 @@ module usk_relabel_map
     logic [PID_W-1:0] run_value;
     run_value = DROPPED;
     for (int i = 0; i < BEAT_PIXELS; i++) begin
-      if (b_need[i]) run_value = (merged[i] == BACKGROUND) ? DROPPED : merged[i];
-      if (!b_fg[i]) final_pix[i] = BACKGROUND;
-      else if (!b_mapped[i]) final_pix[i] = DROPPED;
+      if (c_need[i]) run_value = (merged[i] == BACKGROUND) ? DROPPED : merged[i];
+      if (!c_fg[i]) final_pix[i] = BACKGROUND;
+      else if (!c_mapped[i]) final_pix[i] = DROPPED;
       else final_pix[i] = run_value;
     end
   end
 
   // ===========================================================================
-  // Stage C: final beat to the write buffer
+  // Stage D: final beat to the write buffer
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c_valid <= 1'b0;
+      d_valid <= 1'b0;
     end else begin
-      c_valid <= b_beat;
+      d_valid <= c_beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_beat) begin
+    if (c_beat) begin
       out_data     <= AXI_DATA_W'(final_pix);
-      out_row_last <= b_row_last;
+      out_row_last <= c_row_last;
     end
   end
 
-  assign out_valid = c_valid;
-  assign busy      = a_valid || b_valid || c_valid;
+  assign out_valid = d_valid;
+  assign busy      = a_valid || b_valid || c_valid || d_valid;
 
 endmodule
