@@ -428,6 +428,17 @@ fails the run as it does for any other test.
        feature store, laid out with it, reaches its registers in 520.6 ps to
        596.7 ps at the slow corner and in 319.2 ps to 368.6 ps at the fast
        one, and meets at both.
+   * - Record latency with relabeling since the DMA's registered readies
+     - The record DMA takes its writers' addresses and data through bypass
+       buffers and grants final-image addresses from registered state, so
+       that no input port reaches an output. With relabeling on, the worst
+       record of ``top_relabel_rate`` rose from 10,151 to 11,188 cycles
+       (mean 5,809 to 6,825) and that of ``top_relabel_rate_idle`` from
+       4,951 to 5,578, against 4,416. With relabeling off they moved by at
+       most 14 cycles. Both tests already missed ``latency``. The cause was
+       not traced. A suspect is the final-image address that now wins over
+       a label-image address arriving in the same cycle, whose data then
+       waits behind up to 16 final-image beats.
    * - Paths from an input straight to an output
      - The port budgets give each side half the period, so that two units
        that meet at their ports are timed against one period together. A
