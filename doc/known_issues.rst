@@ -330,132 +330,71 @@ fails the run as it does for any other test.
        2,076), and all 72 cover points of the plan.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
-       under the even port budgets, the minimal build by 25.2 ps (``make
-       synth``) and the default build, with the relabel engine, by 10.1 ps
-       (``make synth SYN_BUILD=default``). The worst path of the minimal
-       build runs in the completion, from its input register
-       (``u_skid.out_data``) to its record stage (``c2_rec``), and that of the
-       default build from ``rst_n`` to ``s_axis_tready``, a path from an input
-       to an output that the budgets leave 30% of the period (item on such
-       paths). Alone, under the earlier budgets, the labeler meets by 12.1 ps (``make synth-unit
-       UNIT=labeler``) and the relabel engine by 45.5 ps (``make synth-unit
-       UNIT=relabel``). Runs of the same build have moved
-       by 30 ps after changes away from their worst paths, so a margin of a
-       few picoseconds can become a miss after an unrelated change.
+       under the even port budgets, the minimal build by 28.5 ps (``make
+       synth``) and the default build, with the relabel engine, by 19.4 ps
+       (``make synth SYN_BUILD=default``). In both the worst path runs in a
+       lane of the feature store's apply stage, from its source register
+       (``u_apply.source``) to its carry register (``u_apply.mid_carry``).
+       Alone, under the earlier budgets, the labeler meets by 12.1 ps (``make
+       synth-unit UNIT=labeler``). Runs of the same build have moved by 30 ps
+       after changes away from their worst paths, so a margin of a few
+       picoseconds can become a miss after an unrelated change.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       No block has been laid out since the RTL of the context, ingress,
-       classifier, labeler, feature store and label image changed (frame
-       sizes taken at the slot copy, discarded frames, the LUT write's read
-       slot, the injection choice and the tally carried on a close) and the
-       port budgets of ``syn/usk_top.sdc`` were split evenly, so the figures
-       below are of the earlier RTL and budgets.
-       Every block routes with no DRC violation and no unrouted net. Of the
-       15 blocks, 13 meet setup and hold at both corners in their last
-       layouts, the labeling core misses setup at the slow corner and the
-       relabel engine misses hold at the fast corner on four outputs (item
-       on its layout). With the port clock
-       following each corner's own tree, the error log, record DMA,
-       histogram, classifier, ingress, run encoder, gray stage and label
-       image were laid out again from the RTL of commit cf48fe7 and meet setup and
-       hold at both corners. The other blocks keep the figures of their
-       earlier layouts, under the single port latency. The feature store
-       now passes its operation list from the delta stage to dispatch in
-       registers, with the first two operations picked ahead, and writes its
-       bank queues without the push flags. Its layout-size synthesis with the
-       modules kept for the proof (first step of ``make pnr-block
-       BLOCK=feature_store``, 457,221 cells) no longer misses on the path
-       from the delta stage to the scheduler, but the estimate of the whole
-       block still misses the clock by 151 ps, on a path inside the burst
-       accumulator (``pair_high`` to ``pair_done``) that the estimate of that
-       module alone misses by 8.0 ps. The block was laid out again from this
-       netlist with the port clock following each corner's tree and meets
-       setup and hold at both corners, by 41.5 ps of setup at the slow corner
-       and 9.0 ps of hold at the fast one, with 565,161 cells, no DRC
-       violation and no unrouted net (``make pnr-block BLOCK=feature_store
-       PNR_CORES=2``, ``make pnr-report``, 89 minutes wall and 11.0 GB at its
-       peak). Its worst setup path runs in the delta stage's row products
-       (``yyn_hi4``).
-       Before clock tree synthesis the port paths of the retirement stage
-       missed by up to 326.0 ps, from ``done.ready`` through the done queue's
-       output stage and from that stage to ``done.data``, and only the
-       repair after global routing brought them to a pass.
-       The labeling core
-       misses setup at the slow corner by 178.8 ps, with a total of
-       -49,884.1 ps, and meets hold at both corners, by 7.7 ps at the fast
-       one (``make pnr-block BLOCK=label_core PNR_CORES=2``,
-       ``make pnr-report``). It was laid out again after its feature
-       operation outputs were moved onto registers, which removed the hold
-       miss of 93.8 ps on ``featop.data``. The worst path now runs between
-       registers, from the labeler's upper-run stage (``u_upper.stage_run``)
-       to a forwarding register of the table's root copies, and the next
-       ones end in the table's free lists and root answer cache. The estimate
-       of the layout-size synthesis met every path of the block by 23.7 ps or
-       more, and the layout before the change met its paths between registers
-       by 32.4 ps. Since then the banked RAM compares each read port's own
-       row for forwarding, so the read enables, which the lookups decide
-       through the answer cache, only choose the match in front of the data
-       mux, and the free lists pick their next stored count after push and
-       pop are known. The layout-size synthesis of this RTL meets by 45.6 ps,
-       with 545,593 cells, and its worst path runs from the flatten to the
-       table's error flags (first step of ``make pnr-block
-       BLOCK=label_core``). The block was not laid out again on this RTL, so
-       the figures above are the last measured ones. The outputs miss
-       as well, ``runs.ready`` by 61.3 ps, on a path that holds about 400 ps
-       of the buffers that hold repair added, and ``featop.data``, which now
-       leaves its register with no logic behind it, by up to 33.7 ps. Both
-       fall under the port timing item below. The path to ``featop.data``
-       was not reported in full, so its hold buffers were not read. This was
-       the second attempt at the block's output timing, and the block was
-       left as it is. Completion and the label image, which missed before,
-       drive their ready and bus outputs from registers.
+       Every block was laid out on the RTL of this release under the port
+       budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route
+       with no DRC violation and no unrouted net, meet hold at both corners
+       and pass both equivalence proofs, and 13 meet setup at both corners.
+       Two miss setup at the slow corner, each after two layouts, and meet it
+       at the fast one.
+
+       The labeling core misses by 110.6 ps, with a total of -18,474.0 ps
+       (``make pnr-block BLOCK=label_core PNR_CORES=4``, ``make
+       pnr-report``, 35 minutes wall and 14.6 GB at its peak). Its worst
+       paths run between registers of the labeler, from the window's held
+       runs (``u_window.held``) through the step plan and the merge decision
+       to the sweep's merge register (``u_sweep.merge_q``). That is the
+       labeler's loop of one step a clock, and about half of its 1,725 ps of
+       data path is buffers and inverters on wires across a die of
+       550,583 um2. The layout-size synthesis met every path. A second layout
+       with the router set to give long late wires more room gave the same
+       figures. Its layout before this release missed by 178.8 ps on another
+       path of the same loop. Cutting the loop would need a second pipeline
+       stage in the step plan, which the labeler's one-run-a-clock rate does
+       not leave room for without a new design.
+
+       The feature store misses by 14.1 ps, with a total of -22.0 ps, on
+       two bits of its ``done.data`` port (``make pnr-block
+       BLOCK=feature_store PNR_CORES=4``, 31 minutes wall). The port is
+       driven from the three-entry output queue of the done queue
+       (``usk_fifo``), whose select and wire to the pin take the output's
+       half of the period. A second layout with a skid buffer in front of the
+       port moved the miss inside the block, to 156.9 ps with a total of
+       -91,633.2 ps on paths into the skid's register and in the delta stage,
+       and the skid was not kept. Its layout before this release met by
+       41.5 ps, under port budgets of 60% a side.
    * - Port timing in layout
      - Ports are timed against a virtual clock that follows the block's own
        clock tree, with each corner in a timing mode of its own, so that the
        fast corner's port checks use the fast tree (``tools/README.rst``,
-       section 4). In the blocks laid out with this setup the tree reaches
-       the registers at the fast corner in a little over half the slow
-       corner's time (record DMA: 152 ps to 171 ps at the slow corner, 79 ps
-       to 91 ps at the fast one), and the single latency of the earlier
-       layouts charged the difference to every output as hold delay. The
-       early and late values of the virtual clock still span the block's
-       earliest and latest registers, so a path from an input straight to
-       an output still loses that spread (item on such paths below). Only
-       the steps that time the design run in two
-       modes. The labeling core, whose ``runs.ready`` missed by 61.3 ps
-       under the single latency, was not laid out again with this setup. The
-       feature store, laid out with it, reaches its registers in 520.6 ps to
-       596.7 ps at the slow corner and in 319.2 ps to 368.6 ps at the fast
-       one, and meets at both.
+       section 4). The early and late values of the virtual clock span the
+       block's earliest and latest registers, so a path from the reset input
+       to an output, the only kind of path from an input straight to an
+       output that the units keep, loses that spread. Only the steps that
+       time the design run in two modes.
    * - Record latency with relabeling since the DMA's registered readies
-     - The record DMA takes its writers' addresses and data through bypass
-       buffers and grants final-image addresses from registered state, so
-       that no input port reaches an output. With relabeling on, the worst
-       record of ``top_relabel_rate`` rose from 10,151 to 11,188 cycles
-       (mean 5,809 to 6,825) and that of ``top_relabel_rate_idle`` from
-       4,951 to 5,578, against 4,416. With relabeling off they moved by at
-       most 14 cycles. Both tests already missed ``latency``. The cause was
-       not traced. A suspect is the final-image address that now wins over
-       a label-image address arriving in the same cycle, whose data then
-       waits behind up to 16 final-image beats.
-   * - Paths from an input straight to an output
-     - The port budgets give each side half the period, so that two units
-       that meet at their ports are timed against one period together. A
-       path from an input straight to an output is then left no time. Alone,
-       the classifier misses by 43.5 ps from ``out.ready`` to ``in.ready``
-       and the error log by 43.2 ps from ``irq_enable`` to ``irq_err`` in
-       the synthesis estimate (``make synth-unit UNIT=classifier``,
-       ``make synth-unit UNIT=error_log``). Every unit that passes a ready or
-       similar signal through without a register is affected. Laid out
-       alone, the error log misses setup on ``irq_err`` alone, by 178.3 ps
-       at the slow corner and 133.3 ps at the fast one, and meets hold at
-       both corners, by 16.7 ps at the fast one (``make pnr-block
-       BLOCK=error_log PNR_CORES=2``, ``make pnr-report``). The other
-       layouts in the item on place and route were timed with the earlier
-       budgets of 60% a side. Such paths do not yet have a budget of their
-       own, and the units around them would have to leave it from their
-       halves.
+     - The record DMA takes the label-image writers' addresses and data, and
+       the final-image data, through bypass buffers whose readies are
+       registers, and grants a final-image address from registered state, in
+       which case it goes ahead of a label-image address that arrives in the
+       same cycle. With relabeling on, the worst record of
+       ``top_relabel_rate_idle`` rose from 4,951 to 5,549 cycles (mean 4,826)
+       against 4,416, while that of ``top_relabel_rate`` fell from 10,645 to
+       10,411. The figures with relabeling off moved by at most 14 cycles.
+       Both tests missed ``latency`` before. The cause was not traced. A
+       suspect is a label-image burst that waits behind a final-image burst
+       of up to 16 beats granted in the same cycle.
    * - Equivalence of the routed blocks
      - Ingress, the run encoder, the gray stage, the label image and the
        feature store are proved module by module (``tools/README.rst``, section
@@ -467,22 +406,11 @@ fails the run as it does for any other test.
        name an x, the proof lets the netlist take any value there. Ingress's
        top takes this for reads past the end of the three-entry output queue of
        ``usk_fifo_flop`` and of a RAM wrapper, where simulation gives x, and
-       gave no answer in 900 s without it, also with the stages of a synthesis
-       of its top alone as hints. The same rule now applies to the flat proofs
-       of the classifier and the histogram, and the histogram also passed
-       without it. Both proofs passed for ingress, the run encoder, the gray
-       stage and the label image (``make pnr-eq``), and flat for the error log,
-       record DMA, histogram and classifier. On the feature store's present
-       netlist all five kept modules passed, the scheduler
-       (``usk_feat_sched``) among them in under three minutes, where it had
-       given no answer within 900 s before its queue writes were changed, and
-       the top passed with the five modules as black boxes, and so did the
-       proof of the routed netlist against that netlist (``make pnr-eq
-       BLOCK=feature_store``, 416.2 s wall and 743 processor seconds for all
-       seven, ``make pnr-report``). The labeling core keeps no modules and
-       was not laid out here.
-       The earlier results for context, registers, morphology and completion
-       stand for their earlier layouts.
+       gave no answer in 900 s without it. The same rule applies to the flat
+       proofs. On the layouts of this release every proof of every block
+       passed (``make pnr-eq``), the labeling core's and the relabel engine's
+       flat, where their earlier RTL proofs had given no answer within 900 s.
+       The labeling core's RTL proof took about six minutes of its budget.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
@@ -579,10 +507,10 @@ fails the run as it does for any other test.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 8,939 cycles after the block input
+       are correct. A record leaves up to 8,953 cycles after the block input
        beat that completes its last pixel's windows with relabeling off and
-       up to 10,645 with it on (means 4,741 and 5,743), against 4,416, and up
-       to 7,938 and 9,300 cycles after its last pixel entered the run encoder
+       up to 10,411 with it on (means 4,748 and 5,852), against 4,416, and up
+       to 7,952 and 9,098 cycles after its last pixel entered the run encoder
        (``make test``). Counted from the run encoder input, every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
        last row ends about 512 components, which complete at about one
@@ -595,7 +523,7 @@ fails the run as it does for any other test.
        states the bound, so the test holds the design to more than the
        specification asks. The same test on three frames
        (``top_relabel_rate_idle``), with the spiral last and followed by
-       idle, keeps every record within 3,959 and 3,954 cycles of the run
+       idle, keeps every record within 3,959 and 3,943 cycles of the run
        encoder input, but misses the bound from the block input (next item).
        A probe of the first pass over the 7,600 cycles after the spiral's
        last row found 1,852 record beats and 3,303 label-image beats on the
@@ -635,7 +563,7 @@ fails the run as it does for any other test.
        least 688 cycles after input pixel (13, 3), more than the three rows
        and three columns that the stages are credited, and the cause was not
        traced. test ``top_relabel_rate_idle`` (misses ``latency``) misses at 4,965 cycles with
-       relabeling off and 4,951 with it on, against 4,416, on the last row of
+       relabeling off and 5,549 with it on, against 4,416, on the last row of
        the spiral, its third frame. The worst record of each frame grows from
        the first frame to the third (2,211, 3,976 and 4,965 cycles with
        relabeling off), which suggests that the lag left by each switch adds
@@ -651,15 +579,3 @@ fails the run as it does for any other test.
        earlier form, one dot and one record per ID, reached that index but
        took 743 processor seconds under coverage in the CI run of release
        1.1.
-   * - Layout of the relabel engine
-     - At 2,048 pixels the relabel engine (``make pnr-block BLOCK=relabel
-       PNR_CORES=2``) has 46,298 cells and 38 macros on 230,577 um2, all nets
-       routed and no DRC violation. It meets setup at both corners (34.3 ps
-       slow, 207.2 ps fast) and hold between registers at both, but misses
-       hold at the fast corner on four outputs driven with little logic
-       from registers (``w_last`` by 87.6 ps, ``axi_rd.rready``, ``w_valid``
-       and ``axi_rd.arvalid``), which falls under the port timing item. The
-       routed netlist was proved equal to the synthesized one, but the proof
-       of the synthesized netlist against the RTL ran out of its 900-second
-       budget undecided (``make pnr-eq BLOCK=relabel``, at a load average
-       near 45), so the block has no RTL proof.
