@@ -279,10 +279,10 @@ fails the run as it does for any other test.
      - CI runs ``make lint elab mutants test coverage formal`` and must take
        at most 100 processor-minutes, which it does not. This is the third
        attempt at that budget. On a clean clone of this release with an
-       empty HOME on eight cores, ``.ci/run`` took 1.5 processor-minutes for
-       ``make lint``, 0.2 for ``make elab``, 11.7 for ``make mutants``, 213.2
-       for ``make test`` (29.3 minutes wall), 65.0 for ``make coverage``
-       (12.1 wall) and 17.2 for ``make formal`` (5.2 wall), 309 in all in 50
+       empty HOME on eight cores, ``.ci/run`` took 1.4 processor-minutes for
+       ``make lint``, 0.2 for ``make elab``, 9.7 for ``make mutants``, 219.6
+       for ``make test`` (27.6 minutes wall), 64.0 for ``make coverage``
+       (11.8 wall) and 17.2 for ``make formal`` (5.4 wall), 312 in all in 48
        minutes wall. A two-core machine would need about two and a half
        hours, over the two-hour limit. ``make coverage`` runs the 51 tests
        that ``dv/coverage_skip.txt`` leaves in, the 19 tests added since the
@@ -320,14 +320,17 @@ fails the run as it does for any other test.
        input stalls are left out of the run, so the points that only they
        reach are not counted. A listed test that runs under coverage and fails
        by its listed misses alone merges its data. Lines 341 and 342 of
-       ``usk_eqt_replay.sv`` and 19 branches (``usk_eqt_flatten.sv`` 5,
+       ``usk_eqt_replay.sv`` and 21 branches (``usk_eqt_flatten.sv`` 5,
        ``usk_ingress_frame.sv`` 5, ``usk_context.sv`` 5, two in
-       ``usk_limg_pass.sv``, one each in ``usk_feat_burst.sv`` and
-       ``usk_regs.sv``) are hit by no test of the list and have no exclusion.
-       The four new ones in ``usk_context.sv`` came with the frame-size
-       clamp, and which of its branches they are was not looked up. ``make coverage`` on this release
-       gave 99.9% of lines (3,290 of 3,292) and 99.0% of branches (2,055 of
-       2,076), and all 72 cover points of the plan.
+       ``usk_limg_pass.sv``, one each in ``usk_feat_burst.sv``,
+       ``usk_regs.sv``, ``usk_dma_ring.sv`` and ``usk_label_errq.sv``) are
+       hit by no test of the list and have no exclusion. Four of those in
+       ``usk_context.sv`` came with the frame-size clamp, and the ones in
+       ``usk_dma_ring.sv`` and ``usk_label_errq.sv`` were first missed in
+       this release's run, after the record DMA took its writers through
+       buffers. Which branches they are was not looked up. ``make coverage`` on this release
+       gave 99.9% of lines (3,319 of 3,321) and 99.0% of branches (2,079 of
+       2,100), and all 72 cover points of the plan.
    * - Timing margin of full-size synthesis
      - Both builds meet 575 MHz in the synthesis estimate of this release,
        under the even port budgets, the minimal build by 28.5 ps (``make
