@@ -9,8 +9,10 @@
 // frame only once it has swept the row after it.
 // It presents a merge's link entry here before it hands the winner's record
 // to the completion, and the completion sends each root's entry and then the
-// frame end. The receiver takes waiting link entries ahead of done entries,
-// so every merge lands before the pass that resolves its frame.
+// frame end. The completion sends up to DONE_LANES entries a transfer, in
+// any lanes, and a frame end alone in lane 0. done_ready takes every valid
+// lane at once. The receiver takes waiting link entries ahead of done
+// entries, so every merge lands before the pass that resolves its frame.
 interface usk_limg_if (
     input logic clk,
     input logic rst_n
@@ -30,9 +32,9 @@ interface usk_limg_if (
   logic                            link_ready;
 
   // Completed roots and frame ends from the completion unit
-  logic                            done_valid;
-  usk_remap_done_t                 done;
-  logic                            done_ready;
+  logic            [DONE_LANES-1:0] done_valid;
+  usk_remap_done_t [DONE_LANES-1:0] done;
+  logic                             done_ready;
 
   modport store(
       output run_valid,

@@ -355,6 +355,11 @@ package usk_pkg;
   // IDs a frame may give. Record indices then leave 0xFFFE and 0xFFFF free.
   localparam int unsigned PID_MAX_IDS = REMAP_ENTRIES - 2;
 
+  // Finished components leave the store and the completion up to two a
+  // clock, the rate at which the labeler closes them, and each frees its
+  // label and writes its remap entry in the same clock.
+  localparam int unsigned DONE_LANES = 2;
+
   // Finished component or frame end, from the store to the filter. last_end
   // is the end column of the component's rightmost run on its bottom row.
   // On a frame end, pid_count is the number of IDs the frame asked for,
