@@ -17,7 +17,8 @@
 # its closed labels that wait for their records and of its records, and so
 # that at the frame end the areas of the frame's records add up to its
 # pixels. It watches one slot, chosen freely and then held, and takes the
-# record properties as given: every record is of a closed label not yet
+# record properties as given: the records of a transfer keep the lane
+# rules of the done interface, every record is of a closed label not yet
 # recorded, in that label's slot, with the area of its runs and of the
 # labels merged into it, a frame-end record comes after every record of
 # its frame, and a label is freed only after its record. The solvers have
@@ -85,7 +86,7 @@ sum: proc
 sum: cutpoint w:featop.ready w:done.valid w:done.data w:rec.valid w:rec.data w:free.valid w:free.label
 sum: opt_clean
 prep -top usk_feat_fv
-sum: chformal -assert2assume c:*p_done_owed c:*p_done_slot c:*p_done_area_label c:*p_done_all c:*p_done_ended c:*p_ended_pending c:*p_free_recorded c:*p_free_closed
+sum: chformal -assert2assume c:*p_done_lanes c:*p_done_owed c:*p_done_slot c:*p_done_area_label c:*p_done_all c:*p_done_ended c:*p_ended_pending c:*p_free_recorded c:*p_free_closed
 sum: chformal -assert -remove c:*p_done_unlabeled c:*p_queue_area c:*p_queue_count
 sum: chformal -cover -remove
 bmc: chformal -assert -remove c:*h_* c:*p_done_area c:*p_queue_area

@@ -5,52 +5,52 @@
 module usk_feat_formal_chk
   import usk_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         featop_valid,
-    input logic                         featop_ready,
-    input usk_featop_t                  featop_data,
-    input logic                         done_take,
-    input usk_done_t                    done_data,
-    input logic                         rec_take,
-    input usk_rec_entry_t               rec_data,
-    input logic                         free_valid,
-    input logic                         free_ready,
-    input logic           [LABEL_W-1:0] free_label
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         featop_valid,
+    input logic                                         featop_ready,
+    input usk_featop_t                                  featop_data,
+    input logic           [DONE_LANES-1:0]              done_take,
+    input usk_done_t      [DONE_LANES-1:0]              done_data,
+    input logic                                         rec_take,
+    input usk_rec_entry_t                               rec_data,
+    input logic           [DONE_LANES-1:0]              free_valid,
+    input logic                                         free_ready,
+    input logic           [DONE_LANES-1:0][LABEL_W-1:0] free_label
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
   localparam int unsigned TOTAL_W = LABEL_W + 8;
 
-  logic [LABELS-1:0]              owed;
-  logic [LABELS-1:0]              owed_here;
-  logic [LABELS-1:0]              recorded;
-  logic [LABELS-1:0]              open;
-  logic [SLOT_W-1:0]              frame            [LABELS];
-  logic [SLOT_W-1:0]              owed_slot        [LABELS];
-  logic [ SUM_W-1:0]              label_area       [LABELS];
-  logic [ SUM_W-1:0]              close_area       [LABELS];
-  logic [ SLOTS-1:0]              ended;
-  logic [ SLOTS-1:0][  SUM_W-1:0] counted;
-  logic [ SLOTS-1:0][  SUM_W-1:0] live_area;
-  logic [ SLOTS-1:0][  SUM_W-1:0] owed_area;
-  logic [ SLOTS-1:0][  SUM_W-1:0] expect_area;
-  logic [ SLOTS-1:0][TOTAL_W-1:0] expect_count;
-  logic [ SLOTS-1:0][ AREA_W-1:0] expect_unlabeled;
-  logic [ SLOTS-1:0][  SUM_W-1:0] done_area;
-  logic [ SLOTS-1:0][  SUM_W-1:0] queue_area;
-  logic [ SLOTS-1:0][TOTAL_W-1:0] queue_count;
-  logic                           rec_component;
-  logic                           rec_end;
-  logic [      26:0]              rec_filtered;
-  logic                           featop_take;
-  logic                           free_take;
-  logic [LABELS-1:0]              rules_open;
-  logic [LABELS-1:0][ SLOT_W-1:0] rules_frame;
-  logic [LABELS-1:0]              rules_closed;
+  logic [    LABELS-1:0]              owed;
+  logic [    LABELS-1:0]              owed_here;
+  logic [    LABELS-1:0]              recorded;
+  logic [    LABELS-1:0]              open;
+  logic [    SLOT_W-1:0]              frame            [LABELS];
+  logic [    SLOT_W-1:0]              owed_slot        [LABELS];
+  logic [     SUM_W-1:0]              label_area       [LABELS];
+  logic [     SUM_W-1:0]              close_area       [LABELS];
+  logic [     SLOTS-1:0]              ended;
+  logic [     SLOTS-1:0][  SUM_W-1:0] counted;
+  logic [     SLOTS-1:0][  SUM_W-1:0] live_area;
+  logic [     SLOTS-1:0][  SUM_W-1:0] owed_area;
+  logic [     SLOTS-1:0][  SUM_W-1:0] expect_area;
+  logic [     SLOTS-1:0][TOTAL_W-1:0] expect_count;
+  logic [     SLOTS-1:0][ AREA_W-1:0] expect_unlabeled;
+  logic [     SLOTS-1:0][  SUM_W-1:0] done_area;
+  logic [     SLOTS-1:0][  SUM_W-1:0] queue_area;
+  logic [     SLOTS-1:0][TOTAL_W-1:0] queue_count;
+  logic                               rec_component;
+  logic                               rec_end;
+  logic [          26:0]              rec_filtered;
+  logic                               featop_take;
+  logic [DONE_LANES-1:0]              free_take;
+  logic [    LABELS-1:0]              rules_open;
+  logic [    LABELS-1:0][ SLOT_W-1:0] rules_frame;
+  logic [    LABELS-1:0]              rules_closed;
 
   assign featop_take = featop_valid && featop_ready;
-  assign free_take   = free_valid && free_ready;
+  assign free_take   = free_valid & {DONE_LANES{free_ready}};
 
   // ===========================================================================
   // Reference closes, records and areas
@@ -193,31 +193,49 @@ module usk_feat_formal_chk
   assert property (featop_valid |-> !slot_reused)
   else $error("usk_feat: slot named again before its frame end record left");
 
-  p_done_owed :
-  assert property (done_take && !done_data.frame_end |-> owed[done_data.label])
-  else $error("usk_feat: record without a close, or a second record");
+  // Lane 1 carries a done only beside one in lane 0, and a frame end goes
+  // alone in lane 0
+  p_done_lanes :
+  assert property (done_take[1] |->
+                   done_take[0] && !done_data[0].frame_end && !done_data[1].frame_end)
+  else $error("usk_feat: done lanes out of order, or a frame end beside another done");
 
-  p_done_slot :
-  assert property (done_take && !done_data.frame_end |->
-                   done_data.slot == owed_slot[done_data.label])
-  else $error("usk_feat: record in another slot than its close");
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_done
+    logic twice;
 
-  p_done_area_label :
-  assert property (done_take && !done_data.frame_end |->
-                   done_data.feat.area == close_area[done_data.label])
-  else $error("usk_feat: record area differs from the areas of its runs");
+    assign twice = l == 1 && done_take[0] && !done_data[0].frame_end &&
+        done_data[0].label == done_data[l].label;
+
+    p_done_owed :
+    assert property (done_take[l] && !done_data[l].frame_end |-> owed[done_data[l].label] && !twice)
+    else $error("usk_feat: record without a close, or a second record");
+
+    p_done_slot :
+    assert property (done_take[l] && !done_data[l].frame_end |->
+                     done_data[l].slot == owed_slot[done_data[l].label])
+    else $error("usk_feat: record in another slot than its close");
+
+    p_done_area_label :
+    assert property (done_take[l] && !done_data[l].frame_end |->
+                     done_data[l].feat.area == close_area[done_data[l].label])
+    else $error("usk_feat: record area differs from the areas of its runs");
+
+    p_free_recorded :
+    assert property (free_take[l] |-> recorded[free_label[l]])
+    else $error("usk_feat: label freed before its record");
+  end
 
   p_done_all :
-  assert property (done_take && done_data.frame_end |-> owed_here == '0)
+  assert property (done_take[0] && done_data[0].frame_end |-> owed_here == '0)
   else $error("usk_feat: frame end before the records of its closed components");
 
   p_done_ended :
-  assert property (done_take && done_data.frame_end |-> ended[done_data.slot])
+  assert property (done_take[0] && done_data[0].frame_end |-> ended[done_data[0].slot])
   else $error("usk_feat: frame end record without a frame end");
 
   p_done_unlabeled :
-  assert property (done_take && done_data.frame_end |->
-                   done_data.end_info.unlabeled == expect_unlabeled[done_data.slot])
+  assert property (done_take[0] && done_data[0].frame_end |->
+                   done_data[0].end_info.unlabeled == expect_unlabeled[done_data[0].slot])
   else $error("usk_feat: unlabeled count changed on the way");
 
   p_ended_pending :
@@ -225,8 +243,8 @@ module usk_feat_formal_chk
   else $error("usk_feat: frame end record left before the frame end reached the completion");
 
   p_done_area :
-  assert property (done_take && done_data.frame_end |->
-                   done_area[done_data.slot] == expect_area[done_data.slot])
+  assert property (done_take[0] && done_data[0].frame_end |->
+                   done_area[done_data[0].slot] == expect_area[done_data[0].slot])
   else $error("usk_feat: record areas differ from the run areas");
 
   p_queue_area :
@@ -238,10 +256,6 @@ module usk_feat_formal_chk
   assert property (rec_end |-> queue_count[rec_data.slot] + TOTAL_W'(rec_filtered) ==
                    expect_count[rec_data.slot])
   else $error("usk_feat: queued and filtered records differ from the closes");
-
-  p_free_recorded :
-  assert property (free_take |-> recorded[free_label])
-  else $error("usk_feat: label freed before its record");
 
   // Helper invariants of the induction
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -263,17 +277,18 @@ module usk_feat_formal_chk
   else $error("usk_feat: open label areas differ from their sum");
 
   h_owed_sum :
-  assert property (done_take && done_data.frame_end |-> owed_area[done_data.slot] == owed_sum(
-      done_data.slot
+  assert property (done_take[0] && done_data[0].frame_end |->
+                   owed_area[done_data[0].slot] == owed_sum(
+      done_data[0].slot
   ))
   else $error("usk_feat: closed label areas differ from their sum");
 
   h_ended_open :
-  assert property (done_take && done_data.frame_end |-> !open_in(done_data.slot))
+  assert property (done_take[0] && done_data[0].frame_end |-> !open_in(done_data[0].slot))
   else $error("usk_feat: label open in a frame that has ended");
 
   h_rules_frame :
-  assert property (done_take && done_data.frame_end |-> !frames_differ())
+  assert property (done_take[0] && done_data[0].frame_end |-> !frames_differ())
   else $error("usk_feat: label slots differ from those of the stream rules");
 
   h_rules_open :

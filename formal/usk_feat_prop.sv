@@ -7,21 +7,21 @@ module usk_feat_prop
 #(
     parameter int unsigned SUM_W = F_AREA_W
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     featop_take,
-    input usk_featop_t                              featop_data,
-    input logic                                     done_take,
-    input usk_done_t                                done_data,
-    input logic                                     rec_take,
-    input usk_rec_entry_t                           rec_data,
-    input logic                                     free_take,
-    input logic           [LABEL_W-1:0]             free_label,
-    input logic           [  SLOTS-1:0]             end_pending,
-    input logic           [ SLOT_W-1:0]             watch,
-    input logic           [ LABELS-1:0]             rules_open,
-    input logic           [ LABELS-1:0][SLOT_W-1:0] rules_frame,
-    input logic           [ LABELS-1:0]             rules_closed
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         featop_take,
+    input usk_featop_t                                  featop_data,
+    input logic           [DONE_LANES-1:0]              done_take,
+    input usk_done_t      [DONE_LANES-1:0]              done_data,
+    input logic                                         rec_take,
+    input usk_rec_entry_t                               rec_data,
+    input logic           [DONE_LANES-1:0]              free_take,
+    input logic           [DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    input logic           [     SLOTS-1:0]              end_pending,
+    input logic           [    SLOT_W-1:0]              watch,
+    input logic           [    LABELS-1:0]              rules_open,
+    input logic           [    LABELS-1:0][ SLOT_W-1:0] rules_frame,
+    input logic           [    LABELS-1:0]              rules_closed
 );
 
   localparam int unsigned TOTAL_W = LABEL_W + 8;
@@ -91,19 +91,37 @@ module usk_feat_prop
   // ===========================================================================
   // Records of the store
   // ===========================================================================
+  // Lane 1 carries a done only beside one in lane 0, and a frame end goes
+  // alone in lane 0
   always_comb begin
-    if (rst_n && done_take && !done_data.frame_end) begin
-      p_done_owed : assert (owed[done_data.label]);
-      p_done_slot : assert (done_data.slot == owed_slot[done_data.label]);
-      p_done_area_label : assert (SUM_W'(done_data.feat.area) == close_area[done_data.label]);
+    if (rst_n && done_take[1]) begin
+      p_done_lanes : assert (done_take[0] && !done_data[0].frame_end && !done_data[1].frame_end);
+    end
+  end
+
+  // A label owed once gives one record, even with both lanes in one transfer
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_done
+    logic twice;
+
+    assign twice = l == 1 && done_take[0] && !done_data[0].frame_end &&
+        done_data[0].label == done_data[l].label;
+
+    always_comb begin
+      if (rst_n && done_take[l] && !done_data[l].frame_end) begin
+        p_done_owed : assert (owed[done_data[l].label] && !twice);
+        p_done_slot : assert (done_data[l].slot == owed_slot[done_data[l].label]);
+        p_done_area_label :
+        assert (SUM_W'(done_data[l].feat.area) == close_area[done_data[l].label]);
+      end
     end
   end
 
   always_comb begin
-    if (rst_n && done_take && done_data.frame_end) begin
+    if (rst_n && done_take[0] && done_data[0].frame_end) begin
       p_done_all : assert (owed_here == '0);
-      p_done_ended : assert (ended[done_data.slot]);
-      p_done_unlabeled : assert (done_data.end_info.unlabeled == expect_unlabeled[done_data.slot]);
+      p_done_ended : assert (ended[done_data[0].slot]);
+      p_done_unlabeled :
+      assert (done_data[0].end_info.unlabeled == expect_unlabeled[done_data[0].slot]);
     end
   end
 
@@ -113,8 +131,10 @@ module usk_feat_prop
     end
   end
 
-  always_comb begin
-    if (rst_n && free_take) p_free_recorded : assert (recorded[free_label]);
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_free
+    always_comb begin
+      if (rst_n && free_take[l]) p_free_recorded : assert (recorded[free_label[l]]);
+    end
   end
 
   // ===========================================================================
@@ -175,8 +195,8 @@ module usk_feat_prop
 
   // The frame's record areas then add up to its pixels
   always_comb begin
-    if (rst_n && done_take && done_data.frame_end && done_data.slot == watch) begin
-      p_done_area : assert (done_area[done_data.slot] == expect_area[done_data.slot]);
+    if (rst_n && done_take[0] && done_data[0].frame_end && done_data[0].slot == watch) begin
+      p_done_area : assert (done_area[done_data[0].slot] == expect_area[done_data[0].slot]);
     end
   end
 
@@ -247,7 +267,9 @@ module usk_feat_prop
           end
         end
       end
-      if (free_take) freed_frame[owed_slot[free_label]] <= 1'b1;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (free_take[l]) freed_frame[owed_slot[free_label[l]]] <= 1'b1;
+      end
       if (rec_end) begin
         merged_frame[rec_data.slot] <= 1'b0;
         closed_frame[rec_data.slot] <= 1'b0;
@@ -263,7 +285,8 @@ module usk_feat_prop
     if (rst_n) begin
       c_merge : cover (featop_take && featop_data.merge_valid != '0);
       c_record : cover (rec_component);
-      c_free : cover (free_take);
+      c_two_dones : cover (done_take == '1);
+      c_free : cover (free_take != '0);
       c_frame_end : cover (rec_end && queue_count[rec_data.slot] > TOTAL_W'(1));
       c_frame_end_second : cover (rec_end && ends_out == 2'd1);
       c_frame_full : cover (full_end);

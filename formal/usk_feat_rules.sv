@@ -12,17 +12,17 @@ module usk_feat_rules
 #(
     parameter string CHECK = "sim"
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  featop_valid,
-    input  logic                                  featop_ready,
-    input  usk_featop_t                           featop_data,
-    input  logic                                  free_valid,
-    input  logic                                  free_ready,
-    input  logic        [LABEL_W-1:0]             free_label,
-    output logic        [ LABELS-1:0]             open,
-    output logic        [ LABELS-1:0][SLOT_W-1:0] frame,
-    output logic        [ LABELS-1:0]             closed
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      featop_valid,
+    input  logic                                      featop_ready,
+    input  usk_featop_t                               featop_data,
+    input  logic        [DONE_LANES-1:0]              free_valid,
+    input  logic                                      free_ready,
+    input  logic        [DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    output logic        [    LABELS-1:0]              open,
+    output logic        [    LABELS-1:0][ SLOT_W-1:0] frame,
+    output logic        [    LABELS-1:0]              closed
 );
 
   // ===========================================================================
@@ -30,11 +30,11 @@ module usk_feat_rules
   // ===========================================================================
   // open: fresh add seen, not yet merged away or closed. closed: closed and
   // not yet freed. frame: the slot of the label's fresh add.
-  logic take;
-  logic free_take;
+  logic                  take;
+  logic [DONE_LANES-1:0] free_take;
 
   assign take      = featop_valid && featop_ready;
-  assign free_take = free_valid && free_ready;
+  assign free_take = free_valid & {DONE_LANES{free_ready}};
 
   // Adds come first, then merges in lane order, then closes, then the end
   logic [        LABELS-1:0]             open_added;
@@ -75,7 +75,9 @@ module usk_feat_rules
           if (featop_data.close_valid[i]) closed[featop_data.close[i].label] <= 1'b1;
         end
       end
-      if (free_take) closed[free_label] <= 1'b0;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (free_take[l]) closed[free_label[l]] <= 1'b0;
+      end
     end
   end
 
@@ -223,8 +225,14 @@ module usk_feat_rules
     end
   end
 
-  // The completion offers only closed labels, and frees each once
-  assign free_ok = !free_valid || closed[free_label];
+  // The completion offers only closed labels, and frees each once, so never
+  // one label on both lanes
+  always_comb begin
+    free_ok = !(free_valid[0] && free_valid[1] && free_label[0] == free_label[1]);
+    for (int l = 0; l < DONE_LANES; l++) begin
+      if (free_valid[l] && !closed[free_label[l]]) free_ok = 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Checks

@@ -8,40 +8,40 @@ module usk_feat_track
     parameter int unsigned SUM_W   = F_AREA_W,
     parameter int unsigned TOTAL_W = LABEL_W + 8
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      featop_take,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         featop_take,
     // Labels, areas, slots and lane valids of the operations are watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input  usk_featop_t                               featop_data,
-    input  logic                                      done_take,
-    input  usk_done_t                                 done_data,
-    input  logic                                      rec_take,
-    input  usk_rec_entry_t                            rec_data,
+    input  usk_featop_t                                  featop_data,
+    input  logic           [DONE_LANES-1:0]              done_take,
+    input  usk_done_t      [DONE_LANES-1:0]              done_data,
+    input  logic                                         rec_take,
+    input  usk_rec_entry_t                               rec_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      free_take,
-    input  logic           [LABEL_W-1:0]              free_label,
-    output logic           [ LABELS-1:0]              owed,
-    output logic           [ LABELS-1:0]              owed_here,
-    output logic           [ LABELS-1:0]              recorded,
-    output logic           [ LABELS-1:0]              open,
-    output logic           [ SLOT_W-1:0]              frame           [LABELS],
-    output logic           [ SLOT_W-1:0]              owed_slot       [LABELS],
-    output logic           [  SUM_W-1:0]              label_area      [LABELS],
-    output logic           [  SUM_W-1:0]              close_area      [LABELS],
-    output logic           [  SLOTS-1:0]              ended,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] counted,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] live_area,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] owed_area,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] expect_area,
-    output logic           [  SLOTS-1:0][TOTAL_W-1:0] expect_count,
-    output logic           [  SLOTS-1:0][ AREA_W-1:0] expect_unlabeled,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] done_area,
-    output logic           [  SLOTS-1:0][  SUM_W-1:0] queue_area,
-    output logic           [  SLOTS-1:0][TOTAL_W-1:0] queue_count,
-    output logic                                      rec_component,
-    output logic                                      rec_end,
-    output logic           [       26:0]              rec_filtered
+    input  logic           [DONE_LANES-1:0]              free_take,
+    input  logic           [DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    output logic           [    LABELS-1:0]              owed,
+    output logic           [    LABELS-1:0]              owed_here,
+    output logic           [    LABELS-1:0]              recorded,
+    output logic           [    LABELS-1:0]              open,
+    output logic           [    SLOT_W-1:0]              frame           [LABELS],
+    output logic           [    SLOT_W-1:0]              owed_slot       [LABELS],
+    output logic           [     SUM_W-1:0]              label_area      [LABELS],
+    output logic           [     SUM_W-1:0]              close_area      [LABELS],
+    output logic           [     SLOTS-1:0]              ended,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] counted,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] live_area,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] owed_area,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] expect_area,
+    output logic           [     SLOTS-1:0][TOTAL_W-1:0] expect_count,
+    output logic           [     SLOTS-1:0][ AREA_W-1:0] expect_unlabeled,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] done_area,
+    output logic           [     SLOTS-1:0][  SUM_W-1:0] queue_area,
+    output logic           [     SLOTS-1:0][TOTAL_W-1:0] queue_count,
+    output logic                                         rec_component,
+    output logic                                         rec_end,
+    output logic           [          26:0]              rec_filtered
 );
 
   // ===========================================================================
@@ -115,7 +115,7 @@ module usk_feat_track
     logic [ SLOTS-1:0][SUM_W-1:0] live_v;
     logic [ SLOTS-1:0][SUM_W-1:0] owed_v;
 
-    if (featop_take || done_take) begin
+    if (featop_take || done_take != '0) begin
       open_v  = open;
       frame_v = frame;
       area_v  = label_area;
@@ -162,9 +162,11 @@ module usk_feat_track
         end
       end
 
-      if (done_take && !done_data.frame_end) begin
-        owed_v[owed_slot[done_data.label]] = owed_v[owed_slot[done_data.label]] -
-            close_area[done_data.label];
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (done_take[l] && !done_data[l].frame_end) begin
+          owed_v[owed_slot[done_data[l].label]] = owed_v[owed_slot[done_data[l].label]] -
+              close_area[done_data[l].label];
+        end
       end
 
       open       <= open_v;
@@ -183,7 +185,7 @@ module usk_feat_track
       ended      <= '0;
     end else begin
       if (featop_take && featop_data.frame_end_valid) ended[end_slot] <= 1'b1;
-      if (done_take && done_data.frame_end) ended[done_data.slot] <= 1'b0;
+      if (done_take[0] && done_data[0].frame_end) ended[done_data[0].slot] <= 1'b0;
     end
   end
 
@@ -191,7 +193,7 @@ module usk_feat_track
   // Labels
   // ===========================================================================
   // owed: closed and waiting for its record. recorded: record out, waiting to
-  // be freed.
+  // be freed. A frame end is taken only in lane 0, alone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed     <= '0;
@@ -202,11 +204,15 @@ module usk_feat_track
           if (featop_data.close_valid[i]) owed[featop_data.close[i].label] <= 1'b1;
         end
       end
-      if (done_take && !done_data.frame_end) begin
-        owed[done_data.label]     <= 1'b0;
-        recorded[done_data.label] <= 1'b1;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (done_take[l] && !done_data[l].frame_end) begin
+          owed[done_data[l].label]     <= 1'b0;
+          recorded[done_data[l].label] <= 1'b1;
+        end
       end
-      if (free_take) recorded[free_label] <= 1'b0;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (free_take[l]) recorded[free_label[l]] <= 1'b0;
+      end
     end
   end
 
@@ -220,7 +226,7 @@ module usk_feat_track
   end
 
   always_comb begin
-    for (int l = 0; l < LABELS; l++) owed_here[l] = owed[l] && owed_slot[l] == done_data.slot;
+    for (int l = 0; l < LABELS; l++) owed_here[l] = owed[l] && owed_slot[l] == done_data[0].slot;
   end
 
   // ===========================================================================
@@ -242,16 +248,27 @@ module usk_feat_track
   assign rec_component        = rec_take && rec_data.kind == ENTRY_COMPONENT;
   assign rec_end              = rec_take && rec_data.kind == ENTRY_FRAME_END;
 
+  logic [SLOTS-1:0][SUM_W-1:0] done_area_next;
+
+  always_comb begin
+    done_area_next = done_area;
+    for (int l = 0; l < DONE_LANES; l++) begin
+      if (done_take[l] && done_data[l].frame_end) begin
+        done_area_next[done_data[l].slot] = '0;
+      end else if (done_take[l]) begin
+        done_area_next[done_data[l].slot] = done_area_next[done_data[l].slot] +
+            SUM_W'(done_data[l].feat.area);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_area   <= '0;
       queue_area  <= '0;
       queue_count <= '0;
     end else begin
-      if (done_take) begin
-        if (done_data.frame_end) done_area[done_data.slot] <= '0;
-        else done_area[done_data.slot] <= done_area[done_data.slot] + SUM_W'(done_data.feat.area);
-      end
+      done_area <= done_area_next;
       if (rec_end) begin
         queue_area[rec_data.slot]  <= '0;
         queue_count[rec_data.slot] <= '0;

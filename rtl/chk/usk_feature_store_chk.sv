@@ -11,9 +11,9 @@ module usk_feature_store_chk
     input logic                                               featop_valid,
     input logic                                               featop_ready,
     input usk_featop_t                                        featop_data,
-    input logic                                               done_valid,
+    input logic          [ DONE_LANES-1:0]                    done_valid,
     input logic                                               done_ready,
-    input usk_done_t                                          done_data,
+    input usk_done_t     [ DONE_LANES-1:0]                    done_data,
     input logic          [            1:0]                    run_valid,
     input logic                                               run_ready,
     input usk_limg_run_t [            1:0]                    run_data,
@@ -36,7 +36,8 @@ module usk_feature_store_chk
     input logic          [  LANES_UPD-1:0]                    out_valid,
     input usk_fop_ctl_t  [  LANES_UPD-1:0]                    out_ctl,
     input logic          [  LANES_UPD-1:0]                    wr_en,
-    input logic                                               done_push,
+    input logic                                               end_valid,
+    input logic          [ DONE_LANES-1:0]                    done_push,
     input logic                                               done_push_ready,
     input logic                                               link_push,
     input logic                                               link_push_ready,
@@ -75,8 +76,26 @@ module usk_feature_store_chk
   else $error("featop changed while held");
 
   a_done_stable :
-  assert property (@(posedge clk) done_valid && !done_ready |=> done_valid && $stable(done_data))
-  else $error("done changed while held");
+  assert property (@(posedge clk) done_valid != '0 && !done_ready |=> $stable(
+      done_valid
+  ) && $stable(
+      done_data[0]
+  ) && (!done_valid[1] || $stable(
+      done_data[1]
+  )))
+  else $error("dones changed while held");
+
+  a_done_order :
+  assert property (@(posedge clk) done_valid[1] |-> done_valid[0])
+  else $error("done on lane 1 alone");
+
+  a_done_end_alone :
+  assert property (@(posedge clk) done_valid[0] && done_data[0].frame_end |-> !done_valid[1])
+  else $error("frame end shares its transfer");
+
+  a_done_end_lane :
+  assert property (@(posedge clk) done_valid[1] |-> !done_data[1].frame_end)
+  else $error("frame end on lane 1");
 
   a_run_stable :
   assert property (@(posedge clk) run_valid != '0 && !run_ready |=> $stable(
@@ -101,7 +120,7 @@ module usk_feature_store_chk
   else $error("links changed while held");
 
   a_done_room :
-  assert property (@(posedge clk) done_push |-> done_push_ready)
+  assert property (@(posedge clk) done_push != '0 |-> done_push_ready)
   else $error("done queue overflow");
 
   a_link_room :
@@ -292,13 +311,19 @@ module usk_feature_store_chk
   // ===========================================================================
   // One done per close or frame end
   // ===========================================================================
+  // Both lanes may close in one cycle, and their dones enter the queue in
+  // lane order. A frame end leaves the lanes only when they are empty.
   localparam int unsigned OWED_W = 16;
-  logic [OWED_W-1:0] owed;
-  logic [       2:0] accepted;
+  logic [   OWED_W-1:0] owed;
+  logic [          2:0] accepted;
+  logic [          1:0] offered;
+  logic [LANES_UPD-1:0] lane_close;
 
   always_comb begin
     accepted = 3'(featop_data.frame_end_valid);
     for (int i = 0; i < FEAT_CLOSE_LANES; i++) accepted += 3'(featop_data.close_valid[i]);
+    offered = 2'(done_valid[0]) + 2'(done_valid[1]);
+    for (int l = 0; l < LANES_UPD; l++) lane_close[l] = out_valid[l] && out_ctl[l].kind == OP_CLOSE;
   end
 
   always_ff @(posedge clk) begin
@@ -306,12 +331,30 @@ module usk_feature_store_chk
       owed <= '0;
     end else begin
       owed <= owed + ((featop_valid && featop_ready) ? OWED_W'(accepted) : '0) -
-          OWED_W'(done_valid && done_ready);
+          (done_ready ? OWED_W'(offered) : '0);
     end
   end
 
   a_done_owed :
-  assert property (@(posedge clk) done_valid |-> owed != '0)
+  assert property (@(posedge clk) done_valid != '0 |-> owed >= OWED_W'(offered))
   else $error("done without a close");
+
+  a_done_push :
+  assert property (@(posedge clk) $countones(
+      done_push
+  ) == $countones(
+      lane_close
+  ) + 32'(end_valid) && (!done_push[1] || done_push[0]))
+  else $error("dones pushed differ from the closes leaving the lanes");
+
+  a_end_alone :
+  assert property (@(posedge clk) end_valid |-> lane_close == '0)
+  else $error("frame end placed beside a close");
+
+  c_two_closes :
+  cover property (@(posedge clk) lane_close == '1);
+
+  c_two_dones :
+  cover property (@(posedge clk) done_valid == '1 && done_ready);
 
 endmodule

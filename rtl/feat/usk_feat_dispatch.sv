@@ -35,7 +35,7 @@ module usk_feat_dispatch
     output logic          [    VALUE_W-1:0]                    flush_value,
     input  logic          [      ROB_W-1:0]                    rob_tail,
     input  logic          [        ROB_W:0]                    rob_free,
-    input  logic                                               done_pop,
+    input  logic          [            1:0]                    done_pop,
     input  logic          [            1:0]                    link_release,
     input  logic          [     VALUES-1:0]                    value_release,
     output logic          [     VALUES-1:0]                    value_alloc
@@ -312,6 +312,7 @@ module usk_feat_dispatch
   // ===========================================================================
   // Credits of the done and link queues
   // ===========================================================================
+  // Either queue gives back up to two entries a cycle
   logic [DONE_W-1:0] done_taken;
   logic [LINK_W-1:0] link_taken;
 

@@ -27,9 +27,9 @@ module usk_feat_retire
     input  logic             [  LANES_UPD-1:0]            rob_fill_pair,
     input  logic             [  LANES_UPD-1:0][ROB_W-1:0] rob_fill_index,
     input  logic             [  LANES_UPD-1:0][PID_W-1:0] rob_fill_pid,
-    input  logic                                          done_push,
-    input  usk_done_t                                     done_entry,
-    output logic                                          done_pop,
+    input  logic             [ DONE_LANES-1:0]            done_push,
+    input  usk_done_t        [ DONE_LANES-1:0]            done_entry,
+    output logic             [            1:0]            done_pop,
     input  logic                                          link_push,
     input  usk_link_pair_t                                link_entry,
     output logic                                          link_pop,
@@ -38,8 +38,14 @@ module usk_feat_retire
            usk_limg_if.store                              limg
 );
 
-  localparam int unsigned DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+  localparam int unsigned HALF_DEPTH = DONE_DEPTH / 2;
+  localparam int unsigned BANK_COUNT_W = $clog2(HALF_DEPTH + 1);
   localparam int unsigned LINK_COUNT_W = $clog2(LINK_DEPTH + 1);
+
+  // The two done banks hold every credit between them
+  if (DONE_DEPTH % 2 != 0 || DONE_LANES != 2) begin : g_done_check
+    $error("the done queue needs an even DONE_DEPTH and two lanes");
+  end
 
   // ===========================================================================
   // Run retirement
@@ -154,12 +160,11 @@ module usk_feat_retire
   // when pushed
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              link_push_ready;
-  logic           [LINK_COUNT_W-1:0] link_count;
-  logic                              done_push_ready;
-  logic           [DONE_COUNT_W-1:0] done_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic           [LINK_COUNT_W-1:0] link_count;
   logic                              link_out_valid;
   usk_link_pair_t                    link_out;
+  logic                              link_waiting;
 
   usk_fifo #(
       .WIDTH($bits(usk_link_pair_t)),
@@ -181,43 +186,195 @@ module usk_feat_retire
   assign link_pop        = link_out_valid && limg.link_ready;
   assign link_pending    = link_out_valid;
 
-  // ===========================================================================
-  // Dones
-  // ===========================================================================
-  // A done is first offered only when every link before it has been taken,
-  // and then held until taken
-  logic            done_out_valid;
-  logic            done_out_ready;
-  logic            done_offered;
-  usk_done_store_t done_out;
+  // Links in the queue in the next cycle
+  assign link_waiting = link_count + LINK_COUNT_W'(link_push) - LINK_COUNT_W'(link_pop) != '0;
 
-  usk_fifo #(
-      .WIDTH(DONE_STORE_W),
-      .DEPTH(DONE_DEPTH)
-  ) u_done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_push),
-      .in_ready (done_push_ready),
-      .in_data  (done_store(done_entry)),
-      .out_valid(done_out_valid),
-      .out_ready(done_out_ready),
-      .out_data (done_out),
-      .count    (done_count)
-  );
+  // ===========================================================================
+  // Done banks
+  // ===========================================================================
+  // Dones wait in two banks that take stored entries in turn, so each bank
+  // takes and gives at most one entry a cycle and the queue two. The bank
+  // counts differ by at most one, so each holds half the credits.
+  logic            [1:0]                   bank_in_valid;
+  logic            [1:0]                   bank_in_ready;
+  usk_done_store_t [1:0]                   bank_in_data;
+  logic            [1:0]                   bank_out_valid;
+  logic            [1:0]                   bank_out_ready;
+  usk_done_store_t [1:0]                   bank_out_data;
+  logic            [1:0][BANK_COUNT_W-1:0] bank_count;
+  logic                                    write_bank;
+  logic                                    read_bank;
+  // Only the checker reads whether every push found room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    done_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign done.data = done_load(done_out);
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    usk_fifo #(
+        .WIDTH(DONE_STORE_W),
+        .DEPTH(HALF_DEPTH)
+    ) u_done_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (bank_in_valid[b]),
+        .in_ready (bank_in_ready[b]),
+        .in_data  (bank_in_data[b]),
+        .out_valid(bank_out_valid[b]),
+        .out_ready(bank_out_ready[b]),
+        .out_data (bank_out_data[b]),
+        .count    (bank_count[b])
+    );
+  end
+
+  assign done_push_ready = (bank_in_valid & ~bank_in_ready) == '0;
+
+  // ===========================================================================
+  // Done output pair
+  // ===========================================================================
+  // done.valid and done.data come straight from a pair of registers, which
+  // take the oldest dones in order: the bank heads, then the dones of this
+  // cycle, which skip the banks when nothing is stored. A pair on offer is
+  // held until taken. A pair is first offered only when the link queue is
+  // empty, so every link before its dones has been taken. A frame end takes
+  // the first register and leaves the second empty.
+  usk_done_store_t [DONE_LANES-1:0] pushed;
+  logic            [           1:0] heads;
+  logic            [           1:0] arrivals;
+  logic            [           1:0] head_count;
+  logic                             stored_seen;
+  logic            [           1:0] source_count;
+  usk_done_store_t [           1:0] source;
+  logic            [           1:0] source_end;
+  logic            [DONE_LANES-1:0] pair_full;
+  logic            [DONE_LANES-1:0] pair_valid;
+  usk_done_store_t [DONE_LANES-1:0] pair;
+  logic                             taken;
+  logic                             pair_hold;
+  logic            [           1:0] kept;
+  logic                             kept_end;
+  logic            [DONE_LANES-1:0] load;
+  logic            [           1:0] moved;
+  logic            [           1:0] heads_moved;
+  logic            [           1:0] arrivals_moved;
+  logic            [           1:0] arrivals_kept;
+  logic            [DONE_LANES-1:0] pair_full_next;
+  logic                             offer_next;
+
+  always_comb begin
+    for (int l = 0; l < DONE_LANES; l++) pushed[l] = done_store(done_entry[l]);
+  end
+
+  // Dones in order: the older bank head, the other bank head, then this
+  // cycle's dones, which count only when every stored done is a head
+  always_comb begin
+    heads[0] = bank_out_valid[read_bank];
+    heads[1] = heads[0] && bank_out_valid[!read_bank];
+    arrivals = 2'(done_push[0]) + 2'(done_push[1]);
+    stored_seen  = (BANK_COUNT_W + 1)'(bank_count[0]) + (BANK_COUNT_W + 1)'(bank_count[1]) ==
+        (BANK_COUNT_W + 1)'(heads[0]) + (BANK_COUNT_W + 1)'(heads[1]);
+    head_count = 2'(heads[0]) + 2'(heads[1]);
+    source_count = head_count;
+    if (stored_seen && head_count != 2'd2) begin
+      source_count = head_count + arrivals > 2'd2 ? 2'd2 : head_count + arrivals;
+    end
+    case ({
+      heads[1], heads[0]
+    })
+      2'b11: begin
+        source[0] = bank_out_data[read_bank];
+        source[1] = bank_out_data[!read_bank];
+      end
+      2'b01: begin
+        source[0] = bank_out_data[read_bank];
+        source[1] = pushed[0];
+      end
+      default: begin
+        source[0] = pushed[0];
+        source[1] = pushed[1];
+      end
+    endcase
+    for (int i = 0; i < 2; i++) source_end[i] = done_load(source[i]).frame_end;
+  end
+
+  // A pair on offer is either taken whole or held. A pair not yet on offer
+  // keeps what it holds and fills its empty registers.
+  assign taken     = pair_valid[0] && done.ready;
+  assign pair_hold = pair_valid[0] && !done.ready;
+  assign kept      = taken ? 2'd0 : 2'(pair_full[0]) + 2'(pair_full[1]);
+  assign kept_end  = done_load(pair[0]).frame_end;
+
+  always_comb begin
+    load = '0;
+    if (!pair_hold) begin
+      case (kept)
+        2'd0: begin
+          load[0] = source_count != '0;
+          load[1] = source_count == 2'd2 && !source_end[0] && !source_end[1];
+        end
+        2'd1:    load[1] = source_count != '0 && !kept_end && !source_end[0];
+        default: ;
+      endcase
+    end
+    moved          = 2'(load[0]) + 2'(load[1]);
+    heads_moved    = head_count < moved ? head_count : moved;
+    arrivals_moved = moved - heads_moved;
+    arrivals_kept  = arrivals - arrivals_moved;
+  end
+
+  always_comb begin
+    pair_full_next = pair_hold ? pair_full : (taken ? '0 : pair_full) | load;
+    offer_next     = pair_full_next[0] && (pair_hold || !link_waiting);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      done_offered <= 1'b0;
-    end else if (done.valid) begin
-      done_offered <= !done.ready;
+      pair_full  <= '0;
+      pair_valid <= '0;
+    end else begin
+      pair_full  <= pair_full_next;
+      pair_valid <= pair_full_next & {DONE_LANES{offer_next}};
     end
   end
 
-  assign done.valid     = done_out_valid && (done_offered || !link_out_valid);
-  assign done_out_ready = done.ready && (done_offered || !link_out_valid);
-  assign done_pop       = done.valid && done.ready;
+  // The second register takes the first source when the first register
+  // keeps its done
+  always_ff @(posedge clk) begin
+    if (load[0]) pair[0] <= source[0];
+    if (load[1]) pair[1] <= load[0] ? source[1] : source[0];
+  end
+
+  // Bank heads that moved leave their banks, and dones of this cycle that
+  // did not move are stored in turn
+  always_comb begin
+    bank_out_ready = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (2'(i) < heads_moved) bank_out_ready[read_bank^1'(i)] = 1'b1;
+    end
+    bank_in_valid = '0;
+    bank_in_data  = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (2'(i) < arrivals_kept) begin
+        bank_in_valid[write_bank^1'(i)] = 1'b1;
+        bank_in_data[write_bank^1'(i)]  = pushed[arrivals_moved[0]^1'(i)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_bank <= 1'b0;
+      read_bank  <= 1'b0;
+    end else begin
+      write_bank <= write_bank ^ arrivals_kept[0];
+      read_bank  <= read_bank ^ heads_moved[0];
+    end
+  end
+
+  assign done.valid = pair_valid;
+  assign done_pop   = taken ? 2'(pair_valid[0]) + 2'(pair_valid[1]) : '0;
+
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_done
+    assign done.data[l] = done_load(pair[l]);
+  end
 
 endmodule

@@ -221,11 +221,10 @@ module usk_feat_sched
   // ===========================================================================
   // Issue of two banks a cycle
   // ===========================================================================
-  // At most one close goes per cycle, and at most two links, either those
-  // of one plain merge or one each of two folded losers, so each output
-  // queue takes one entry
+  // Two closes may go together, as the done queue takes two entries a
+  // cycle. At most two links go, either those of one plain merge or one each
+  // of two folded losers, so the link queue takes one entry.
   logic [ BANKS-1:0] needs_read;
-  logic [ BANKS-1:0] closes;
   logic [ BANKS-1:0] links;
   logic [ BANKS-1:0] plain_links;
   logic [BANK_W-1:0] rotate;
@@ -233,7 +232,6 @@ module usk_feat_sched
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       needs_read[b]  = uses_old[b] && !in_flight[b];
-      closes[b]      = head[b].kind == OP_CLOSE;
       links[b]       = LABEL_IMAGE && op_links(head[b]);
       plain_links[b] = links[b] && head[b].kind != OP_FOLD;
     end
@@ -257,15 +255,14 @@ module usk_feat_sched
 
   // The first pick is the first candidate in round-robin order and the second
   // the last one, so both are found at once. The second is taken from the
-  // candidates that do not clash with the first's close or links, for each
-  // of the six kinds the first can be, and chosen when the first is known.
-  logic [BANKS-1:0]                 from_rotate;
-  logic [BANKS-1:0]                 first_pick;
-  logic [      1:0][2:0][BANKS-1:0] second_kind;
-  logic [BANKS-1:0]                 second_pick;
-  logic                             first_found;
-  logic                             first_close;
-  logic [      1:0]                 first_link;
+  // candidates that do not clash with the first's links, for each of the
+  // three kinds the first can be, and chosen when the first is known.
+  logic [BANKS-1:0]            from_rotate;
+  logic [BANKS-1:0]            first_pick;
+  logic [      2:0][BANKS-1:0] second_kind;
+  logic [BANKS-1:0]            second_pick;
+  logic                        first_found;
+  logic [      1:0]            first_link;
 
   function automatic logic [BANKS-1:0] lowest(input logic [BANKS-1:0] set);
     return set & (~set + BANKS'(1));
@@ -298,22 +295,19 @@ module usk_feat_sched
     for (int b = 0; b < BANKS; b++) from_rotate[b] = BANK_W'(b) >= rotate;
     upper      = candidate & from_rotate;
     first_pick = upper != '0 ? lowest(upper) : lowest(candidate);
-    for (int c = 0; c < 2; c++) begin
-      for (int k = 0; k < 3; k++) begin
-        allowed = candidate & ~(c == 1 ? closes : '0);
-        if (k == 1) allowed = allowed & ~plain_links;
-        if (k == 2) allowed = allowed & ~links;
-        second_kind[c][k] = last_in_turn(allowed, from_rotate);
-      end
+    for (int k = 0; k < 3; k++) begin
+      allowed = candidate;
+      if (k == 1) allowed = allowed & ~plain_links;
+      if (k == 2) allowed = allowed & ~links;
+      second_kind[k] = last_in_turn(allowed, from_rotate);
     end
     first_found   = candidate != '0;
-    first_close   = (first_pick & closes) != '0;
     first_link[0] = (first_pick & links & ~plain_links) != '0;
     first_link[1] = (first_pick & plain_links) != '0;
     case (first_link)
-      2'b01:   second_pick = second_kind[first_close][1];
-      2'b10:   second_pick = second_kind[first_close][2];
-      default: second_pick = second_kind[first_close][0];
+      2'b01:   second_pick = second_kind[1];
+      2'b10:   second_pick = second_kind[2];
+      default: second_pick = second_kind[0];
     endcase
     second_pick = second_pick & ~first_pick;
   end

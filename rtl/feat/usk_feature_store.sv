@@ -17,8 +17,13 @@ module usk_feature_store
     output logic             ecc_uncorr
 );
 
-  localparam int unsigned DONE_DEPTH = 8;
+  localparam int unsigned DONE_DEPTH = 32;
   localparam int unsigned LINK_DEPTH = 16;
+
+  // Each update lane can close a component in every cycle
+  if (DONE_LANES != LANES_UPD) begin : g_lanes_check
+    $error("DONE_LANES must equal LANES_UPD");
+  end
 
   // Frames that write a label image. The flag is registered, because a
   // slot's context is written at its commit, long before its first run
@@ -105,7 +110,7 @@ module usk_feature_store
   logic          [      PID_W-1:0]                    hot_pid;
   logic          [      ROB_W-1:0]                    rob_tail;
   logic          [        ROB_W:0]                    rob_free;
-  logic                                               done_pop;
+  logic          [            1:0]                    done_pop;
   logic          [            1:0]                    link_release;
   logic          [     VALUES-1:0]                    value_release;
   logic          [     VALUES-1:0]                    value_alloc;
@@ -406,58 +411,74 @@ module usk_feature_store
   // ===========================================================================
   // Results
   // ===========================================================================
-  // At most one close and two links leave the lanes per cycle, and a frame
-  // end is placed only when the lanes are empty.
-  logic                                      done_push;
-  usk_done_t                                 done_entry;
-  logic                                      link_push;
-  logic           [          1:0]            link_cancel;
-  logic                                      link_pop;
-  usk_link_pair_t                            link_entry;
-  logic           [LANES_UPD-1:0]            rob_fill;
-  logic           [LANES_UPD-1:0]            rob_fill_pair;
-  logic           [LANES_UPD-1:0][ROB_W-1:0] rob_fill_index;
-  logic           [LANES_UPD-1:0][PID_W-1:0] rob_fill_pid;
+  // Up to two closes and two links leave the lanes per cycle, and a frame
+  // end is placed only when the lanes are empty. Dones enter the queue in
+  // lane order.
+  logic           [DONE_LANES-1:0]            lane_close;
+  logic           [DONE_LANES-1:0]            done_push;
+  usk_done_t      [DONE_LANES-1:0]            done_entry;
+  usk_done_t      [DONE_LANES-1:0]            close_entry;
+  logic                                       link_push;
+  logic           [           1:0]            link_cancel;
+  logic                                       link_pop;
+  usk_link_pair_t                             link_entry;
+  logic           [ LANES_UPD-1:0]            rob_fill;
+  logic           [ LANES_UPD-1:0]            rob_fill_pair;
+  logic           [ LANES_UPD-1:0][ROB_W-1:0] rob_fill_index;
+  logic           [ LANES_UPD-1:0][PID_W-1:0] rob_fill_pid;
   // Waiting links only matter to the retirement stage
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      link_pending;
+  logic                                       link_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The slot of a done comes from its close, which the labeler tags, so a
   // record with an uncorrectable word still reaches its own frame's ring
+  always_comb begin
+    for (int l = 0; l < LANES_UPD; l++) begin
+      lane_close[l]           = out_valid[l] && out_ctl[l].kind == OP_CLOSE;
+      close_entry[l]          = '0;
+      close_entry[l].label    = out_ctl[l].label;
+      close_entry[l].slot     = out_ctl[l].slot;
+      close_entry[l].poison   = out_rec[l].poison;
+      close_entry[l].feat     = out_rec[l].feat;
+      close_entry[l].last_end = out_rec[l].last_end;
+      close_entry[l].pid      = out_rec[l].pid;
+    end
+  end
+
+  always_comb begin
+    done_push[0]  = end_valid || lane_close != '0;
+    done_push[1]  = lane_close == '1;
+    done_entry[0] = lane_close[0] ? close_entry[0] : close_entry[1];
+    done_entry[1] = close_entry[1];
+    if (end_valid) begin
+      done_entry[0]           = '0;
+      done_entry[0].frame_end = 1'b1;
+      done_entry[0].slot      = end_info.info.slot;
+      done_entry[0].end_info  = end_info.info;
+      done_entry[0].pid_count = end_info.pid_count;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES_UPD; l++) begin
+      rob_fill[l]       = out_valid[l] && out_ctl[l].limg;
+      rob_fill_pair[l]  = out_valid[l] && out_ctl[l].limg_pair;
+      rob_fill_index[l] = out_ctl[l].rob;
+      rob_fill_pid[l]   = out_rec[l].pid;
+    end
+  end
+
   always_comb begin
     logic       loser_sent;
     logic       extra_sent;
     logic       folded_sent;
     logic [1:0] placed;
     logic [1:0] linking;
-    done_push  = end_valid;
-    done_entry = '0;
     link_entry = '0;
     placed     = '0;
     linking    = '0;
-    if (end_valid) begin
-      done_entry.frame_end = 1'b1;
-      done_entry.slot      = end_info.info.slot;
-      done_entry.end_info  = end_info.info;
-      done_entry.pid_count = end_info.pid_count;
-    end
     for (int l = 0; l < LANES_UPD; l++) begin
-      rob_fill[l]       = out_valid[l] && out_ctl[l].limg;
-      rob_fill_pair[l]  = out_valid[l] && out_ctl[l].limg_pair;
-      rob_fill_index[l] = out_ctl[l].rob;
-      rob_fill_pid[l]   = out_rec[l].pid;
-
-      if (out_valid[l] && out_ctl[l].kind == OP_CLOSE) begin
-        done_push           = 1'b1;
-        done_entry.label    = out_ctl[l].label;
-        done_entry.slot     = out_ctl[l].slot;
-        done_entry.poison   = out_rec[l].poison;
-        done_entry.feat     = out_rec[l].feat;
-        done_entry.last_end = out_rec[l].last_end;
-        done_entry.pid      = out_rec[l].pid;
-      end
-
       // Links of the losers an update took in, to the winner's ID. A folded
       // loser links its own ID to the burst's winner. A loser or winner
       // without an ID, or a frame without a label image, sends nothing.

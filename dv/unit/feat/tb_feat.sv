@@ -439,15 +439,14 @@ module tb_feat;
   // ===========================================================================
   // Done monitor
   // ===========================================================================
-  always @(posedge clk) begin
-    if (rst_n && done_if.valid && done_if.ready) begin
-      usk_done_t     got;
+  // The dones of one transfer are taken in lane order, which is stream order
+  function automatic void take_done(input usk_done_t got);
+    begin
       exp_done_t     want;
       usk_comp_rec_t rec;
       usk_end_rec_t  end_rec;
       usk_slot_t     s;
       bit            drop;
-      got = done_if.data;
       dones_seen++;
       if (exp_done.size() == 0) begin
         $error("done with nothing expected: label %0d", got.label);
@@ -588,6 +587,45 @@ module tb_feat;
         end
       end
     end
+  endfunction
+
+  // A held transfer keeps its lanes and data until taken
+  logic      [DONE_LANES-1:0] done_held_valid;
+  usk_done_t [DONE_LANES-1:0] done_held_data;
+  bit                         done_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && done_held) begin
+      if (done_if.valid != done_held_valid) begin
+        $error("done lanes changed while held: %b, was %b", done_if.valid, done_held_valid);
+        errors++;
+      end
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_held_valid[lane] && done_if.data[lane] != done_held_data[lane]) begin
+          $error("done lane %0d changed while held", lane);
+          errors++;
+        end
+      end
+    end
+    done_held       = rst_n && done_if.valid != '0 && !done_if.ready;
+    done_held_valid = done_if.valid;
+    done_held_data  = done_if.data;
+
+    if (rst_n && done_if.valid != '0) begin
+      if (done_if.valid[1] && !done_if.valid[0]) begin
+        $error("done on lane 1 alone");
+        errors++;
+      end
+      if (done_if.valid[1] && (done_if.data[0].frame_end || done_if.data[1].frame_end)) begin
+        $error("frame end shares a done transfer");
+        errors++;
+      end
+    end
+    if (rst_n && done_if.ready) begin
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_if.valid[lane]) take_done(done_if.data[lane]);
+      end
+    end
 
     // ECC counts, cleared as a frame end is taken. An event in that cycle
     // belongs to the next frame end.
@@ -600,7 +638,7 @@ module tb_feat;
       corr_step   = int'(ecc_corr) + int'(table_ecc_corr);
       uncorr_step = int'(ecc_uncorr) + int'(table_ecc_uncorr);
       if (corr_step == 2 || uncorr_step == 2) cover_hits[COVER_ECC_TWO_SOURCES]++;
-      if (done_if.valid && done_if.ready && done_if.data.frame_end) begin
+      if (done_if.valid[0] && done_if.ready && done_if.data[0].frame_end) begin
         if (corr_step + uncorr_step > 0) cover_hits[COVER_ECC_AT_END]++;
         corr_tally   = corr_step;
         uncorr_tally = uncorr_step;
@@ -614,6 +652,22 @@ module tb_feat;
   // ===========================================================================
   // Label image monitors
   // ===========================================================================
+  // Remap entries are taken in lane order, which is the order of their dones
+  function automatic void take_limg_done(input usk_remap_done_t got);
+    usk_remap_done_t want;
+    limg_dones_seen++;
+    if (exp_limg_done.size() == 0) begin
+      $error("label image done with nothing expected: %p", got);
+      errors++;
+    end else begin
+      want = exp_limg_done.pop_front();
+      if (got != want) begin
+        $error("label image done:\n got  %p\n want %p", got, want);
+        errors++;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && limg_if.run_ready) begin
       if (limg_if.run_valid[1] && !limg_if.run_valid[0]) begin
@@ -659,18 +713,20 @@ module tb_feat;
         end
       end
     end
-    if (rst_n && limg_if.done_valid && limg_if.done_ready) begin
-      limg_dones_seen++;
-      if (exp_limg_done.size() == 0) begin
-        $error("label image done with nothing expected: %p", limg_if.done);
+    if (rst_n && limg_if.done_valid[0] && limg_if.done[0].frame_end &&
+        limg_if.done_valid[DONE_LANES-1:1] != '0) begin
+      $error("label image frame end shares its transfer");
+      errors++;
+    end
+    for (int lane = 1; lane < DONE_LANES; lane++) begin
+      if (rst_n && limg_if.done_valid[lane] && limg_if.done[lane].frame_end) begin
+        $error("label image frame end on lane %0d", lane);
         errors++;
-      end else begin
-        usk_remap_done_t want;
-        want = exp_limg_done.pop_front();
-        if (limg_if.done != want) begin
-          $error("label image done:\n got  %p\n want %p", limg_if.done, want);
-          errors++;
-        end
+      end
+    end
+    if (rst_n && limg_if.done_ready) begin
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (limg_if.done_valid[lane]) take_limg_done(limg_if.done[lane]);
       end
     end
     if (rst_n && err_if.valid) begin
@@ -709,14 +765,16 @@ module tb_feat;
   end
 
   always @(posedge clk) begin
-    if (rst_n && free_if.valid && free_if.ready) begin
-      frees_seen++;
-      if (!pending_free.exists(free_if.label)) begin
-        $error("free of label %0d that has no finished record", free_if.label);
-        errors++;
-      end else begin
-        pending_free.delete(free_if.label);
-        pool.push_back(free_if.label);
+    for (int lane = 0; lane < DONE_LANES; lane++) begin
+      if (rst_n && free_if.valid[lane] && free_if.ready) begin
+        frees_seen++;
+        if (!pending_free.exists(free_if.label[lane])) begin
+          $error("free of label %0d that has no finished record", free_if.label[lane]);
+          errors++;
+        end else begin
+          pending_free.delete(free_if.label[lane]);
+          pool.push_back(free_if.label[lane]);
+        end
       end
     end
     if (rst_n && u_comp.push_valid && !u_comp.push_ready) queue_full_cycles++;
@@ -1444,6 +1502,107 @@ module tb_feat;
   endtask
 
   // ===========================================================================
+  // Close rate
+  // ===========================================================================
+  // Rows of fresh one-pixel components, two a transfer, each followed by a
+  // row that closes them two a transfer, as on rows of filtered dust. The
+  // frame drops every record, so the closes leave at the rate of the done
+  // path, and the store must take them at two a cycle. Two sets of labels
+  // take turns, so a set is freed long before it is added again.
+  localparam int CLOSE_ROW = 4000;
+
+  bit     close_measure = 0;
+  longint close_ops = 0;
+  longint close_first = 0;
+  longint close_last = 0;
+  longint close_ops_total = 0;
+  longint close_cycles_total = 0;
+
+  always @(posedge clk) begin
+    if (close_measure && featop_if.valid && featop_if.ready) begin
+      if (close_ops == 0) close_first = cycle;
+      close_last = cycle;
+      for (int i = 0; i < FEAT_CLOSE_LANES; i++) close_ops += featop_if.data.close_valid[i];
+    end
+  end
+
+  task automatic close_rate_phase(input int slot, input int rows);
+    int                 sets [2][$];
+    logic        [12:0] lfsr;
+    usk_featop_t        t;
+    bit                 busy;
+    open_slot(slot, 8192, rows, 1'b0);
+    slot_if.info[slot].ctx.label_image   = 1'b1;
+    slot_if.info[slot].ctx.area_min      = AREA_W'(2);
+    slot_if.info[slot].ctx.area_max      = '0;
+    slot_if.info[slot].ctx.border_remove = 1'b0;
+
+    // Labels outside the random pool
+    lfsr                                 = 13'h1;
+    while (sets[1].size() < CLOSE_ROW) begin
+      bit in_pool;
+      lfsr    = {lfsr[11:0], lfsr[12] ^ lfsr[3] ^ lfsr[2] ^ lfsr[0]};
+      in_pool = 1'b0;
+      foreach (pool[i]) if (pool[i] == int'(lfsr)) in_pool = 1'b1;
+      if (lfsr == 0 || in_pool) continue;
+      if (sets[0].size() < CLOSE_ROW) sets[0].push_back(int'(lfsr));
+      else sets[1].push_back(int'(lfsr));
+    end
+
+    for (int row = 0; row < rows; row++) begin
+      int  labels[$];
+      real rate;
+      labels = sets[row%2];
+      do begin
+        busy = 1'b0;
+        foreach (labels[i]) if (pending_free.exists(labels[i])) busy = 1'b1;
+        if (busy) @(posedge clk);
+      end while (busy);
+
+      for (int k = 0; k < labels.size(); k += 2) begin
+        t = '0;
+        for (int i = 0; i < 2; i++) begin
+          usk_run_feat_t a;
+          a              = fixed_run(labels[k+i], slot, row, 2 * (k + i), 2 * (k + i));
+          t.add_valid[i] = 1'b1;
+          t.add[i]       = a;
+          ref_add(labels[k+i], a);
+        end
+        send(t);
+      end
+
+      // The closes are timed from the first close taken to the last
+      while (send_queue.size() > 0) @(posedge clk);
+      close_ops     = 0;
+      close_measure = 1'b1;
+      for (int k = 0; k < labels.size(); k += 2) begin
+        t = '0;
+        for (int i = 0; i < 2; i++) begin
+          t.close_valid[i] = 1'b1;
+          t.close[i].label = LABEL_W'(labels[k+i]);
+          t.close[i].slot  = SLOT_W'(slot);
+          expect_close(labels[k+i], slot);
+        end
+        send(t);
+      end
+      while (send_queue.size() > 0 || featop_if.valid) @(posedge clk);
+      close_measure = 1'b0;
+      rate          = real'(close_ops) / real'(close_last - close_first + 1);
+      close_ops_total += close_ops;
+      close_cycles_total += close_last - close_first + 1;
+      $display("close rate, row %0d: %0d closes taken in %0d cycles, %0.3f per cycle", row,
+               close_ops, close_last - close_first + 1, rate);
+    end
+
+    t                    = '0;
+    t.frame_end_valid    = 1'b1;
+    t.frame_end.slot     = SLOT_W'(slot);
+    t.frame_end.last_row = ROW_W'(rows - 1);
+    expect_end(slot, t.frame_end);
+    send(t);
+  endtask
+
+  // ===========================================================================
   // Writes merged before the RAM
   // ===========================================================================
   // Label X and labels Y of X's bank alternate, so X issues every other cycle
@@ -1690,6 +1849,29 @@ module tb_feat;
                links_seen, limg_dones_seen, limg_full_seen);
       if (errors == 0) $display("PASS tb_feat ID overflow");
       else $error("FAIL tb_feat ID overflow: %0d errors", errors);
+      $finish;
+    end
+
+    if ($test$plusargs("close_rate")) begin
+      real rate;
+      p_gap          = 0;
+      rec_ready_pct  = 100;
+      free_ready_pct = 100;
+      limg_ready_pct = 100;
+      measure_issue  = 1'b1;
+      close_rate_phase(0, 6);
+      measure_issue = 1'b0;
+      report_issue("close rate");
+      wait_drained(100000);
+      rate = real'(close_ops_total) / real'(close_cycles_total);
+      $display("close rate: %0d closes taken in %0d cycles, %0.3f per cycle", close_ops_total,
+               close_cycles_total, rate);
+      if (close_ops_total < 2 * close_cycles_total) begin
+        $error("close rate %0.3f per cycle, below 2", rate);
+        errors++;
+      end
+      if (errors == 0) $display("PASS tb_feat close rate");
+      else $error("FAIL tb_feat close rate: %0d errors", errors);
       $finish;
     end
 
