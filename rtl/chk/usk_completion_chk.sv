@@ -8,24 +8,28 @@ module usk_completion_chk
     parameter int unsigned QUEUE_DEPTH = 256,
     parameter int unsigned ECC_SOURCES = 2
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic           [ECC_SOURCES-1:0] ecc_corr,
-    input logic           [ECC_SOURCES-1:0] ecc_uncorr,
-    input logic                             done_valid,
-    input logic                             done_ready,
-    input usk_done_t                        done_data,
-    input logic                             push_valid,
-    input logic                             push_ready,
-    input usk_rec_entry_t                   push_entry,
-    input logic                             rec_valid,
-    input logic                             rec_ready,
-    input usk_rec_entry_t                   rec_data,
-    input logic                             free_valid,
-    input logic                             free_ready,
-    input logic           [    LABEL_W-1:0] free_label,
-    input logic                             c2_drop,
-    input logic                             c2_pushed
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic            [ECC_SOURCES-1:0]              ecc_corr,
+    input logic            [ECC_SOURCES-1:0]              ecc_uncorr,
+    input logic            [ DONE_LANES-1:0]              done_valid,
+    input logic                                           done_ready,
+    input usk_done_t       [ DONE_LANES-1:0]              done_data,
+    input logic                                           push_valid,
+    input logic                                           push_ready,
+    input usk_rec_entry_t                                 push_entry,
+    input logic            [ DONE_LANES-1:0]              push_lane,
+    input logic                                           rec_valid,
+    input logic                                           rec_ready,
+    input usk_rec_entry_t                                 rec_data,
+    input logic            [ DONE_LANES-1:0]              free_valid,
+    input logic                                           free_ready,
+    input logic            [ DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    input logic            [ DONE_LANES-1:0]              limg_valid,
+    input logic                                           limg_ready,
+    input usk_remap_done_t [ DONE_LANES-1:0]              limg_data,
+    input logic            [ DONE_LANES-1:0]              c2_drop,
+    input logic            [ DONE_LANES-1:0]              c2_pushed
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -39,36 +43,93 @@ module usk_completion_chk
   localparam int unsigned SUM_W = 32;
   localparam int unsigned FG_W = 27;
   localparam int unsigned TALLY_W = 16;
+  localparam int unsigned RECORDS_W = 24;
   localparam logic [SUM_W-1:0] TALLY_MAX = SUM_W'({TALLY_W{1'b1}});
 
-  logic done_take;
-  logic push_take;
-  logic pop_take;
-  logic free_take;
+  logic         [DONE_LANES-1:0] done_take;
+  logic                          push_take;
+  logic                          pop_take;
+  logic         [DONE_LANES-1:0] free_take;
+  logic         [DONE_LANES-1:0] limg_take;
+  logic                          end_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_end_rec_t                  end_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign done_take = done_valid && done_ready;
+  assign done_take = done_valid & {DONE_LANES{done_ready}};
   assign push_take = push_valid && push_ready;
   assign pop_take  = rec_valid && rec_ready;
-  assign free_take = free_valid && free_ready;
+  assign free_take = free_valid & {DONE_LANES{free_ready}};
+  assign limg_take = limg_valid & {DONE_LANES{limg_ready}};
+  assign end_take  = done_take[0] && done_data[0].frame_end;
+  assign end_rec   = push_entry.data;
 
   // ===========================================================================
   // Handshakes
   // ===========================================================================
-  a_done_stable :
-  assert property (@(posedge clk) done_valid && !done_ready |=> done_valid && $stable(done_data))
-  else $error("done changed while held");
-
   a_rec_stable :
   assert property (@(posedge clk) rec_valid && !rec_ready |=> rec_valid && $stable(rec_data))
   else $error("record changed while held");
 
-  a_free_stable :
-  assert property (@(posedge clk) free_valid && !free_ready |=> free_valid && $stable(free_label))
-  else $error("free changed while held");
-
   a_push_stable :
   assert property (@(posedge clk) push_valid && !push_ready |=> push_valid && $stable(push_entry))
   else $error("queue entry changed while held");
+
+  // Lanes offered and not taken
+  logic [DONE_LANES-1:0] done_held;
+  logic [DONE_LANES-1:0] free_held;
+  logic [DONE_LANES-1:0] limg_held;
+
+  assign done_held = done_valid & ~done_take;
+  assign free_held = free_valid & ~free_take;
+  assign limg_held = limg_valid & ~limg_take;
+
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_lane_stable
+    a_done_stable :
+    assert property (@(posedge clk) done_held[l] |=> done_valid[l] && $stable(done_data[l]))
+    else $error("done lane %0d changed while held", l);
+
+    a_free_stable :
+    assert property (@(posedge clk) free_held[l] |=> free_valid[l] && $stable(free_label[l]))
+    else $error("free lane %0d changed while held", l);
+
+    a_limg_stable :
+    assert property (@(posedge clk) limg_held[l] |=> limg_valid[l] && $stable(limg_data[l]))
+    else $error("label image entry lane %0d changed while held", l);
+  end
+
+  // ===========================================================================
+  // Lane rules
+  // ===========================================================================
+  // Lane 0 leads on the done interface, and a frame end goes alone in lane 0
+  // there and on the label-image entries.
+  for (genvar l = 1; l < DONE_LANES; l++) begin : g_lane_rules
+    a_done_lane_order :
+    assert property (@(posedge clk) done_valid[l] |-> done_valid[0])
+    else $error("done lane %0d valid without lane 0", l);
+
+    a_done_end_alone :
+    assert property (@(posedge clk)
+        done_valid[l] |-> !done_data[l].frame_end && !(done_valid[0] && done_data[0].frame_end))
+    else $error("frame end shares a done transfer with lane %0d", l);
+
+    a_limg_end_alone :
+    assert property (@(posedge clk)
+        limg_valid[l] |-> !limg_data[l].frame_end && !(limg_valid[0] && limg_data[0].frame_end))
+    else $error("frame end shares a label image transfer with lane %0d", l);
+
+    for (genvar k = 0; k < l; k++) begin : g_pair
+      a_done_labels_differ :
+      assert property (@(posedge clk)
+          done_valid[l] && done_valid[k] |-> done_data[l].label != done_data[k].label)
+      else $error("done lanes %0d and %0d carry label %0d", k, l, done_data[l].label);
+
+      a_free_labels_differ :
+      assert property (@(posedge clk)
+          free_valid[l] && free_valid[k] |-> free_label[l] != free_label[k])
+      else $error("free lanes %0d and %0d carry label %0d", k, l, free_label[l]);
+    end
+  end
 
   // ===========================================================================
   // Record queue
@@ -90,68 +151,155 @@ module usk_completion_chk
   // ===========================================================================
   // One free per completed label, after its record is queued
   // ===========================================================================
-  logic [LABELS-1:0] owed;
+  logic [    LABELS-1:0] owed;
+  logic [DONE_LANES-1:0] done_freed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed <= '0;
     end else begin
-      if (free_take) owed[free_label] <= 1'b0;
-      if (done_take && !done_data.frame_end) owed[done_data.label] <= 1'b1;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (free_take[l]) owed[free_label[l]] <= 1'b0;
+      end
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (done_take[l] && !done_data[l].frame_end) owed[done_data[l].label] <= 1'b1;
+      end
     end
   end
 
-  a_free_owed :
-  assert property (@(posedge clk) free_take |-> owed[free_label])
-  else $error("label %0d freed without a finished record", free_label);
+  // A label may finish again in the clock that frees it
+  always_comb begin
+    for (int l = 0; l < DONE_LANES; l++) begin
+      done_freed[l] = 1'b0;
+      for (int k = 0; k < DONE_LANES; k++) begin
+        if (free_take[k] && free_label[k] == done_data[l].label) done_freed[l] = 1'b1;
+      end
+    end
+  end
 
-  a_done_not_owed :
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_free
+    a_free_owed :
+    assert property (@(posedge clk) free_take[l] |-> owed[free_label[l]])
+    else $error("label %0d freed without a finished record", free_label[l]);
+
+    a_done_not_owed :
+    assert property (@(posedge clk)
+        done_take[l] && !done_data[l].frame_end |-> !owed[done_data[l].label] || done_freed[l])
+    else $error("label %0d finished twice without a free", done_data[l].label);
+
+    a_free_after_push :
+    assert property (@(posedge clk)
+        free_take[l] |-> c2_drop[l] || c2_pushed[l] ||
+        push_take && push_lane[l] && push_entry.kind == ENTRY_COMPONENT)
+    else $error("label freed from lane %0d before its record entered the queue", l);
+  end
+
+  // ===========================================================================
+  // Records of a frame
+  // ===========================================================================
+  // The frame end counts the component records queued for its slot, and the
+  // kept roots of a label-image frame name their records in queue order.
+  logic [SLOTS-1:0][RECORDS_W-1:0] queued_records;
+  logic [SLOTS-1:0][    PID_W-1:0] index_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_records <= '0;
+    end else if (push_take && push_entry.kind == ENTRY_COMPONENT) begin
+      queued_records[push_entry.slot] <= queued_records[push_entry.slot] + RECORDS_W'(1);
+    end else if (push_take && push_entry.kind == ENTRY_FRAME_END) begin
+      queued_records[push_entry.slot] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      index_next <= '0;
+    end else begin
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (limg_take[l] && limg_data[l].frame_end) begin
+          index_next[limg_data[l].entry.slot] <= '0;
+        end else if (limg_take[l] && limg_data[l].entry.value != PID_NONE) begin
+          index_next[limg_data[l].entry.slot] <= limg_data[l].entry.value + PID_W'(1);
+        end
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_frame_records :
   assert property (@(posedge clk)
-      done_take && !done_data.frame_end |-> !owed[done_data.label] ||
-      (free_take && free_label == done_data.label))
-  else $error("label %0d finished twice without a free", done_data.label);
+      push_take && push_entry.kind == ENTRY_FRAME_END |->
+      end_rec.records == queued_records[push_entry.slot])
+  else $error("frame end counts %0d records, %0d were queued",
+              $sampled(end_rec.records), $sampled(queued_records[push_entry.slot]));
+  // verilog_format: on
 
-  a_free_after_push :
-  assert property (@(posedge clk) free_take |-> c2_drop || c2_pushed || push_take)
-  else $error("label freed before its record entered the queue");
+  // Lane 1 of a transfer follows lane 0 of the same slot
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_index
+    logic [PID_W-1:0] index_floor;
+    logic             index_ok;
+
+    always_comb begin
+      index_floor = index_next[limg_data[l].entry.slot];
+      for (int k = 0; k < l; k++) begin
+        if (limg_take[k] && !limg_data[k].frame_end && limg_data[k].entry.value != PID_NONE &&
+            limg_data[k].entry.slot == limg_data[l].entry.slot) begin
+          index_floor = limg_data[k].entry.value + PID_W'(1);
+        end
+      end
+      index_ok = limg_data[l].entry.value >= index_floor;
+    end
+
+    // verilog_format: off
+    a_index_order :
+    assert property (@(posedge clk)
+        limg_take[l] && !limg_data[l].frame_end && limg_data[l].entry.value != PID_NONE |->
+        index_ok)
+    else $error("slot %0d root names record %0d after record %0d",
+                $sampled(limg_data[l].entry.slot), $sampled(limg_data[l].entry.value),
+                $sampled(index_floor) - PID_W'(1));
+    // verilog_format: on
+  end
 
   // ===========================================================================
   // Area sum at every frame end
   // ===========================================================================
   // Record areas, filtered areas and unlabeled pixels must add up to fg_pixels
-  logic         [SLOTS-1:0][SUM_W-1:0] area_sum;
-  logic         [SLOTS-1:0][SUM_W-1:0] fg_expected;
-  /* verilator lint_off UNUSEDSIGNAL */
-  usk_end_rec_t                        end_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOTS-1:0][SUM_W-1:0] area_sum;
+  logic [SLOTS-1:0][SUM_W-1:0] area_next;
+  logic [SLOTS-1:0][SUM_W-1:0] fg_expected;
 
-  assign end_rec = push_entry.data;
+  always_comb begin
+    area_next = area_sum;
+    for (int l = 0; l < DONE_LANES; l++) begin
+      if (done_take[l] && !done_data[l].frame_end) begin
+        area_next[done_data[l].slot] = area_next[done_data[l].slot] + done_data[l].feat.area;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       area_sum    <= '0;
       fg_expected <= '0;
-    end else if (done_take) begin
-      if (done_data.frame_end) begin
-        area_sum[done_data.slot] <= '0;
-        fg_expected[done_data.slot] <= area_sum[done_data.slot] +
-            {{(SUM_W - AREA_W) {1'b0}}, done_data.end_info.unlabeled};
-      end else begin
-        area_sum[done_data.slot] <= area_sum[done_data.slot] + done_data.feat.area;
-      end
+    end else if (end_take) begin
+      area_sum[done_data[0].slot] <= '0;
+      fg_expected[done_data[0].slot] <= area_sum[done_data[0].slot] +
+          {{(SUM_W - AREA_W) {1'b0}}, done_data[0].end_info.unlabeled};
+    end else begin
+      area_sum <= area_next;
     end
   end
 
+  // verilog_format: off
   a_area_sum :
   assert property (@(posedge clk)
       push_take && push_entry.kind == ENTRY_FRAME_END |->
       end_rec.fg_pixels == fg_expected[push_entry.slot][FG_W-1:0])
-  else
-    $error(
-        "frame end fg_pixels %0d, records and unlabeled add to %0d",
-        end_rec.fg_pixels,
-        fg_expected[push_entry.slot]
-    );
+  else $error("frame end fg_pixels %0d, records and unlabeled add to %0d",
+              $sampled(end_rec.fg_pixels), $sampled(fg_expected[push_entry.slot]));
+  // verilog_format: on
 
   // ===========================================================================
   // ECC counts at every frame end
@@ -173,29 +321,27 @@ module usk_completion_chk
       uncorr_run      <= '0;
       corr_expected   <= '0;
       uncorr_expected <= '0;
-    end else if (done_take && done_data.frame_end) begin
-      corr_expected[done_data.slot]   <= corr_run[TALLY_W-1:0];
-      uncorr_expected[done_data.slot] <= uncorr_run[TALLY_W-1:0];
-      corr_run                        <= SUM_W'($countones(ecc_corr));
-      uncorr_run                      <= SUM_W'($countones(ecc_uncorr));
+    end else if (end_take) begin
+      corr_expected[done_data[0].slot]   <= corr_run[TALLY_W-1:0];
+      uncorr_expected[done_data[0].slot] <= uncorr_run[TALLY_W-1:0];
+      corr_run                           <= SUM_W'($countones(ecc_corr));
+      uncorr_run                         <= SUM_W'($countones(ecc_uncorr));
     end else begin
       corr_run   <= corr_next > TALLY_MAX ? TALLY_MAX : corr_next;
       uncorr_run <= uncorr_next > TALLY_MAX ? TALLY_MAX : uncorr_next;
     end
   end
 
+  // verilog_format: off
   a_ecc_counts :
   assert property (@(posedge clk)
       push_take && push_entry.kind == ENTRY_FRAME_END |->
       end_rec.ecc_corrected == corr_expected[push_entry.slot] &&
       end_rec.ecc_uncorrected == uncorr_expected[push_entry.slot])
-  else
-    $error(
-        "frame end ECC counts %0d/%0d, expected %0d/%0d",
-        end_rec.ecc_corrected,
-        end_rec.ecc_uncorrected,
-        corr_expected[push_entry.slot],
-        uncorr_expected[push_entry.slot]
-    );
+  else $error("frame end ECC counts %0d/%0d, expected %0d/%0d",
+              $sampled(end_rec.ecc_corrected), $sampled(end_rec.ecc_uncorrected),
+              $sampled(corr_expected[push_entry.slot]),
+              $sampled(uncorr_expected[push_entry.slot]));
+  // verilog_format: on
 
 endmodule

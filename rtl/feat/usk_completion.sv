@@ -26,6 +26,8 @@ module usk_completion
     // verilator lint_on UNUSEDSIGNAL
 );
 
+  localparam int unsigned DONE_LANE_W = DONE_LANES > 1 ? $clog2(DONE_LANES) : 1;
+  localparam int unsigned DONE_COUNT_W = $clog2(DONE_LANES + 1);
   localparam int unsigned QUEUE_DEPTH = 256;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned FRAME_COUNT_W = 27;
@@ -48,7 +50,7 @@ module usk_completion
   logic [ECC_TALLY_W-1:0] corr_count;
   logic [ECC_TALLY_W-1:0] uncorr_count;
 
-  assign end_take = done.valid && done.ready && done.data.frame_end;
+  assign end_take = done.valid[0] && done.ready && done.data[0].frame_end;
 
   always_comb begin
     corr_step   = '0;
@@ -78,34 +80,34 @@ module usk_completion
   // ===========================================================================
   // Format and filter
   // ===========================================================================
-  logic                            c1_valid;
-  logic                            c1_move;
-  usk_done_t                       c1_done;
-  usk_slot_t                       c1_slot;
-  usk_comp_rec_t                   c1_rec;
-  logic                            c1_drop;
-  logic          [ECC_TALLY_W-1:0] c1_corr;
-  logic          [ECC_TALLY_W-1:0] c1_uncorr;
-
-  // The first stage is a skid buffer, so done.ready comes from a register.
-  // Taken from the move below, it timed free.ready and limg.done_ready
-  // through to the port. The ECC counts of a frame end are held with it.
-  // The buffer loads its output register also when empty, so c1_done is
-  // used only in a move.
+  // The first stage is a skid buffer that holds both lanes of a transfer, so
+  // done.ready comes from a register. Taken from the move below, it timed
+  // free.ready and limg.done_ready through to the port. The ECC counts of a
+  // frame end are held with it. The buffer loads its output register also
+  // when empty, so c1_done is used only in a move.
   typedef struct packed {
-    usk_done_t              done;
-    logic [ECC_TALLY_W-1:0] corr;
-    logic [ECC_TALLY_W-1:0] uncorr;
+    logic [DONE_LANES-1:0]      valid;
+    usk_done_t [DONE_LANES-1:0] done;
+    logic [ECC_TALLY_W-1:0]     corr;
+    logic [ECC_TALLY_W-1:0]     uncorr;
   } c1_entry_t;
 
   logic      take;
   c1_entry_t done_entry;
   c1_entry_t c1_entry;
+  logic      c1_valid;
+  logic      c1_move;
 
   // The counts change in every clock, so the buffer is offered an entry
   // only in a clock that takes it, and never holds its input waiting
-  assign take       = done.valid && done.ready;
-  assign done_entry = '{done: done.data, corr: corr_count, uncorr: uncorr_count};
+  assign take = |done.valid && done.ready;
+
+  always_comb begin
+    done_entry.valid  = done.valid;
+    done_entry.done   = done.data;
+    done_entry.corr   = corr_count;
+    done_entry.uncorr = uncorr_count;
+  end
 
   usk_skid #(
       .WIDTH($bits(c1_entry_t))
@@ -120,67 +122,73 @@ module usk_completion
       .out_data (c1_entry)
   );
 
-  assign c1_done   = c1_entry.done;
-  assign c1_corr   = c1_entry.corr;
-  assign c1_uncorr = c1_entry.uncorr;
-
-  assign c1_slot   = slots.info[c1_done.slot];
-
-  usk_comp_format u_format (
-      .done     (c1_done),
-      .slot_info(c1_slot),
-      .rec      (c1_rec),
-      .drop     (c1_drop)
-  );
+  logic          [DONE_LANES-1:0] c1_lane;
+  logic                           c1_end;
+  usk_done_t     [DONE_LANES-1:0] c1_done;
+  usk_slot_t     [DONE_LANES-1:0] c1_slot;
+  usk_comp_rec_t [DONE_LANES-1:0] c1_rec;
+  logic          [DONE_LANES-1:0] c1_drop;
 
   // The corner count's add is split across the stage register, because the
   // whole add behind c1_done missed the clock in the default build.
-  localparam int unsigned CORNER_W = $bits(c1_rec.quad_corner);
+  localparam int unsigned CORNER_W = $bits(c1_rec[0].quad_corner);
   localparam int unsigned CORNER_LOW_W = 14;
   localparam int unsigned CORNER_HIGH_W = CORNER_W - CORNER_LOW_W;
 
-  // Low half of the corner count, with its carry
-  logic [CORNER_LOW_W:0] c1_corner;
+  logic [DONE_LANES-1:0][CORNER_LOW_W:0] c1_corner;
 
-  assign c1_corner = (CORNER_LOW_W + 1)'(c1_done.feat.q1[CORNER_LOW_W-1:0]) +
-      (CORNER_LOW_W + 1)'(c1_done.feat.q3[CORNER_LOW_W-1:0]);
+  assign c1_lane = c1_entry.valid;
+  assign c1_done = c1_entry.done;
+  assign c1_end  = c1_lane[0] && c1_done[0].frame_end;
+
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_format
+    assign c1_slot[l] = slots.info[c1_done[l].slot];
+
+    usk_comp_format u_format (
+        .done     (c1_done[l]),
+        .slot_info(c1_slot[l]),
+        .rec      (c1_rec[l]),
+        .drop     (c1_drop[l])
+    );
+
+    // Low half of the corner count, with its carry
+    assign c1_corner[l] = (CORNER_LOW_W + 1)'(c1_done[l].feat.q1[CORNER_LOW_W-1:0]) +
+        (CORNER_LOW_W + 1)'(c1_done[l].feat.q3[CORNER_LOW_W-1:0]);
+  end
 
   // ===========================================================================
-  // Queue push and label free
+  // Stage register
   // ===========================================================================
-  logic                               c2_valid;
-  logic                               c2_complete;
-  logic                               c2_frame_end;
-  logic                               c2_drop;
-  logic           [  ECC_TALLY_W-1:0] c2_corr;
-  logic           [  ECC_TALLY_W-1:0] c2_uncorr;
-  logic           [      LABEL_W-1:0] c2_label;
-  logic           [       SLOT_W-1:0] c2_slot;
-  logic           [FRAME_COUNT_W-1:0] c2_area;
+  // A frame end comes alone in lane 0, so the frame-end fields are kept for
+  // lane 0 only.
+  logic                                                c2_valid;
+  logic                                                c2_complete;
+  logic                                                c2_frame_end;
+  logic           [ECC_TALLY_W-1:0]                    c2_corr;
+  logic           [ECC_TALLY_W-1:0]                    c2_uncorr;
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_comp_rec_t                      c2_rec;
+  usk_frame_end_t                                      c2_end_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  usk_comp_rec_t                      c2_rec_out;
-  logic           [   CORNER_LOW_W:0] c2_corner;
-  logic           [CORNER_HIGH_W-1:0] c2_q1_high;
-  logic           [CORNER_HIGH_W-1:0] c2_q3_high;
-  logic           [CORNER_HIGH_W-1:0] c2_corner_high;
+  logic           [PID_COUNT_W-1:0]                    c2_pid_count;
+  logic           [ DONE_LANES-1:0]                    c2_lane;
+  logic           [ DONE_LANES-1:0]                    c2_drop;
+  logic           [ DONE_LANES-1:0]                    c2_poison;
+  logic           [ DONE_LANES-1:0]                    c2_limg;
+  logic           [ DONE_LANES-1:0][      LABEL_W-1:0] c2_label;
+  logic           [ DONE_LANES-1:0][       SLOT_W-1:0] c2_slot;
+  logic           [ DONE_LANES-1:0][        PID_W-1:0] c2_pid;
+  logic           [ DONE_LANES-1:0][FRAME_COUNT_W-1:0] c2_area;
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_frame_end_t                     c2_end_info;
+  usk_comp_rec_t  [ DONE_LANES-1:0]                    c2_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               c2_limg;
-  logic                               c2_pushed;
-  logic                               c2_freed;
-  logic                               c2_sent;
-  logic           [        PID_W-1:0] c2_pid;
-  logic                               c2_poison;
-  logic           [  PID_COUNT_W-1:0] c2_pid_count;
-  logic                               limg_done;
-  logic                               push_valid;
-  logic                               push_ready;
-  usk_rec_entry_t                     push_entry;
-  logic                               push_done;
-  logic                               free_done;
+  usk_comp_rec_t  [ DONE_LANES-1:0]                    c2_rec_out;
+  logic           [ DONE_LANES-1:0][   CORNER_LOW_W:0] c2_corner;
+  logic           [ DONE_LANES-1:0][CORNER_HIGH_W-1:0] c2_q1_high;
+  logic           [ DONE_LANES-1:0][CORNER_HIGH_W-1:0] c2_q3_high;
+  logic           [ DONE_LANES-1:0][CORNER_HIGH_W-1:0] c2_corner_high;
+  logic           [ DONE_LANES-1:0]                    c2_pushed;
+  logic           [ DONE_LANES-1:0]                    c2_freed;
+  logic           [ DONE_LANES-1:0]                    c2_sent;
 
   assign c1_move = c1_valid && (!c2_valid || c2_complete);
 
@@ -194,38 +202,55 @@ module usk_completion
 
   always_ff @(posedge clk) begin
     if (c1_move) begin
-      c2_frame_end <= c1_done.frame_end;
-      c2_drop      <= c1_drop && !c1_done.frame_end;
-      c2_corr      <= c1_corr;
-      c2_uncorr    <= c1_uncorr;
-      c2_label     <= c1_done.label;
-      c2_slot      <= c1_done.slot;
-      c2_area      <= FRAME_COUNT_W'(c1_done.feat.area);
-      c2_rec       <= c1_rec;
-      c2_end_info  <= c1_done.end_info;
-      c2_pid       <= c1_done.pid;
-      c2_poison    <= c1_done.poison;
-      c2_pid_count <= c1_done.pid_count;
-      c2_limg      <= LABEL_IMAGE && c1_slot.ctx.label_image;
-      c2_corner    <= c1_corner;
-      c2_q1_high   <= c1_done.feat.q1[CORNER_W-1:CORNER_LOW_W];
-      c2_q3_high   <= c1_done.feat.q3[CORNER_W-1:CORNER_LOW_W];
+      c2_frame_end <= c1_end;
+      c2_corr      <= c1_entry.corr;
+      c2_uncorr    <= c1_entry.uncorr;
+      c2_end_info  <= c1_done[0].end_info;
+      c2_pid_count <= c1_done[0].pid_count;
+      c2_lane      <= c1_lane;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        c2_drop[l]    <= c1_drop[l] && !c1_end;
+        c2_poison[l]  <= c1_done[l].poison;
+        c2_limg[l]    <= LABEL_IMAGE && c1_slot[l].ctx.label_image;
+        c2_label[l]   <= c1_done[l].label;
+        c2_slot[l]    <= c1_done[l].slot;
+        c2_pid[l]     <= c1_done[l].pid;
+        c2_area[l]    <= FRAME_COUNT_W'(c1_done[l].feat.area);
+        c2_rec[l]     <= c1_rec[l];
+        c2_corner[l]  <= c1_corner[l];
+        c2_q1_high[l] <= c1_done[l].feat.q1[CORNER_W-1:CORNER_LOW_W];
+        c2_q3_high[l] <= c1_done[l].feat.q3[CORNER_W-1:CORNER_LOW_W];
+      end
     end
   end
 
   // Corner count high half
-  assign c2_corner_high = c2_q1_high + c2_q3_high + CORNER_HIGH_W'(c2_corner[CORNER_LOW_W]);
-
   always_comb begin
-    c2_rec_out             = c2_rec;
-    c2_rec_out.quad_corner = {c2_corner_high, c2_corner[CORNER_LOW_W-1:0]};
+    for (int l = 0; l < DONE_LANES; l++) begin
+      c2_corner_high[l] = c2_q1_high[l] + c2_q3_high[l] +
+          CORNER_HIGH_W'(c2_corner[l][CORNER_LOW_W]);
+      c2_rec_out[l] = c2_rec[l];
+      c2_rec_out[l].quad_corner = {c2_corner_high[l], c2_corner[l][CORNER_LOW_W-1:0]};
+    end
   end
+
+  // ===========================================================================
+  // Queue push and label free
+  // ===========================================================================
+  logic                              push_valid;
+  logic                              push_ready;
+  usk_rec_entry_t                    push_entry;
+  logic           [  DONE_LANES-1:0] push_wanted;
+  logic           [ DONE_LANE_W-1:0] push_lane;
+  logic           [  DONE_LANES-1:0] push_now;
+  logic           [  DONE_LANES-1:0] queued;
+  logic           [  DONE_LANES-1:0] limg_wanted;
+  logic           [  DONE_LANES-1:0] lane_done;
+  logic                              hist_phase;
+  logic           [HIST_COUNT_W-1:0] hist_sent;
 
   // A frame end first passes the frame's histogram records from the
   // histogram unit into the queue, then its own record.
-  logic                    hist_phase;
-  logic [HIST_COUNT_W-1:0] hist_sent;
-
   assign hist_phase = HISTOGRAM && c2_valid && c2_frame_end && hist_sent != HIST_COUNT_W'(HIST_RECS);
   assign hist_ready = hist_phase && push_ready;
 
@@ -239,28 +264,47 @@ module usk_completion
     end
   end
 
-  // The free waits for the push, so a label never returns before its record
-  // is in the queue. It can go in the same cycle as the push.
-  assign push_valid = hist_phase ? hist_valid : c2_valid && !c2_drop && !c2_pushed;
-  assign free.valid  = c2_valid && !c2_frame_end && !c2_freed && (c2_drop || c2_pushed || push_ready);
-  assign free.label = c2_label;
-  assign push_done = !hist_phase && (c2_drop || c2_pushed || push_ready);
-  assign free_done = c2_frame_end || c2_freed || free.ready;
-  assign c2_complete = c2_valid && push_done && free_done && limg_done;
+  // Kept records enter the queue in lane order, one a clock
+  assign push_wanted = {DONE_LANES{c2_valid}} & c2_lane & ~c2_drop & ~c2_pushed;
+
+  always_comb begin
+    push_lane = '0;
+    for (int l = DONE_LANES - 1; l >= 0; l--) begin
+      if (push_wanted[l]) push_lane = DONE_LANE_W'(l);
+    end
+  end
+
+  assign push_valid = hist_phase ? hist_valid : |push_wanted;
+
+  // A lane frees its label once its record is in the queue or dropped, so a
+  // label never returns before its record. The free can go in the same
+  // cycle as the push.
+  always_comb begin
+    for (int l = 0; l < DONE_LANES; l++) begin
+      push_now[l] = push_wanted[l] && push_lane == DONE_LANE_W'(l) && push_ready && !hist_phase;
+      queued[l] = c2_drop[l] || c2_pushed[l] || push_now[l];
+      free.valid[l] = c2_valid && c2_lane[l] && !c2_frame_end && !c2_freed[l] && queued[l];
+      free.label[l] = c2_label[l];
+      lane_done[l] = !c2_lane[l] || (queued[l] && (c2_frame_end || c2_freed[l] || free.ready) &&
+          (!limg_wanted[l] || limg.done_ready));
+    end
+  end
+
+  assign c2_complete = c2_valid && &lane_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c2_pushed <= 1'b0;
-      c2_freed  <= 1'b0;
-      c2_sent   <= 1'b0;
+      c2_pushed <= '0;
+      c2_freed  <= '0;
+      c2_sent   <= '0;
     end else if (c2_complete) begin
-      c2_pushed <= 1'b0;
-      c2_freed  <= 1'b0;
-      c2_sent   <= 1'b0;
+      c2_pushed <= '0;
+      c2_freed  <= '0;
+      c2_sent   <= '0;
     end else begin
-      if (push_valid && push_ready && !hist_phase) c2_pushed <= 1'b1;
-      if (free.valid && free.ready) c2_freed <= 1'b1;
-      if (limg.done_valid && limg.done_ready) c2_sent <= 1'b1;
+      c2_pushed <= c2_pushed | push_now;
+      c2_freed  <= c2_freed | (free.valid & {DONE_LANES{free.ready}});
+      c2_sent   <= c2_sent | (limg.done_valid & {DONE_LANES{limg.done_ready}});
     end
   end
 
@@ -271,6 +315,28 @@ module usk_completion
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] filtered;
   logic [SLOTS-1:0][FRAME_COUNT_W-1:0] area_sum;
   logic [SLOTS-1:0]                    poisoned;
+  logic [SLOTS-1:0][ DONE_COUNT_W-1:0] component_step;
+  logic [SLOTS-1:0][ DONE_COUNT_W-1:0] filtered_step;
+  logic [SLOTS-1:0][FRAME_COUNT_W-1:0] area_step;
+  logic [SLOTS-1:0]                    poison_step;
+
+  // Both lanes of a pair add to the counts of their own slots
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      component_step[s] = '0;
+      filtered_step[s]  = '0;
+      area_step[s]      = '0;
+      poison_step[s]    = 1'b0;
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (c2_lane[l] && c2_slot[l] == SLOT_W'(s)) begin
+          component_step[s] = component_step[s] + DONE_COUNT_W'(1);
+          filtered_step[s]  = filtered_step[s] + DONE_COUNT_W'(c2_drop[l]);
+          area_step[s]      = area_step[s] + c2_area[l];
+          poison_step[s]    = poison_step[s] || c2_poison[l];
+        end
+      end
+    end
+  end
 
   // A poisoned record may have lost its ID, so its frame's label image is
   // not reported valid
@@ -282,15 +348,32 @@ module usk_completion
       poisoned   <= '0;
     end else if (c2_complete) begin
       if (c2_frame_end) begin
-        components[c2_slot] <= '0;
-        filtered[c2_slot]   <= '0;
-        area_sum[c2_slot]   <= '0;
-        poisoned[c2_slot]   <= 1'b0;
+        components[c2_slot[0]] <= '0;
+        filtered[c2_slot[0]]   <= '0;
+        area_sum[c2_slot[0]]   <= '0;
+        poisoned[c2_slot[0]]   <= 1'b0;
       end else begin
-        components[c2_slot] <= components[c2_slot] + FRAME_COUNT_W'(1);
-        filtered[c2_slot]   <= filtered[c2_slot] + FRAME_COUNT_W'(c2_drop);
-        area_sum[c2_slot]   <= area_sum[c2_slot] + c2_area;
-        if (c2_poison) poisoned[c2_slot] <= 1'b1;
+        for (int s = 0; s < SLOTS; s++) begin
+          components[s] <= components[s] + FRAME_COUNT_W'(component_step[s]);
+          filtered[s]   <= filtered[s] + FRAME_COUNT_W'(filtered_step[s]);
+          area_sum[s]   <= area_sum[s] + area_step[s];
+          if (poison_step[s]) poisoned[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Index of each lane's record in its frame, which a kept lane 0 of the
+  // same slot moves on by one. On a frame end it is the frame's record count.
+  logic [DONE_LANES-1:0][END_RECORDS_W-1:0] record_index;
+
+  always_comb begin
+    for (int l = 0; l < DONE_LANES; l++) begin
+      record_index[l] = END_RECORDS_W'(components[c2_slot[l]] - filtered[c2_slot[l]]);
+      for (int k = 0; k < l; k++) begin
+        if (c2_lane[k] && !c2_drop[k] && c2_slot[k] == c2_slot[l]) begin
+          record_index[l] = record_index[l] + END_RECORDS_W'(1);
+        end
       end
     end
   end
@@ -298,14 +381,18 @@ module usk_completion
   // ===========================================================================
   // Queue entry
   // ===========================================================================
-  // Only the tag, frame size and status of the slot are used here
+  // Only the tag, frame size and status of the slots are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  usk_slot_t         c2_info;
+  usk_slot_t                      c2_info;
+  usk_slot_t                      push_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  usk_end_rec_t      end_rec;
-  usk_frame_status_t end_status;
+  logic              [SLOT_W-1:0] push_slot;
+  usk_end_rec_t                   end_rec;
+  usk_frame_status_t              end_status;
 
-  assign c2_info = slots.info[c2_slot];
+  assign c2_info   = slots.info[c2_slot[0]];
+  assign push_slot = c2_slot[push_lane];
+  assign push_info = slots.info[push_slot];
 
   // Label image of the frame
   localparam logic [PID_COUNT_W-1:0] PID_LIMIT = PID_COUNT_W'(PID_MAX_IDS);
@@ -321,12 +408,12 @@ module usk_completion
     end_status.truncated = c2_info.status.truncated || c2_end_info.truncated;
     end_status.overflowed = c2_info.status.overflowed || c2_end_info.overflowed;
     end_status.histogram = HISTOGRAM;
-    end_status.label_image_valid = c2_limg && !c2_limg_full && !end_status.overflowed &&
-        !poisoned[c2_slot];
+    end_status.label_image_valid = c2_limg[0] && !c2_limg_full && !end_status.overflowed &&
+        !poisoned[c2_slot[0]];
 
     end_rec = '0;
     end_rec.flags.kind = KIND_FRAME_END;
-    end_rec.records = END_RECORDS_W'(components[c2_slot] - filtered[c2_slot]);
+    end_rec.records = record_index[0];
     end_rec.camera = END_BYTE_W'(c2_info.tag.cam);
     end_rec.set = END_BYTE_W'(c2_info.tag.set);
     end_rec.seq = c2_info.tag.seq;
@@ -334,18 +421,18 @@ module usk_completion
     end_rec.width[DIM_W-1:0] = c2_info.ctx.width;
     end_rec.height[HEIGHT_W-1:0] = c2_info.ctx.height;
     end_rec.last_row[ROW_W-1:0] = c2_end_info.last_row;
-    end_rec.components = components[c2_slot];
-    end_rec.filtered = filtered[c2_slot];
-    end_rec.fg_pixels = area_sum[c2_slot] + c2_end_info.unlabeled;
+    end_rec.components = components[c2_slot[0]];
+    end_rec.filtered = filtered[c2_slot[0]];
+    end_rec.fg_pixels = area_sum[c2_slot[0]] + c2_end_info.unlabeled;
     end_rec.unlabeled = c2_end_info.unlabeled;
     end_rec.ecc_corrected = c2_corr;
     end_rec.ecc_uncorrected = c2_uncorr;
-    end_rec.ids = c2_limg ? c2_ids : '0;
+    end_rec.ids = c2_limg[0] ? c2_ids : '0;
 
     push_entry = '0;
-    push_entry.slot = c2_slot;
-    push_entry.cam = c2_info.tag.cam;
-    push_entry.seq = c2_info.tag.seq;
+    push_entry.slot = push_slot;
+    push_entry.cam = push_info.tag.cam;
+    push_entry.seq = push_info.tag.seq;
     if (hist_phase) begin
       push_entry = hist_entry;
     end else if (c2_frame_end) begin
@@ -353,7 +440,7 @@ module usk_completion
       push_entry.data = end_rec;
     end else begin
       push_entry.kind = ENTRY_COMPONENT;
-      push_entry.data = c2_rec_out;
+      push_entry.data = c2_rec_out[push_lane];
     end
   end
 
@@ -389,36 +476,38 @@ module usk_completion
   // Label image entries and errors
   // ===========================================================================
   // Every root of a label-image frame that got an ID names its record index,
-  // or PID_NONE when the filter drops it. The frame end follows the frame's
-  // last root and carries the frame's ID count.
-  logic            limg_wanted;
-  usk_remap_done_t limg_entry;
-  logic            full_logged;
-
-  assign limg_wanted = c2_limg && !hist_phase && !c2_sent && (c2_frame_end || c2_pid != PID_NONE);
+  // or PID_NONE when the filter drops it. The frame end goes alone in lane 0
+  // after the frame's last root and carries the frame's ID count.
+  usk_remap_done_t [DONE_LANES-1:0] limg_entry;
+  logic                             full_logged;
 
   always_comb begin
-    limg_entry             = '0;
-    limg_entry.frame_end   = c2_frame_end;
-    limg_entry.entry.slot  = c2_slot;
-    limg_entry.entry.pid   = c2_pid;
-    limg_entry.entry.kind  = REMAP_RECORD;
-    limg_entry.entry.value = c2_drop ? PID_NONE : PID_W'(end_rec.records);
-    limg_entry.pid_count   = c2_pid_count;
+    for (int l = 0; l < DONE_LANES; l++) begin
+      limg_wanted[l] = c2_valid && c2_lane[l] && c2_limg[l] && !hist_phase && !c2_sent[l] &&
+          (c2_frame_end || c2_pid[l] != PID_NONE);
+
+      limg_entry[l] = '0;
+      limg_entry[l].entry.slot = c2_slot[l];
+      limg_entry[l].entry.pid = c2_pid[l];
+      limg_entry[l].entry.kind = REMAP_RECORD;
+      limg_entry[l].entry.value = c2_drop[l] ? PID_NONE : PID_W'(record_index[l]);
+    end
+
     if (c2_frame_end) begin
-      limg_entry.entry.pid   = '0;
-      limg_entry.entry.kind  = REMAP_ID;
-      limg_entry.entry.value = '0;
+      limg_entry[0].frame_end   = 1'b1;
+      limg_entry[0].entry.pid   = '0;
+      limg_entry[0].entry.kind  = REMAP_ID;
+      limg_entry[0].entry.value = '0;
+      limg_entry[0].pid_count   = c2_pid_count;
     end
   end
 
-  assign limg.done_valid = c2_valid && limg_wanted;
+  assign limg.done_valid = limg_wanted;
   assign limg.done       = limg_entry;
-  assign limg_done       = !limg_wanted || limg.done_ready;
 
   // LIMG_FULL once, as the frame end of a frame that asked for too many IDs
   // leaves
-  assign full_logged     = c2_complete && c2_frame_end && c2_limg && c2_limg_full;
+  assign full_logged     = c2_complete && c2_frame_end && c2_limg[0] && c2_limg_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
