@@ -10,9 +10,11 @@
 #  - The free and release tasks each take the other side as proved. The
 #    free task cuts the releases, swap, row_ready and merge_hold to free
 #    inputs, assumes that a released label is live, differs from its pair
-#    and from the completed root and follows a cycle with room in the
+#    and from the completed roots and follows a cycle with room in the
 #    release queue, and drops the merge, lookup and completion-root rules,
-#    which only narrow its inputs. The release task
+#    which only narrow its inputs. It keeps the rules that a completed
+#    root is live and that the two lanes of a cycle free different roots.
+#    The release task
 #    cuts the free list's outputs, merge_hold and the flatten pipeline's
 #    room, idle and drop signals, and assumes the allocation properties.
 #    Each side depends on the other only through earlier cycles, so the

@@ -9,40 +9,41 @@ module usk_eqt_free_formal_chk
     parameter int unsigned CNT_W     = $clog2(LABELS / LISTS) + 1,
     parameter int unsigned ENTRY_W   = LABEL_W - 3,
     parameter int unsigned REL_DEPTH = 8,
+    parameter int unsigned RET_DEPTH = 8,
     parameter int unsigned BUF_DEPTH = 16
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
+    input logic                               clk,
+    input logic                               rst_n,
     // Labels entering and leaving the free lists
-    input logic [          1:0]                     merged_valid,
-    input logic [          1:0][       LABEL_W-1:0] merged_label,
-    input logic                                     merged_room,
-    input logic [          1:0]                     merge_valid,
-    input logic [          1:0][       LABEL_W-1:0] merge_source,
-    input logic [          1:0][       LABEL_W-1:0] merge_target,
-    input logic                                     done_valid,
-    input logic                                     done_ready,
-    input logic [  LABEL_W-1:0]                     done_label,
-    input logic [          1:0]                     alloc_take,
-    input logic [          3:0][       LABEL_W-1:0] alloc_label,
+    input logic [           1:0]              merged_valid,
+    input logic [           1:0][LABEL_W-1:0] merged_label,
+    input logic                               merged_room,
+    input logic [           1:0]              merge_valid,
+    input logic [           1:0][LABEL_W-1:0] merge_source,
+    input logic [           1:0][LABEL_W-1:0] merge_target,
+    input logic [DONE_LANES-1:0]              done_valid,
+    input logic                               done_ready,
+    input logic [DONE_LANES-1:0][LABEL_W-1:0] done_label,
+    input logic [           1:0]              alloc_take,
+    input logic [           3:0][LABEL_W-1:0] alloc_label,
     // List words written and labels never handed out
-    input logic [    LISTS-1:0]                     push,
-    input logic [    LISTS-1:0][       ENTRY_W-1:0] push_entry,
-    input logic [    LISTS-1:0][         CNT_W-1:0] virgin_next,
+    input logic [     LISTS-1:0]              push,
+    input logic [     LISTS-1:0][ENTRY_W-1:0] push_entry,
+    input logic [     LISTS-1:0][  CNT_W-1:0] virgin_next,
     // Fetch and check lanes, allocation buffer and the two queues
-    input logic [          1:0]                     fetch_valid,
-    input logic [          1:0]                     fetch_virgin,
-    input logic [          1:0][       LABEL_W-1:0] fetched,
-    input logic [          1:0]                     check_valid,
-    input logic [          1:0][       LABEL_W-1:0] check_label,
-    input logic [BUF_DEPTH-1:0][       LABEL_W-1:0] buf_label,
-    input logic [          3:0]                     buf_head,
-    input logic [          4:0]                     buf_count,
-    input logic [REL_DEPTH-1:0][       LABEL_W-1:0] rel_mem,
-    input logic [          2:0]                     rel_head,
-    input logic [          3:0]                     rel_count,
-    input logic [          1:0]                     returned_count,
-    input logic [          1:0][       LABEL_W-1:0] returned_label
+    input logic [           1:0]              fetch_valid,
+    input logic [           1:0]              fetch_virgin,
+    input logic [           1:0][LABEL_W-1:0] fetched,
+    input logic [           1:0]              check_valid,
+    input logic [           1:0][LABEL_W-1:0] check_label,
+    input logic [ BUF_DEPTH-1:0][LABEL_W-1:0] buf_label,
+    input logic [           3:0]              buf_head,
+    input logic [           4:0]              buf_count,
+    input logic [ REL_DEPTH-1:0][LABEL_W-1:0] rel_mem,
+    input logic [           2:0]              rel_head,
+    input logic [           3:0]              rel_count,
+    input logic [ RET_DEPTH-1:0]              returned_valid,
+    input logic [ RET_DEPTH-1:0][LABEL_W-1:0] returned_label
 );
 
   default clocking @(posedge clk);
@@ -70,7 +71,9 @@ module usk_eqt_free_formal_chk
         if (alloc_take > 2'(index)) handed[alloc_label[index]] <= 1'b1;
         if (merged_valid[index]) handed[merged_label[index]] <= 1'b0;
       end
-      if (done_valid && done_ready) handed[done_label] <= 1'b0;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_valid[lane] && done_ready) handed[done_label[lane]] <= 1'b0;
+      end
       for (int lane = 0; lane < 2; lane++) begin
         if (fetch_valid[lane] && !fetch_virgin[lane]) listed[fetched[lane]] <= 1'b0;
       end
@@ -86,7 +89,7 @@ module usk_eqt_free_formal_chk
   localparam int unsigned SPOT_BUFFER = 4;
   localparam int unsigned SPOT_RELEASE = SPOT_BUFFER + BUF_DEPTH;
   localparam int unsigned SPOT_RETURNED = SPOT_RELEASE + REL_DEPTH;
-  localparam int unsigned SPOTS = SPOT_RETURNED + 2;
+  localparam int unsigned SPOTS = SPOT_RETURNED + RET_DEPTH;
 
   logic [SPOTS-1:0]              spot_valid;
   logic [SPOTS-1:0][LABEL_W-1:0] spot_label;
@@ -106,8 +109,8 @@ module usk_eqt_free_formal_chk
       spot_valid[SPOT_RELEASE+index] = index < int'(rel_count);
       spot_label[SPOT_RELEASE+index] = rel_mem[3'(rel_head+3'(index))];
     end
-    for (int index = 0; index < 2; index++) begin
-      spot_valid[SPOT_RETURNED+index] = index < int'(returned_count);
+    for (int index = 0; index < RET_DEPTH; index++) begin
+      spot_valid[SPOT_RETURNED+index] = returned_valid[index];
       spot_label[SPOT_RETURNED+index] = returned_label[index];
     end
   end
@@ -165,25 +168,37 @@ module usk_eqt_free_formal_chk
   assert property (merged_valid != '0 |-> room_q)
   else $error("usk_eqt_free: release without room");
 
-  // A released label is handed out and is not the completed root of the
+  // A released label is handed out and is not a completed root of the
   // cycle, and a completed root is named by no merge of its cycle
   for (genvar lane = 0; lane < 2; lane++) begin : g_release
-    p_release_live :
-    assert property (merged_valid[lane] |->
-                     handed[merged_label[lane]] && !(done_valid && merged_label[lane] == done_label))
-    else $error("usk_eqt_free: released label is free or is the completed root");
+    for (genvar done_lane = 0; done_lane < DONE_LANES; done_lane++) begin : g_done
+      logic [LABEL_W-1:0] root;
 
-    a_free_merge :
-    assert property (done_valid && merge_valid[lane] |->
-                     merge_source[lane] != done_label && merge_target[lane] != done_label)
-    else $error("usk_eqt_free: root completed in the cycle a merge names it");
+      assign root = done_label[done_lane];
+
+      p_release_live :
+      assert property (merged_valid[lane] |->
+                       handed[merged_label[lane]] &&
+                       !(done_valid[done_lane] && merged_label[lane] == root))
+      else $error("usk_eqt_free: released label is free or is a completed root");
+
+      a_free_merge :
+      assert property (done_valid[done_lane] && merge_valid[lane] |->
+                       merge_source[lane] != root && merge_target[lane] != root)
+      else $error("usk_eqt_free: root completed in the cycle a merge names it");
+    end
   end
+
+  a_free_pair :
+  assert property (done_valid == '1 |-> done_label[0] != done_label[1])
+  else $error("usk_eqt_free: one root completed in both lanes");
 
   h_free_counts :
   assert property (buf_count + 5'(fetch_valid[0]) + 5'(fetch_valid[1]) + 5'(check_valid[0]) +
                        5'(check_valid[1]) <= 5'(BUF_DEPTH) &&
                    rel_count <= (room_q ? 4'd5 : 4'd6) &&
-                   returned_count <= 2'd2 && 5'(alloc_take) <= buf_count &&
+                   (returned_valid & (returned_valid + 1'b1)) == '0 &&
+                   5'(alloc_take) <= buf_count &&
                    (!check_valid[1] || check_valid[0]))
   else $error("usk_eqt_free: free list count out of range");
 

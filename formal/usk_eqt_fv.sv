@@ -7,24 +7,24 @@ module usk_eqt_fv
 #(
     parameter bit NARROW = 1'b0
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            row_go,
-    input logic                            row_end,
-    input logic [        1:0]              take_count,
-    input logic [        1:0][ RANK_W-1:0] take_rank,
-    input logic [        1:0]              merge_valid,
-    input logic [        1:0][LABEL_W-1:0] merge_source,
-    input logic [        1:0][LABEL_W-1:0] merge_target,
-    input logic [        1:0]              merge_stored,
-    input logic [        1:0]              root_req,
-    input logic [        1:0][LABEL_W-1:0] root_label,
-    input logic [        1:0]              link_req,
-    input logic [        1:0][LABEL_W-1:0] link_label,
-    input logic                            flat_ready,
-    input logic                            free_valid,
-    input logic [LABEL_W-1:0]              free_label,
-    input logic [LABEL_W-1:0]              watch
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               row_go,
+    input logic                               row_end,
+    input logic [           1:0]              take_count,
+    input logic [           1:0][ RANK_W-1:0] take_rank,
+    input logic [           1:0]              merge_valid,
+    input logic [           1:0][LABEL_W-1:0] merge_source,
+    input logic [           1:0][LABEL_W-1:0] merge_target,
+    input logic [           1:0]              merge_stored,
+    input logic [           1:0]              root_req,
+    input logic [           1:0][LABEL_W-1:0] root_label,
+    input logic [           1:0]              link_req,
+    input logic [           1:0][LABEL_W-1:0] link_label,
+    input logic                               flat_ready,
+    input logic [DONE_LANES-1:0]              free_valid,
+    input logic [DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    input logic [   LABEL_W-1:0]              watch
 );
 
   // Reset in the first cycle
@@ -201,7 +201,7 @@ module usk_eqt_fv
       .link_label      (link_label),
       .release_valid   (u_table.u_free.merged_valid),
       .release_label   (u_table.u_free.merged_label),
-      .free_valid      (free_valid && free.ready),
+      .free_valid      (free_valid & {DONE_LANES{free.ready}}),
       .free_label      (free_label),
       .featop_take     (1'b0),
       .featop_data     ('0),
@@ -280,41 +280,51 @@ module usk_eqt_fv
   // that the bound reaches the flatten's writes and the releases
   if (NARROW) begin : g_narrow
     always_comb begin
-      assume (!merge_valid[1] && !root_req[1] && !link_req[1] && !free_valid);
+      assume (!merge_valid[1] && !root_req[1] && !link_req[1] && free_valid == '0);
       assume (take_count <= 2'd1);
     end
   end
 
   // The completion frees a root once no lookup can name it, no merged
-  // label points to it and no merge of the cycle names it
-  logic free_unused;
+  // label points to it and no merge of the cycle names it. The two lanes
+  // free different roots.
+  for (genvar done_lane = 0; done_lane < DONE_LANES; done_lane++) begin : g_free_rules
+    logic [LABEL_W-1:0] root;
+    logic               unused;
 
-  always_comb begin
-    free_unused = 1'b1;
-    for (int l = 0; l < LABELS; l++) begin
-      if (live[l] && LABEL_W'(l) != free_label && root_of[l] == free_label) free_unused = 1'b0;
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      if (merge_valid[lane] && (merge_source[lane] == free_label || merge_target[lane] == free_label)) begin
-        free_unused = 1'b0;
+    assign root = free_label[done_lane];
+
+    always_comb begin
+      unused = 1'b1;
+      for (int l = 0; l < LABELS; l++) begin
+        if (live[l] && LABEL_W'(l) != root && root_of[l] == root) unused = 1'b0;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (merge_valid[lane] && (merge_source[lane] == root || merge_target[lane] == root)) begin
+          unused = 1'b0;
+        end
+      end
+      if (free_valid[done_lane]) begin
+        assume (root != NO_LABEL && live[root]);
+        a_free_root : assume (root_of[root] == root && unused);
+        a_free_lookup : assume (!root_ok[root] && !link_ok[root]);
       end
     end
-    if (free_valid) begin
-      assume (free_label != NO_LABEL && live[free_label]);
-      a_free_root : assume (root_of[free_label] == free_label && free_unused);
-      a_free_lookup : assume (!root_ok[free_label] && !link_ok[free_label]);
-    end
-  end
-
-  // Valid stays up until taken
-  logic free_held;
-
-  always_ff @(posedge clk) begin
-    free_held <= rst_n && free_valid && !free.ready;
   end
 
   always_comb begin
-    if (rst_n && free_held) assume (free_valid);
+    if (free_valid == '1) assume (free_label[0] != free_label[1]);
+  end
+
+  // Valid lanes stay up until taken
+  logic [DONE_LANES-1:0] free_held;
+
+  always_ff @(posedge clk) begin
+    free_held <= (rst_n && !free.ready) ? free_valid : '0;
+  end
+
+  always_comb begin
+    if (rst_n) assume ((free_valid & free_held) == free_held);
   end
 
   // Releases follow a cycle in which the release queue had room
@@ -328,13 +338,18 @@ module usk_eqt_fv
     end
   end
 
-  // A released label is live and is not the completed root of the cycle
+  // A released label is live and is not a completed root of the cycle
   for (genvar lane = 0; lane < 2; lane++) begin : g_release_live
+    logic [LABEL_W-1:0] label;
+    logic               completed;
+
+    assign label     = u_table.u_free.merged_label[lane];
+    assign completed = (free_valid[0] && free_label[0] == label) ||
+        (free_valid[1] && free_label[1] == label);
+
     always_comb begin
       if (rst_n && u_table.u_free.merged_valid[lane]) begin
-        p_release_live :
-        assert (live[u_table.u_free.merged_label[lane]] &&
-                !(free_valid && u_table.u_free.merged_label[lane] == free_label));
+        p_release_live : assert (live[label] && !completed);
       end
     end
   end
@@ -366,7 +381,8 @@ module usk_eqt_fv
   localparam int unsigned SPOT_BUFFER = SPOT_FETCH + 4;
   localparam int unsigned SPOT_RELEASE = SPOT_BUFFER + 16;
   localparam int unsigned SPOT_RETURNED = SPOT_RELEASE + 8;
-  localparam int unsigned SPOTS = SPOT_RETURNED + 2;
+  localparam int unsigned RETURNED = 8;
+  localparam int unsigned SPOTS = SPOT_RETURNED + RETURNED;
 
   logic [SPOTS-1:0]              spot_valid;
   logic [SPOTS-1:0][LABEL_W-1:0] spot_label;
@@ -404,8 +420,8 @@ module usk_eqt_fv
         u_table.u_free.rel_mem[3'(u_table.u_free.rel_head+3'(index))];
   end
 
-  for (genvar index = 0; index < 2; index++) begin : g_returned_spot
-    assign spot_valid[SPOT_RETURNED+index] = index < u_table.u_free.returned_count;
+  for (genvar index = 0; index < RETURNED; index++) begin : g_returned_spot
+    assign spot_valid[SPOT_RETURNED+index] = u_table.u_free.returned_valid[index];
     assign spot_label[SPOT_RETURNED+index] = u_table.u_free.returned_label[index];
   end
 
@@ -466,7 +482,8 @@ module usk_eqt_fv
       h_free_release :
       assert (u_table.u_free.rel_count <= (release_room_q ? 4'd5 : 4'd6) &&
               u_table.u_free.rel_tail == 3'(u_table.u_free.rel_head + u_table.u_free.rel_count));
-      h_free_returned : assert (u_table.u_free.returned_count <= 2'd2);
+      h_free_returned :
+      assert ((u_table.u_free.returned_valid & (u_table.u_free.returned_valid + 1'b1)) == '0);
       h_free_check : assert (!u_table.u_free.check_valid[1] || u_table.u_free.check_valid[0]);
       h_free_virgin_zero : assert (u_table.u_free.virgin_next[0] != '0);
     end
@@ -639,7 +656,8 @@ module usk_eqt_fv
       if (rst_n && u_table.u_free.merged_valid[lane] && u_table.u_free.merged_label[lane] == watch) begin
         p_release_unused_watch :
         assert (live[watch] && root_of[watch] != watch && !root_ok[watch] && !link_ok[watch] &&
-                !(free_valid && free_label == watch));
+                !(free_valid[0] && free_label[0] == watch) &&
+                !(free_valid[1] && free_label[1] == watch));
         p_release_old_watch : assert (snap_root[watch] != watch && !u_track.born_cur[watch]);
       end
     end
@@ -1597,7 +1615,8 @@ module usk_eqt_fv
       c_root_merged : cover (root_asked != '0 && (eqt.root_merged & ~eqt.root_wait) != '0);
       c_link_merged : cover (link_asked != '0 && eqt.link_merged != '0);
       c_release : cover (u_table.u_free.merged_valid != '0);
-      if (!NARROW) c_free : cover (free_valid && free.ready);
+      if (!NARROW) c_free : cover (free_valid != '0 && free.ready);
+      if (!NARROW) c_free_pair : cover (u_table.u_free.returned_second != '0);
     end
   end
 

@@ -5,53 +5,53 @@
 module usk_label_formal_chk
   import usk_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   beat_take,
-    input usk_beat_t                              beat_data,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      beat_take,
+    input usk_beat_t                                 beat_data,
     // Two allocations, merges and releases per clock
-    input logic        [        1:0]              alloc_take,
-    input logic        [        1:0][LABEL_W-1:0] alloc_label,
-    input logic        [        1:0][ RANK_W-1:0] alloc_rank,
-    input logic        [        1:0]              merge_valid,
-    input logic        [        1:0][LABEL_W-1:0] merge_source,
-    input logic        [        1:0][LABEL_W-1:0] merge_target,
-    input logic        [        1:0][ RANK_W-1:0] merge_rank,
-    input logic        [        1:0]              merge_stored,
-    input logic                                   swap,
-    input logic                                   row_done,
-    input logic                                   merge_hold,
+    input logic        [           1:0]              alloc_take,
+    input logic        [           1:0][LABEL_W-1:0] alloc_label,
+    input logic        [           1:0][ RANK_W-1:0] alloc_rank,
+    input logic        [           1:0]              merge_valid,
+    input logic        [           1:0][LABEL_W-1:0] merge_source,
+    input logic        [           1:0][LABEL_W-1:0] merge_target,
+    input logic        [           1:0][ RANK_W-1:0] merge_rank,
+    input logic        [           1:0]              merge_stored,
+    input logic                                      swap,
+    input logic                                      row_done,
+    input logic                                      merge_hold,
     // Lookups and their answers
-    input logic        [        1:0]              root_req,
-    input logic        [        1:0][LABEL_W-1:0] root_label,
-    input logic        [        1:0]              root_merged,
-    input logic        [        1:0][LABEL_W-1:0] root_parent,
-    input logic        [        1:0][ RANK_W-1:0] root_rank,
-    input logic        [        1:0]              root_poison,
-    input logic        [        1:0]              root_wait,
-    input logic        [        1:0]              link_req,
-    input logic        [        1:0][LABEL_W-1:0] link_label,
-    input logic        [        1:0]              link_merged,
-    input logic        [        1:0][LABEL_W-1:0] link_parent,
-    input logic        [        1:0][ RANK_W-1:0] link_rank,
-    input logic        [        1:0]              link_poison,
+    input logic        [           1:0]              root_req,
+    input logic        [           1:0][LABEL_W-1:0] root_label,
+    input logic        [           1:0]              root_merged,
+    input logic        [           1:0][LABEL_W-1:0] root_parent,
+    input logic        [           1:0][ RANK_W-1:0] root_rank,
+    input logic        [           1:0]              root_poison,
+    input logic        [           1:0]              root_wait,
+    input logic        [           1:0]              link_req,
+    input logic        [           1:0][LABEL_W-1:0] link_label,
+    input logic        [           1:0]              link_merged,
+    input logic        [           1:0][LABEL_W-1:0] link_parent,
+    input logic        [           1:0][ RANK_W-1:0] link_rank,
+    input logic        [           1:0]              link_poison,
     // Flattened merges towards the feature store
-    input logic        [        1:0]              flat_valid,
-    input logic                                   flat_ready,
-    input logic        [        1:0][LABEL_W-1:0] flat_winner,
-    input logic        [        1:0][LABEL_W-1:0] flat_loser,
-    input logic        [        1:0]              flat_poison,
+    input logic        [           1:0]              flat_valid,
+    input logic                                      flat_ready,
+    input logic        [           1:0][LABEL_W-1:0] flat_winner,
+    input logic        [           1:0][LABEL_W-1:0] flat_loser,
+    input logic        [           1:0]              flat_poison,
     // Root array writes of the flatten
-    input logic        [        1:0]              table_write,
-    input logic        [        1:0][LABEL_W-1:0] table_waddr,
-    input logic        [        1:0][LABEL_W-1:0] table_wparent,
-    input logic        [        1:0][ RANK_W-1:0] table_wrank,
-    input logic        [        1:0]              release_valid,
-    input logic        [        1:0][LABEL_W-1:0] release_label,
-    input logic                                   free_valid,
-    input logic        [LABEL_W-1:0]              free_label,
-    input logic                                   featop_take,
-    input usk_featop_t                            featop_data
+    input logic        [           1:0]              table_write,
+    input logic        [           1:0][LABEL_W-1:0] table_waddr,
+    input logic        [           1:0][LABEL_W-1:0] table_wparent,
+    input logic        [           1:0][ RANK_W-1:0] table_wrank,
+    input logic        [           1:0]              release_valid,
+    input logic        [           1:0][LABEL_W-1:0] release_label,
+    input logic        [DONE_LANES-1:0]              free_valid,
+    input logic        [DONE_LANES-1:0][LABEL_W-1:0] free_label,
+    input logic                                      featop_take,
+    input usk_featop_t                               featop_data
 );
 
   localparam int unsigned SUM_W = F_AREA_W;
@@ -227,9 +227,15 @@ module usk_label_formal_chk
 
   // Allocation and release: a label is handed out only while free and freed
   // once. A root is freed only after its close.
-  p_free_closed :
-  assert property (free_valid |-> live[free_label] && !merged[free_label] && closed[free_label])
-  else $error("usk_label: root freed before its close");
+  for (genvar lane = 0; lane < DONE_LANES; lane++) begin : g_free
+    logic [LABEL_W-1:0] root;
+
+    assign root = free_label[lane];
+
+    p_free_closed :
+    assert property (free_valid[lane] |-> live[root] && !merged[root] && closed[root])
+    else $error("usk_label: root freed before its close");
+  end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     p_alloc_free :

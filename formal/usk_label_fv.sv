@@ -5,15 +5,15 @@
 module usk_label_fv
   import usk_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                beat_valid,
-    input logic [   LANES-1:0] beat_fg,
-    input logic [   DIM_W-1:0] width,
-    input logic [HEIGHT_W-1:0] height,
-    input logic                featop_ready,
-    input logic                free_valid,
-    input logic [ LABEL_W-1:0] free_label
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               beat_valid,
+    input logic [     LANES-1:0]              beat_fg,
+    input logic [     DIM_W-1:0]              width,
+    input logic [  HEIGHT_W-1:0]              height,
+    input logic                               featop_ready,
+    input logic [DONE_LANES-1:0]              free_valid,
+    input logic [DONE_LANES-1:0][LABEL_W-1:0] free_label
 );
 
   // Reset in the first cycle
@@ -269,7 +269,7 @@ module usk_label_fv
       .table_wrank  (u_table.flat_wrank),
       .release_valid(u_table.u_free.merged_valid),
       .release_label(u_table.u_free.merged_label),
-      .free_valid   (free.valid && free.ready),
+      .free_valid   (free.valid & {DONE_LANES{free.ready}}),
       .free_label   (free.label),
       .featop_take  (featop.valid && featop.ready),
       .featop_data  (featop.data)

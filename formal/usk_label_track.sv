@@ -29,8 +29,8 @@ module usk_label_track
     input  logic        [               1:0][LABEL_W-1:0] link_label,
     input  logic        [               1:0]              release_valid,
     input  logic        [               1:0][LABEL_W-1:0] release_label,
-    input  logic                                          free_valid,
-    input  logic        [       LABEL_W-1:0]              free_label,
+    input  logic        [    DONE_LANES-1:0]              free_valid,
+    input  logic        [    DONE_LANES-1:0][LABEL_W-1:0] free_label,
     input  logic                                          featop_take,
     // Labels, slots, areas and lane valids of the operations are watched
     /* verilator lint_off UNUSEDSIGNAL */
@@ -80,7 +80,9 @@ module usk_label_track
       for (int lane = 0; lane < 2; lane++) begin
         if (release_valid[lane]) live[release_label[lane]] <= 1'b0;
       end
-      if (free_valid) live[free_label] <= 1'b0;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (free_valid[lane]) live[free_label[lane]] <= 1'b0;
+      end
       for (int lane = 0; lane < 2; lane++) begin
         if (alloc_take[lane]) begin
           live[alloc_label[lane]]   <= 1'b1;

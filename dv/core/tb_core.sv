@@ -201,7 +201,7 @@ module tb_core;
   always @(posedge clk) begin
     if (!rst_n || (run_in.valid && run_in.ready) || (runs.valid && runs.ready) ||
         (featop.valid && featop.ready) || (store_op.valid && store_op.ready) ||
-        (done.valid && done.ready) || (rec.valid && rec.ready))
+        (done.valid != '0 && done.ready) || (rec.valid && rec.ready))
       last_progress <= cycle;
   end
 
@@ -1104,47 +1104,71 @@ module tb_core;
         label_out[eqt.alloc_label[i]] = 1'b1;
         bank_allocs[eqt.alloc_label[i][2:0]]++;
       end
-      if (free.valid && free.ready) begin
-        if (!label_out[free.label]) fail($sformatf("label %0d released twice", free.label));
-        foreach (dropped_labels[d])
-        if (int'(free.label) == dropped_labels[d])
-          fail($sformatf("dropped label %0d released", dropped_labels[d]));
-        label_out[free.label] = 1'b0;
-        frees_seen++;
+      // Lanes are independent, and one ready takes both
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (free.valid[lane] && free.ready) begin
+          logic [LABEL_W-1:0] l;
+          l = free.label[lane];
+          if (!label_out[l]) fail($sformatf("label %0d released twice", l));
+          foreach (dropped_labels[d])
+          if (int'(l) == dropped_labels[d])
+            fail($sformatf("dropped label %0d released", dropped_labels[d]));
+          label_out[l] = 1'b0;
+          frees_seen++;
+        end
       end
-      if (done.valid && done.ready && !done.data.frame_end) dones_seen++;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done.valid[lane] && done.ready && !done.data[lane].frame_end) dones_seen++;
+      end
     end
   end
 
-  // Sum of areas of every component, kept or filtered, at the frame end
+  // Done lanes fill from lane 0, and a frame end goes alone
   always @(posedge clk) begin
-    if (rst_n && done.valid && done.ready) begin
-      int s;
-      s = int'(done.data.slot);
-      if (!slot_busy[s]) begin
-        fail($sformatf("done for idle slot %0d", s));
-      end else if (!done.data.frame_end) begin
-        done_area[s] += done.data.feat.area;
-        done_count[s]++;
-      end else begin
-        longint fg;
-        fg = expected_end[s].fg_pixels;
-        if (done_area[s] + done.data.end_info.unlabeled != fg)
-          fail($sformatf(
-               "%s: component areas %0d + unlabeled %0d != foreground %0d",
-               slot_frame[s].name,
-               done_area[s],
-               done.data.end_info.unlabeled,
-               fg
-               ));
-        if (!exhaust_mode && done_count[s] != expected_end[s].components)
-          fail($sformatf(
-               "%s: %0d components done, want %0d",
-               slot_frame[s].name,
-               done_count[s],
-               expected_end[s].components
-               ));
-        done_checked[s] = 1'b1;
+    if (rst_n && done.valid != '0) begin
+      if (done.valid[1] && !done.valid[0]) fail("done in lane 1 without lane 0");
+      if (done.valid[0] && done.data[0].frame_end && done.valid[1])
+        fail("frame end shares its done transfer");
+      if (done.valid[1] && done.data[1].frame_end) fail("frame end in done lane 1");
+    end
+  end
+
+  // Sum of areas of every component, kept or filtered, at the frame end,
+  // taking the done lanes in stream order
+  always @(posedge clk) begin
+    if (rst_n && done.ready) begin
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done.valid[lane]) begin
+          usk_done_t d;
+          int        s;
+          d = done.data[lane];
+          s = int'(d.slot);
+          if (!slot_busy[s]) begin
+            fail($sformatf("done for idle slot %0d", s));
+          end else if (!d.frame_end) begin
+            done_area[s] += d.feat.area;
+            done_count[s]++;
+          end else begin
+            longint fg;
+            fg = expected_end[s].fg_pixels;
+            if (done_area[s] + d.end_info.unlabeled != fg)
+              fail($sformatf(
+                   "%s: component areas %0d + unlabeled %0d != foreground %0d",
+                   slot_frame[s].name,
+                   done_area[s],
+                   d.end_info.unlabeled,
+                   fg
+                   ));
+            if (!exhaust_mode && done_count[s] != expected_end[s].components)
+              fail($sformatf(
+                   "%s: %0d components done, want %0d",
+                   slot_frame[s].name,
+                   done_count[s],
+                   expected_end[s].components
+                   ));
+            done_checked[s] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -2223,7 +2247,8 @@ module tb_core;
   // ===========================================================================
   // Counted by the labeler's row, as the stall figures above. A lane of the
   // dispatch is lost when it holds an operation that does not go, and it is
-  // starved when the store has nothing to send.
+  // starved when the store has nothing to send. The close, done and free
+  // pairs count the clocks that carry two of them.
   typedef struct {
     longint xfers;
     longint runs;
@@ -2237,9 +2262,14 @@ module tb_core;
     longint lost_done;
     longint lost_other;
     longint lone;
-    longint close_limited;
+    longint close_issues;
+    longint close_pairs;
     longint done_held;
     longint done_out;
+    longint done_pairs;
+    longint frees;
+    longint free_pairs;
+    longint free_held;
     longint cycles;
   } row_probe_t;
 
@@ -2278,11 +2308,27 @@ module tb_core;
         end
       end
       if (u_store.u_dispatch.present[0] && !u_store.u_dispatch.present[1]) p.lone++;
-      if (u_store.u_sched.first_close && u_store.u_sched.second_pick == '0 &&
-          $countones(u_store.u_sched.candidate) > 1)
-        p.close_limited++;
-      if (done.valid && !done.ready) p.done_held++;
-      if (done.valid && done.ready) p.done_out++;
+      begin
+        int closes_issued;
+        closes_issued = 0;
+        for (int l = 0; l < usk_feat_pkg::LANES_UPD; l++) begin
+          if (u_store.u_sched.issue_valid[l] &&
+              u_store.u_sched.issued_op[l].ctl.kind == usk_feat_pkg::OP_CLOSE)
+            closes_issued++;
+        end
+        p.close_issues += closes_issued;
+        if (closes_issued == 2) p.close_pairs++;
+      end
+      if (done.valid != '0 && !done.ready) p.done_held++;
+      if (done.valid != '0 && done.ready) begin
+        p.done_out += $countones(done.valid);
+        if (done.valid == '1) p.done_pairs++;
+      end
+      if (free.valid != '0 && !free.ready) p.free_held++;
+      if (free.valid != '0 && free.ready) begin
+        p.frees += $countones(free.valid);
+        if (free.valid == '1) p.free_pairs++;
+      end
       row_probe[label_row] = p;
       if (run_in.valid && !run_in.ready && (!rate_mode || feed[0].due > 0)) begin
         int r;
@@ -2293,16 +2339,16 @@ module tb_core;
   end
 
   function automatic void report_probes();
-    $display("PROBE %s: row: cycles xfers runs tallies merges closes | pushes issues | starved lone lost_queue lost_done lost_other close_limited | done_out done_held | input stall",
+    $display("PROBE %s: row: cycles xfers runs tallies merges closes | pushes issues close_issues close_pairs | starved lone lost_queue lost_done lost_other | done_out done_pairs done_held | frees free_pairs free_held | input stall",
              test_name);
     foreach (row_probe[r]) begin
       row_probe_t p;
       p = row_probe[r];
-      $display("PROBE %s: %0d: %0d %0d %0d %0d %0d %0d | %0d %0d | %0d %0d %0d %0d %0d %0d | %0d %0d | %0d",
+      $display("PROBE %s: %0d: %0d %0d %0d %0d %0d %0d | %0d %0d %0d %0d | %0d %0d %0d %0d %0d | %0d %0d %0d | %0d %0d %0d | %0d",
                test_name, r, p.cycles, p.xfers, p.runs, p.tallies, p.merges, p.closes, p.pushes,
-               p.issues, p.starved, p.lone, p.lost_queue, p.lost_done, p.lost_other,
-               p.close_limited, p.done_out, p.done_held,
-               row_input_stall.exists(r) ? row_input_stall[r] : 0);
+               p.issues, p.close_issues, p.close_pairs, p.starved, p.lone, p.lost_queue,
+               p.lost_done, p.lost_other, p.done_out, p.done_pairs, p.done_held, p.frees,
+               p.free_pairs, p.free_held, row_input_stall.exists(r) ? row_input_stall[r] : 0);
     end
   endfunction
 

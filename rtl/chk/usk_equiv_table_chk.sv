@@ -5,40 +5,40 @@
 module usk_equiv_table_chk
   import usk_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
+    input logic                               clk,
+    input logic                               rst_n,
     // Flatten writes, two per clock
-    input logic [        1:0]              flat_we,
-    input logic [        1:0][LABEL_W-1:0] flat_waddr,
-    input logic [        1:0][LABEL_W-1:0] flat_wparent,
-    input logic [        1:0][ RANK_W-1:0] flat_wrank,
-    input logic [        1:0][ RANK_W-1:0] flat_entry_rank,
-    input logic [        1:0]              flat_root_merged,
-    input logic                            flat_start,
-    input logic [        1:0]              flat_stored,
+    input logic [           1:0]              flat_we,
+    input logic [           1:0][LABEL_W-1:0] flat_waddr,
+    input logic [           1:0][LABEL_W-1:0] flat_wparent,
+    input logic [           1:0][ RANK_W-1:0] flat_wrank,
+    input logic [           1:0][ RANK_W-1:0] flat_entry_rank,
+    input logic [           1:0]              flat_root_merged,
+    input logic                               flat_start,
+    input logic [           1:0]              flat_stored,
     // Merges and the queues' hold
-    input logic [        1:0]              merge_valid,
-    input logic                            merge_hold,
+    input logic [           1:0]              merge_valid,
+    input logic                               merge_hold,
     // Link reads left out, and the merged bits their answers find
-    input logic [        1:0]              link_req,
-    input logic [        1:0]              link_read,
-    input logic [        1:0]              link_merged,
+    input logic [           1:0]              link_req,
+    input logic [           1:0]              link_read,
+    input logic [           1:0]              link_merged,
     // First-level answers and the merged bits of the previous row
-    input logic [        1:0]              root_asked,
-    input logic [        1:0]              root_merged,
-    input logic [        1:0][LABEL_W-1:0] root_parent,
-    input logic [        1:0]              root_poison,
-    input logic [        1:0]              root_wait,
-    input logic [ LABELS-1:0]              merged_prev,
+    input logic [           1:0]              root_asked,
+    input logic [           1:0]              root_merged,
+    input logic [           1:0][LABEL_W-1:0] root_parent,
+    input logic [           1:0]              root_poison,
+    input logic [           1:0]              root_wait,
+    input logic [    LABELS-1:0]              merged_prev,
     // Free list traffic
-    input logic [        1:0]              release_valid,
-    input logic [        1:0][LABEL_W-1:0] release_label,
-    input logic                            done_valid,
-    input logic                            done_ready,
-    input logic [LABEL_W-1:0]              done_label,
-    input logic [        4:0]              alloc_count,
-    input logic [        3:0][LABEL_W-1:0] alloc_label,
-    input logic [        1:0]              alloc_take
+    input logic [           1:0]              release_valid,
+    input logic [           1:0][LABEL_W-1:0] release_label,
+    input logic [DONE_LANES-1:0]              done_valid,
+    input logic                               done_ready,
+    input logic [DONE_LANES-1:0][LABEL_W-1:0] done_label,
+    input logic [           4:0]              alloc_count,
+    input logic [           3:0][LABEL_W-1:0] alloc_label,
+    input logic [           1:0]              alloc_take
 );
 
   int failures = 0;
@@ -74,7 +74,9 @@ module usk_equiv_table_chk
         if (alloc_take > 2'(index)) handed[alloc_label[index]] <= 1'b1;
         if (release_valid[index]) handed[release_label[index]] <= 1'b0;
       end
-      if (done_valid && done_ready) handed[done_label] <= 1'b0;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_valid[lane] && done_ready) handed[done_label[lane]] <= 1'b0;
+      end
     end
   end
 
@@ -112,10 +114,12 @@ module usk_equiv_table_chk
     assert property (release_valid[lane] |-> !referenced[release_label[lane]])
     else fail("usk_equiv_table: label released while the run list still names it");
 
-    a_release_distinct :
-    assert property (release_valid[lane] && done_valid && done_ready |->
-                     release_label[lane] != done_label)
-    else fail("usk_equiv_table: one label returned twice in a cycle");
+    for (genvar done_lane = 0; done_lane < DONE_LANES; done_lane++) begin : g_done
+      a_release_distinct :
+      assert property (release_valid[lane] && done_valid[done_lane] && done_ready |->
+                       release_label[lane] != done_label[done_lane])
+      else fail("usk_equiv_table: one label returned twice in a cycle");
+    end
   end
 
   // ===========================================================================
@@ -158,9 +162,24 @@ module usk_equiv_table_chk
   // ===========================================================================
   // Free lists
   // ===========================================================================
-  a_done_held :
-  assert property (done_valid && !done_ready |=> done_valid && $stable(done_label))
-  else fail("usk_equiv_table: returned label changed before ready");
+  // Each lane is a returned root of its own, and both are taken at once
+  for (genvar lane = 0; lane < DONE_LANES; lane++) begin : g_done
+    logic [LABEL_W-1:0] label;
+
+    assign label = done_label[lane];
+
+    a_done_held :
+    assert property (done_valid[lane] && !done_ready |=> done_valid[lane] && $stable(label))
+    else fail("usk_equiv_table: returned label changed before ready");
+
+    a_done_handed :
+    assert property (done_valid[lane] && done_ready |-> handed[label])
+    else fail("usk_equiv_table: completed label returned while free");
+  end
+
+  a_done_pair :
+  assert property (done_valid == '1 |-> done_label[0] != done_label[1])
+  else fail("usk_equiv_table: one label returned in both lanes");
 
   a_take_offered :
   assert property (alloc_take != 2'd0 |-> alloc_count >= 5'(alloc_take) && alloc_take != 2'd3)
@@ -175,9 +194,5 @@ module usk_equiv_table_chk
     assert property (alloc_take > 2'(index) |-> !handed[alloc_label[index]])
     else fail("usk_equiv_table: label allocated twice");
   end
-
-  a_done_handed :
-  assert property (done_valid && done_ready |-> handed[done_label])
-  else fail("usk_equiv_table: completed label returned while free");
 
 endmodule

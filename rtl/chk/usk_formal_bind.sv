@@ -103,7 +103,7 @@ bind usk_top usk_label_formal_chk u_label_formal_chk (
     .table_wrank  (u_equiv_table.flat_wrank),
     .release_valid(u_equiv_table.u_free.merged_valid),
     .release_label(u_equiv_table.u_free.merged_label),
-    .free_valid   (free.valid && free.ready),
+    .free_valid   (free.valid & {usk_pkg::DONE_LANES{free.ready}}),
     .free_label   (free.label),
     .featop_take  (featop.valid && featop.ready),
     .featop_data  (featop.data)
@@ -115,7 +115,7 @@ bind usk_top usk_feat_formal_chk u_feat_formal_chk (
     .featop_valid(featop.valid),
     .featop_ready(featop.ready),
     .featop_data (featop.data),
-    .done_take   (done.valid && done.ready),
+    .done_take   (done.valid & {usk_pkg::DONE_LANES{done.ready}}),
     .done_data   (done.data),
     .rec_take    (rec.valid && rec.ready),
     .rec_data    (rec.data),
@@ -166,7 +166,7 @@ bind usk_equiv_table usk_eqt_free_formal_chk u_free_formal_chk (
     .rel_mem       (u_free.rel_mem),
     .rel_head      (u_free.rel_head),
     .rel_count     (u_free.rel_count),
-    .returned_count(u_free.returned_count),
+    .returned_valid(u_free.returned_valid),
     .returned_label(u_free.returned_label)
 );
 
@@ -221,7 +221,7 @@ bind usk_top usk_eqt_link_formal_chk u_eqt_link_formal_chk (
     .link_label   (eqt.link_label),
     .release_valid(u_equiv_table.u_free.merged_valid),
     .release_label(u_equiv_table.u_free.merged_label),
-    .free_valid   (free.valid && free.ready),
+    .free_valid   (free.valid & {usk_pkg::DONE_LANES{free.ready}}),
     .free_label   (free.label),
     .queue_count0 (u_equiv_table.u_link.g_copy[0].u_copy.queue_count),
     .queue_count1 (u_equiv_table.u_link.g_copy[1].u_copy.queue_count),

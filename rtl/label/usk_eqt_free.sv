@@ -11,10 +11,10 @@ module usk_eqt_free
     input  logic [            1:0]              merged_valid,
     input  logic [            1:0][LABEL_W-1:0] merged_label,
     output logic                                merged_room,
-    // Completed roots returned by the filter
-    input  logic                                done_valid,
+    // Completed roots returned by the filter, in any lanes
+    input  logic [ DONE_LANES-1:0]              done_valid,
     output logic                                done_ready,
-    input  logic [    LABEL_W-1:0]              done_label,
+    input  logic [ DONE_LANES-1:0][LABEL_W-1:0] done_label,
     // Allocation: the first labels of the buffer, and how many the labeler
     // took in the cycle before
     output logic [            4:0]              alloc_count,
@@ -48,8 +48,9 @@ module usk_eqt_free
   localparam int unsigned REL_DEPTH = 8;
   localparam int unsigned REL_PTR_W = 3;
   localparam int unsigned REL_CNT_W = 4;
-  localparam int unsigned RET_DEPTH = 2;
-  localparam int unsigned RET_CNT_W = 2;
+  localparam int unsigned RET_DEPTH = 8;
+  localparam int unsigned RET_PTR_W = 3;
+  localparam int unsigned RET_CNT_W = 4;
   localparam int unsigned LFSR_W = 16;
   localparam int unsigned FETCH = 2;
 
@@ -88,9 +89,6 @@ module usk_eqt_free
   logic [  LABEL_W-1:0]              rel_first;
   logic [  LABEL_W-1:0]              rel_second;
   logic [    LISTS-1:0]              rel_lists;
-  logic [RET_CNT_W-1:0]              returned_count;
-  logic [RET_DEPTH-1:0][LABEL_W-1:0] returned_label;
-  logic                              returned_push;
 
   assign merged_room = rel_count <= REL_CNT_W'(REL_DEPTH - 4);
   assign rel_first   = rel_mem[rel_head];
@@ -124,50 +122,112 @@ module usk_eqt_free
   end
 
   always_comb begin
+    rel_lists = '0;
+    if (rel_pop != 2'd0) rel_lists[rel_first[LIST_SEL_W-1:0]] = 1'b1;
+    if (rel_pop == 2'd2) rel_lists[rel_second[LIST_SEL_W-1:0]] = 1'b1;
+  end
+
+  // ===========================================================================
+  // Return queue
+  // ===========================================================================
+  // Completed roots wait here in arrival order, oldest at index 0. Each
+  // clock the oldest root whose list no release of the clock uses goes
+  // back, and with it the next oldest of another such list. A root thus
+  // waits only behind roots or releases of its own list. Roots of random
+  // lists seldom collide, so eight places keep ready up at two roots a
+  // clock.
+  logic [RET_DEPTH-1:0]              returned_valid;
+  logic [RET_DEPTH-1:0][LABEL_W-1:0] returned_label;
+  logic [RET_DEPTH-1:0]              returned_first;
+  logic [RET_DEPTH-1:0]              returned_second;
+  logic [RET_DEPTH-1:0]              returned_leave;
+  logic [RET_DEPTH-1:0]              returned_valid_next;
+  logic [RET_DEPTH-1:0][LABEL_W-1:0] returned_label_next;
+
+  always_comb begin
+    logic                  found_first;
+    logic                  found_second;
+    logic [LIST_SEL_W-1:0] first_list;
+    logic [LIST_SEL_W-1:0] list;
+    found_first     = 1'b0;
+    found_second    = 1'b0;
+    first_list      = '0;
+    returned_first  = '0;
+    returned_second = '0;
+    for (int index = 0; index < RET_DEPTH; index++) begin
+      list = returned_label[index][LIST_SEL_W-1:0];
+      if (returned_valid[index] && !rel_lists[list]) begin
+        if (!found_first) begin
+          returned_first[index] = 1'b1;
+          first_list            = list;
+          found_first           = 1'b1;
+        end else if (!found_second && (list != first_list)) begin
+          returned_second[index] = 1'b1;
+          found_second           = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign returned_leave = returned_first | returned_second;
+
+  // Each list takes one word a clock, and the releases and the two roots
+  // name different lists
+  always_comb begin
     push       = '0;
     push_entry = '0;
-    rel_lists  = '0;
     if (rel_pop != 2'd0) begin
-      rel_lists[rel_first[LIST_SEL_W-1:0]]  = 1'b1;
       push[rel_first[LIST_SEL_W-1:0]]       = 1'b1;
       push_entry[rel_first[LIST_SEL_W-1:0]] = rel_first[LABEL_W-1:LIST_SEL_W];
     end
     if (rel_pop == 2'd2) begin
-      rel_lists[rel_second[LIST_SEL_W-1:0]]  = 1'b1;
       push[rel_second[LIST_SEL_W-1:0]]       = 1'b1;
       push_entry[rel_second[LIST_SEL_W-1:0]] = rel_second[LABEL_W-1:LIST_SEL_W];
     end
-    if (returned_push) begin
-      push[returned_label[0][LIST_SEL_W-1:0]]       = 1'b1;
-      push_entry[returned_label[0][LIST_SEL_W-1:0]] = returned_label[0][LABEL_W-1:LIST_SEL_W];
-    end
-  end
-
-  // Returned roots pass through a two-entry queue, so that ready comes from
-  // a register, and the head waits there while a release uses its list
-  logic [RET_CNT_W-1:0] returned_next;
-
-  assign returned_push = (returned_count != '0) && !rel_lists[returned_label[0][LIST_SEL_W-1:0]];
-  assign done_ready    = returned_count != RET_CNT_W'(RET_DEPTH);
-  assign returned_next = returned_count - RET_CNT_W'(returned_push);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      returned_count <= '0;
-    end else begin
-      returned_count <= returned_next + RET_CNT_W'(done_valid && done_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
     for (int index = 0; index < RET_DEPTH; index++) begin
-      if (done_valid && done_ready && (RET_CNT_W'(index) == returned_next)) begin
-        returned_label[index] <= done_label;
-      end else if (returned_push && (index < RET_DEPTH - 1)) begin
-        returned_label[index] <= returned_label[index+1];
+      if (returned_leave[index]) begin
+        push[returned_label[index][LIST_SEL_W-1:0]] = 1'b1;
+        push_entry[returned_label[index][LIST_SEL_W-1:0]] =
+            returned_label[index][LABEL_W-1:LIST_SEL_W];
       end
     end
   end
+
+  // Roots that stay close up towards index 0, and the new roots follow in
+  // lane order. Ready is the register of the place two short of full, so
+  // both lanes always fit.
+  always_comb begin
+    logic [RET_CNT_W-1:0] fill;
+    fill                = '0;
+    returned_valid_next = '0;
+    returned_label_next = returned_label;
+    for (int index = 0; index < RET_DEPTH; index++) begin
+      if (returned_valid[index] && !returned_leave[index]) begin
+        returned_valid_next[fill[RET_PTR_W-1:0]] = 1'b1;
+        returned_label_next[fill[RET_PTR_W-1:0]] = returned_label[index];
+        fill                                     = fill + 1'b1;
+      end
+    end
+    for (int lane = 0; lane < DONE_LANES; lane++) begin
+      if (done_valid[lane] && done_ready) begin
+        returned_valid_next[fill[RET_PTR_W-1:0]] = 1'b1;
+        returned_label_next[fill[RET_PTR_W-1:0]] = done_label[lane];
+        fill                                     = fill + 1'b1;
+      end
+    end
+  end
+
+  assign done_ready = !returned_valid[RET_DEPTH-2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returned_valid <= '0;
+    end else begin
+      returned_valid <= returned_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) returned_label <= returned_label_next;
 
   // ===========================================================================
   // List choice

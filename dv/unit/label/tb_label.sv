@@ -774,16 +774,47 @@ module tb_label;
     end
   end
 
-  // Filter model: return closed labels after a random delay
+  // Filter model: return closed labels after a random delay, in any lanes.
+  // With +free_burst the labels are held back until 64 wait or the frames
+  // are over, and then every lane carries one each clock, so the free lists
+  // see long runs of two roots a clock.
+  localparam int FREE_BURST = 64;
+
+  bit     free_burst;
+  bit     free_flowing;
+  longint free_roots;
+  longint free_pairs;
+  longint free_held;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      free.valid <= 1'b0;
-    end else begin
-      if (free.valid && free.ready) begin
-        free.valid <= 1'b0;
-      end else if (!free.valid && free_queue.size() > 0 && $urandom_range(3) == 0) begin
-        free.valid <= 1'b1;
-        free.label <= LABEL_W'(free_queue.pop_front());
+      free.valid   <= '0;
+      free_flowing <= 1'b0;
+    end else if (free.valid == '0 || free.ready) begin
+      logic [DONE_LANES-1:0] lanes;
+      lanes = DONE_LANES'($urandom_range(2 ** DONE_LANES - 1));
+      if (free_burst) begin
+        if (free_queue.size() >= FREE_BURST || frames_ended == frames_sent) free_flowing <= 1'b1;
+        else if (free_queue.size() < DONE_LANES) free_flowing <= 1'b0;
+        lanes = free_flowing ? '1 : '0;
+      end
+      free.valid <= '0;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (lanes[lane] && free_queue.size() > 0 && (free_burst || $urandom_range(3) == 0)) begin
+          free.valid[lane] <= 1'b1;
+          free.label[lane] <= LABEL_W'(free_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && free.valid != '0) begin
+      if (free.ready) begin
+        free_roots += $countones(free.valid);
+        if (free.valid == '1) free_pairs++;
+      end else begin
+        free_held++;
       end
     end
   end
@@ -893,6 +924,7 @@ module tb_label;
     if (!$value$plusargs("maxw=%d", max_w)) max_w = 160;
     if (!$value$plusargs("inject=%d", inject_mode)) inject_mode = 0;
     if (!$value$plusargs("mems=%d", inject_mems)) inject_mems = 2;
+    free_burst      = $test$plusargs("free_burst");
     expect_overflow = (test_sel == 2) || (inject_mode == 3);
     errors          = 0;
     rst_n           = 1'b0;
@@ -962,6 +994,12 @@ module tb_label;
       fail($sformatf(
            "%0d double-bit injections, %0d detected, %0d logged", injections, uncorrected, err_other
            ));
+    end
+    $display("roots returned %0d, %0d of them in pairs, cycles held %0d", free_roots,
+             2 * free_pairs, free_held);
+    // Pairs of roots may be held only now and then, when their lists collide
+    if (free_burst && (free_pairs == 0 || free_held * 50 > free_pairs)) begin
+      fail($sformatf("free lists held %0d of %0d root pairs", free_held, free_pairs));
     end
     $display("root lookup replays %0d, input stall cycles per row %0d", replays,
              u_labeler.stall_cycles / ((u_labeler.rows_swept == 0) ? 1 : u_labeler.rows_swept));
