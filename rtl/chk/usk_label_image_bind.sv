@@ -28,6 +28,7 @@ bind usk_label_image usk_label_image_chk u_label_image_chk (
     .pass_active   (pass_active),
     .pass_buffer   (pass_buffer),
     .buffer_idle   (buffer_idle),
+    .bank_level    (u_banks.level),
     .aw_valid      (aw_valid),
     .aw_addr       (aw_addr),
     .aw_len        (aw_len),

@@ -17,12 +17,12 @@ module usk_label_image_chk
     input usk_remap_t [1:0] link,
     input logic             link_ready,
 
-    input logic            done_valid,
+    input logic            [DONE_LANES-1:0] done_valid,
     // The pid count of a frame end is not watched
     /* verilator lint_off UNUSEDSIGNAL */
-    input usk_remap_done_t done,
+    input usk_remap_done_t [DONE_LANES-1:0] done,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            done_ready,
+    input logic                             done_ready,
 
     input usk_slot_t [  SLOTS-1:0] slot_info,
     input logic      [  SLOTS-1:0] slot_owns,
@@ -40,6 +40,8 @@ module usk_label_image_chk
     input logic                pass_active,
     input logic [BUFFER_W-1:0] pass_buffer,
     input logic [ BUFFERS-1:0] buffer_idle,
+
+    input logic [BANKS-1:0][$clog2(WRITE_QUEUE+1)-1:0] bank_level,
 
     input logic [LIMG_PORTS-1:0]                 aw_valid,
     input logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] aw_addr,
@@ -182,9 +184,34 @@ module usk_label_image_chk
     ));
   end
 
-  a_done_owned :
-  assert property (@(posedge clk) done_valid |->
-      slot_owns[done.entry.slot] && (done.frame_end || done.entry.kind == REMAP_RECORD));
+  for (genvar k = 0; k < DONE_LANES; k++) begin : g_done
+    a_done_owned :
+    assert property (@(posedge clk) done_valid[k] |-> slot_owns[done[k].entry.slot] &&
+        (done[k].frame_end || done[k].entry.kind == REMAP_RECORD));
+
+    if (k > 0) begin : g_later
+      a_end_lane :
+      assert property (@(posedge clk) done_valid[k] |-> !done[k].frame_end);
+    end
+  end
+
+  a_end_alone :
+  assert property (@(posedge clk) done_valid[0] && done[0].frame_end |->
+      done_valid[DONE_LANES-1:1] == '0);
+
+  // A completed root or frame end is never taken while a link waits
+  a_link_first :
+  assert property (@(posedge clk) done_valid != '0 && done_ready |-> link_ready);
+
+  c_done_pair :
+  cover property (@(posedge clk) done_valid == '1 && done_ready);
+
+  c_done_upper_alone :
+  cover property (@(posedge clk) !done_valid[0] && done_valid[DONE_LANES-1] && done_ready);
+
+  c_four_entries :
+  cover property (@(posedge clk) link_valid == '1 && done_valid == '1 && done_ready && link_ready &&
+      !done[0].frame_end);
 
   // ===========================================================================
   // Buffers
@@ -198,6 +225,15 @@ module usk_label_image_chk
   // Nothing of a frame is still queued once its pass runs
   a_pass_alone :
   assert property (@(posedge clk) pass_active |-> buffer_idle[pass_buffer]);
+
+  // Every lane can name the same bank, so no write queue overflows
+  for (genvar q = 0; q < BANKS; q++) begin : g_bank
+    a_queue_bound :
+    assert property (@(posedge clk) int'(bank_level[q]) <= WRITE_QUEUE);
+
+    c_queue_full :
+    cover property (@(posedge clk) int'(bank_level[q]) > WRITE_QUEUE - ENTRY_LANES);
+  end
 
   // ===========================================================================
   // Image rows

@@ -116,12 +116,17 @@ module usk_label_image
   usk_remap_entry_t [       BANKS-1:0]                  pass_wdata;
   usk_remap_entry_t [       BANKS-1:0]                  pass_rdata;
 
-  assign lane[0]        = limg.link[0];
-  assign lane[1]        = limg.link[1];
-  assign lane[2]        = limg.done.entry;
-  assign write_valid[0] = limg.link_valid[0];
-  assign write_valid[1] = limg.link_valid[1];
-  assign write_valid[2] = limg.done_valid && !limg.done.frame_end && pass_room;
+  for (genvar k = 0; k < LINK_LANES; k++) begin : g_link
+    assign lane[k]        = limg.link[k];
+    assign write_valid[k] = limg.link_valid[k];
+  end
+
+  // A frame end carries no entry. It comes only in lane 0, so one seen in
+  // another lane is dropped.
+  for (genvar k = 0; k < DONE_LANES; k++) begin : g_root
+    assign lane[LINK_LANES+k]        = limg.done[k].entry;
+    assign write_valid[LINK_LANES+k] = limg.done_valid[k] && !limg.done[k].frame_end && pass_room;
+  end
 
   for (genvar k = 0; k < ENTRY_LANES; k++) begin : g_lane
     assign write[k].buffer      = slot_buffer[lane[k].slot];
@@ -146,14 +151,14 @@ module usk_label_image
   assign limg.link_ready = banks_ready && live;
   assign pass_room       = pass_count < PASS_LEVEL_W'(PASS_QUEUE);
   assign limg.done_ready = banks_ready && live && pass_room;
-  assign pass_push       = limg.done_valid && limg.done_ready && limg.done.frame_end;
+  assign pass_push       = limg.done_valid[0] && limg.done_ready && limg.done[0].frame_end;
 
   always_comb begin
-    pass_in.buffer = slot_buffer[limg.done.entry.slot];
-    pass_in.slot   = limg.done.entry.slot;
-    pass_in.cam    = slots.info[limg.done.entry.slot].tag.cam;
-    pass_in.count  = limg.done.pid_count;
-    pass_in.base   = slots.info[limg.done.entry.slot].remap_base;
+    pass_in.buffer = slot_buffer[limg.done[0].entry.slot];
+    pass_in.slot   = limg.done[0].entry.slot;
+    pass_in.cam    = slots.info[limg.done[0].entry.slot].tag.cam;
+    pass_in.count  = limg.done[0].pid_count;
+    pass_in.base   = slots.info[limg.done[0].entry.slot].remap_base;
   end
 
   usk_limg_banks u_banks (

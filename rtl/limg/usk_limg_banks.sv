@@ -6,7 +6,7 @@ module usk_limg_banks
   import usk_pkg::*;
   import usk_limg_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 8
+    parameter int unsigned QUEUE_DEPTH = WRITE_QUEUE
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +29,7 @@ module usk_limg_banks
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned HELD_W = $clog2(BANKS * QUEUE_DEPTH + 1);
+  localparam int unsigned PUSH_W = $clog2(ENTRY_LANES + 1);
 
   typedef struct packed {
     logic [BUFFER_W-1:0]    buffer;
@@ -39,8 +40,9 @@ module usk_limg_banks
   // ===========================================================================
   // Write queues
   // ===========================================================================
-  // Up to three entries per cycle go into eight queues, one per bank. Ready
-  // comes from the levels alone, with room for three in every queue.
+  // Up to ENTRY_LANES entries per cycle go into eight queues, one per bank.
+  // Ready comes from the levels alone, with room for every lane in every
+  // queue, because all of them can name the same bank.
   logic        [      BANKS-1:0]              pop;
   logic        [      BANKS-1:0]              head_valid;
   usk_queued_t [      BANKS-1:0]              head;
@@ -57,7 +59,7 @@ module usk_limg_banks
     logic        [      PTR_W-1:0] write_ptr;
     logic        [      PTR_W-1:0] read_ptr;
     logic        [ENTRY_LANES-1:0] hit;
-    logic        [            1:0] push_count;
+    logic        [     PUSH_W-1:0] push_count;
 
     for (genvar k = 0; k < ENTRY_LANES; k++) begin : g_hit
       assign hit[k] = take[k] && write[k].bank == BANK_W'(q);
@@ -65,7 +67,7 @@ module usk_limg_banks
 
     always_comb begin
       push_count = '0;
-      for (int k = 0; k < ENTRY_LANES; k++) push_count += 2'(hit[k]);
+      for (int k = 0; k < ENTRY_LANES; k++) push_count += PUSH_W'(hit[k]);
     end
 
     // Lanes keep their order inside a queue

@@ -32,8 +32,11 @@ package usk_limg_pkg;
   // Bus ports towards the record DMA: image rows, then the remap table
   localparam int unsigned LIMG_PORTS = 2;
 
-  // Entry lanes into the buffers: two links, then one completed root
-  localparam int unsigned ENTRY_LANES = 3;
+  // Entry lanes into the buffers, the store's links ahead of the completed
+  // roots, and the depth of each bank's write queue
+  localparam int unsigned LINK_LANES = 2;
+  localparam int unsigned ENTRY_LANES = LINK_LANES + DONE_LANES;
+  localparam int unsigned WRITE_QUEUE = 8;
 
   // ===========================================================================
   // Types

@@ -532,29 +532,53 @@ module usk_label_image_tb;
     end
   end
 
-  // A frame end waits until every link of its frame has been presented. The
-  // unit takes waiting links ahead of it.
+  // A frame end waits until every link of its frame has been presented, and
+  // goes alone in lane 0. The unit takes waiting links ahead of it. Other
+  // entries fill the lanes at random, lane 1 alone included, and both lanes
+  // every cycle when done_gap is zero.
+  longint first_done_cycle = -1;
+  longint last_done_cycle = -1;
+  longint dones_taken = 0;
+  longint pairs_taken = 0;
+  longint upper_alone_taken = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      limg.done_valid <= 1'b0;
+      limg.done_valid <= '0;
     end else begin
-      if (limg.done_valid && limg.done_ready && limg.done.frame_end) begin
-        f_end_taken[slot_frame[limg.done.entry.slot]] = 1'b1;
-        f_end_cycle[slot_frame[limg.done.entry.slot]] = cycle;
+      if (limg.done_ready) begin
+        if (limg.done_valid == '1) pairs_taken++;
+        if (!limg.done_valid[0] && limg.done_valid[1]) upper_alone_taken++;
+        for (int k = 0; k < DONE_LANES; k++) begin
+          if (limg.done_valid[k] && limg.done[k].frame_end) begin
+            f_end_taken[slot_frame[limg.done[k].entry.slot]] = 1'b1;
+            f_end_cycle[slot_frame[limg.done[k].entry.slot]] = cycle;
+          end else if (limg.done_valid[k]) begin
+            if (first_done_cycle < 0) first_done_cycle = cycle;
+            last_done_cycle = cycle;
+            dones_taken++;
+          end
+        end
       end
-      if (!limg.done_valid || limg.done_ready) begin
-        limg.done_valid <= 1'b0;
-        if (done_q.size() != 0 && ready_item(
-                done_q[0].frame
-            ) && $urandom_range(
-                99
-            ) >= done_gap && (!done_q[0].done.frame_end ||
-                              f_links_shown[done_q[0].frame] == f_links[done_q[0].frame])) begin
+      if (limg.done_valid == '0 || limg.done_ready) begin
+        limg.done_valid <= '0;
+        for (int k = 0; k < DONE_LANES; k++) begin
           done_item_t item;
+          if (done_q.size() == 0 || !ready_item(done_q[0].frame)) break;
+          if (done_gap != 0 && $urandom_range(99) < done_gap) continue;
+          if (done_q[0].done.frame_end) begin
+            if (k == 0 && f_links_shown[done_q[0].frame] == f_links[done_q[0].frame]) begin
+              item                 = done_q.pop_front();
+              item.done.entry.slot = SLOT_W'(f_slot[item.frame]);
+              limg.done[0]       <= item.done;
+              limg.done_valid[0] <= 1'b1;
+            end
+            break;
+          end
           item                 = done_q.pop_front();
           item.done.entry.slot = SLOT_W'(f_slot[item.frame]);
-          limg.done       <= item.done;
-          limg.done_valid <= 1'b1;
+          limg.done[k]       <= item.done;
+          limg.done_valid[k] <= 1'b1;
         end
       end
     end
@@ -1004,6 +1028,8 @@ module usk_label_image_tb;
     late_count         = 0;
     both_held          = 0;
     pass_beside_writes = 0;
+    pairs_taken        = 0;
+    upper_alone_taken  = 0;
     for (int i = 0; i < frames; i++) begin
       int f;
       int width;
@@ -1029,7 +1055,11 @@ module usk_label_image_tb;
     $display("random: both buffers held %0d cycles, %0d entries written beside a pass", both_held,
              pass_beside_writes);
     $display("random: %0d end entries behind the next frame's first row", late_count);
+    $display("random: %0d completed-root pairs and %0d lone entries in lane 1 taken", pairs_taken,
+             upper_alone_taken);
     if (late_count == 0) fail("random: no end entry came behind the next frame");
+    if (pairs_taken == 0 || upper_alone_taken == 0)
+      fail("random: completed roots never came in both lanes, or never in lane 1 alone");
     if (both_held == 0 || pass_beside_writes == 0) fail("random: the two buffers never overlapped");
   endtask
 
@@ -1246,6 +1276,72 @@ module usk_label_image_tb;
     if (rate < 1.9) fail("writer below 1.9 runs per cycle on one-pixel runs");
   endtask
 
+  // Completed roots of one frame of 4,096 IDs, offered two a cycle, with and
+  // without links beside them. The IDs come in order, as the closes of a row
+  // of one-pixel components, in random order, or grouped by bank, so that
+  // every lane names the same write queue.
+  typedef enum {
+    ORDER_ID,
+    ORDER_RANDOM,
+    ORDER_BANK
+  } order_e;
+
+  function automatic int bank_key(input logic [15:0] pid);
+    return int'(pid % BANKS) * 65536 + int'(pid);
+  endfunction
+
+  task automatic done_rate_case(input string name, input int link_pct, input order_e order,
+                                input real floor);
+    int         f;
+    real        rate;
+    longint     span;
+    done_item_t last;
+    aw_stall = 0;
+    w_stall  = 0;
+    b_stall  = 0;
+    lat_min  = 20;
+    lat_max  = 20;
+    run_gap  = 0;
+    link_gap = 0;
+    done_gap = 0;
+    late_pct = 0;
+    watchdog = int'(cycle) + 200000;
+    reset_all();
+    make_frame(1, 64, 2, 4096, link_pct, 20, 50, 1'b1, f);
+    last = done_q.pop_back();
+    if (order == ORDER_ID) begin
+      done_q.sort(x) with (x.done.entry.pid);
+    end else if (order == ORDER_BANK) begin
+      done_q.sort(x) with (bank_key(x.done.entry.pid));
+      link_q.sort(x) with (bank_key(x.entry.pid));
+    end
+    done_q.push_back(last);
+    first_done_cycle = -1;
+    last_done_cycle  = -1;
+    dones_taken      = 0;
+    commit(f);
+    wait_idle();
+    expect_all(name, f);
+    span = last_done_cycle - first_done_cycle + 1;
+    rate = real'(dones_taken) / real'(span);
+    $display("%s: %0d completed roots and %0d links taken in %0d cycles, %0.3f roots per cycle",
+             name, dones_taken, f_links[f], span, rate);
+    if (dones_taken != 4096 - f_links[f])
+      fail($sformatf("%s: %0d of %0d completed roots taken", name, dones_taken, 4096 - f_links[f]));
+    if (rate < floor) fail($sformatf("%s: below %0.2f completed roots per cycle", name, floor));
+    watchdog = 2000000;
+  endtask
+
+  task automatic test_done_rate();
+    $display("test done_rate: 4,096 completed roots of one frame, two offered per cycle");
+    done_rate_case("done_rate in order", 0, ORDER_ID, 1.9);
+    done_rate_case("done_rate in order with links", 50, ORDER_ID, 1.9);
+    done_rate_case("done_rate random", 0, ORDER_RANDOM, 1.9);
+    done_rate_case("done_rate random with links", 50, ORDER_RANDOM, 1.9);
+    done_rate_case("done_rate one bank", 0, ORDER_BANK, 0.9);
+    done_rate_case("done_rate one bank with links", 50, ORDER_BANK, 0.45);
+  endtask
+
   // SLVERR on a label image burst halts the ring. Later bursts of the camera
   // are dropped, the other cameras go on, and a restart brings it back.
   task automatic test_halt();
@@ -1338,6 +1434,7 @@ module usk_label_image_tb;
     if (name == "all" || name == "empty_end") test_empty_end();
     if (name == "all" || name == "random") test_random(frames);
     if (name == "all" || name == "rate") test_rate();
+    if (name == "all" || name == "done_rate") test_done_rate();
     if (name == "all" || name == "halt") test_halt();
     if (name == "full") test_full();
     if (errors == 0) $display("PASS usk_label_image_tb %s", name);
