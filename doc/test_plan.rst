@@ -167,6 +167,35 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        default build. Any input stall fails the test as a stall miss, and
        the stall cycles are printed by row. The frame-end record is checked
      - ``top_dust_filtered``, ``top_default_dust_filtered``
+   * - Dust rows that finish many components
+     - Frames at width 8,192 with 32 cycles of blanking whose rows open and
+       close thousands of one-pixel components. Every record, frame-end record
+       and, where it is on, the label image and remap table are checked
+       against the reference model. Any input stall fails the test as a
+       stall miss, and the stall cycles are printed by row with the lag of
+       the run encoder input. The filtered dust above runs over 12 rows in the
+       default build with the label image on, where every dust ID must map to
+       0xFFFF, and over 48 rows in the minimal build, which is longer than
+       the elastic buffer can hide. In partly kept dust one slot in every
+       group of a dust row becomes a two-pixel run and the slot to its right
+       stays empty, so only the pairs pass SET_AREA_MIN 2. Groups of 16 slots
+       run over 16 rows in the minimal build with the memory at 70 percent,
+       and groups of 32 slots over 12 rows in the default build with the
+       label image on and a bus that is always ready. Both keep the records
+       well within the bus, so each record is also held to two line times
+       plus 256 cycles. Shifted dust has one pixel every four columns on
+       every row, from column 0 on even rows and column 2 on odd rows, so
+       each row opens 2,048 components and closes the 2,048 of the row above.
+       It runs over 24 rows in both builds, with the label image on in the
+       default build. In the two-camera case, cameras 0 and 1 each keep their
+       next frame of 8 rows of filtered dust waiting, six frames in all in
+       the minimal build. The frames must be granted in turn with at most
+       eight beats taken before the grant. A stall of the granted camera
+       inside its frame, or at a switch later than eight cycles after the
+       last beat before it, fails the test
+     - ``top_default_dust_limg``, ``top_dust_filtered_long``,
+       ``top_dust_kept``, ``top_default_dust_kept``, ``top_dust_shifted``,
+       ``top_default_dust_shifted``, ``top_dust_cams``
    * - Latency after a frame switch or an idle block
      - Frames of camera 1 offered while a frame of 8,192 x 6 with a few
        rectangles is on the wire from camera 0, 344, 312, 456 and 576 wide
