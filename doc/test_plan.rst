@@ -167,6 +167,33 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        default build. Any input stall fails the test as a stall miss, and
        the stall cycles are printed by row. The frame-end record is checked
      - ``top_dust_filtered``, ``top_default_dust_filtered``
+   * - Components that finish side by side
+     - Dense bands of small components, one empty row apart, whose
+       neighbours all end on one row and so close next to each other in the
+       sweep of the row below. The bands hold bars on every second column,
+       one to three rows tall and ending together, or random connected
+       shapes of one to three columns on two rows, some of which merge two
+       arms on the row they end. Area limits and border removal keep some
+       neighbours and drop others, and each test prints its neighbours by
+       fate (kept or dropped, first and second). Frames of 1,024 to 8,192
+       pixels wide with the label image on wherever it is built, in the
+       minimal build, the default build and the minimal build with the label
+       image, where the remap table must name the records in ring order and
+       give every dropped component 0xFFFF. Each of the four fate pairs must
+       occur at least 100 times. The same bands against a bus that takes a
+       beat on 15% of the cycles, so the record queue fills and the input
+       stalls while closes arrive, on frames that open more components than
+       the build has labels, also in a build of 1,024 labels. Three cameras
+       with sets of their own send short frames back to back, each ending a
+       band on its last row or the row above and starting one on its first
+       row, and at least six switches must find the next frame waiting at
+       its input. Double-bit and single-bit injections into the feature
+       store armed while a frame's bands are on the input, first with every
+       component kept, where exactly one poisoned record must be seen, then
+       with mixed fates. Reset once eight records leave within 64 cycles in
+       a dense frame, then two clean frames, the first on the set as kept
+       through reset without its label image option
+     - ``top_pair_*``, ``top_default_pair_*``
    * - Latency after a frame switch or an idle block
      - Frames of camera 1 offered while a frame of 8,192 x 6 with a few
        rectangles is on the wire from camera 0, 344, 312, 456 and 576 wide

@@ -1213,6 +1213,7 @@ module tb_usk;
   `include "usk_tb_tests_fixes.svh"
   `include "usk_tb_tests_sizes.svh"
   `include "usk_tb_tests_latency.svh"
+  `include "usk_tb_tests_pair.svh"
 
   // ===========================================================================
   // Test entries
@@ -1283,6 +1284,7 @@ module tb_usk;
   task automatic run_size_relabel();    /*verilator no_inline_task*/ test_size_relabel();   endtask
   task automatic run_sof_enable();      /*verilator no_inline_task*/ test_sof_enable();     endtask
   task automatic run_latency();         /*verilator no_inline_task*/ test_latency();        endtask
+  task automatic run_pair();            /*verilator no_inline_task*/ test_pair();           endtask
 
   // ===========================================================================
   // Main
@@ -1377,6 +1379,7 @@ module tb_usk;
       "size_relabel":   run_size_relabel();
       "sof_enable":     run_sof_enable();
       "latency":        run_latency();
+      "pair":           run_pair();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
