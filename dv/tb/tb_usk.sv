@@ -1214,6 +1214,7 @@ module tb_usk;
   `include "usk_tb_tests_sizes.svh"
   `include "usk_tb_tests_latency.svh"
   `include "usk_tb_tests_dust_rate.svh"
+  `include "usk_tb_tests_pair.svh"
 
   // ===========================================================================
   // Test entries
@@ -1286,6 +1287,7 @@ module tb_usk;
   task automatic run_latency();         /*verilator no_inline_task*/ test_latency();        endtask
   task automatic run_dust_rate();       /*verilator no_inline_task*/ test_dust_rate();      endtask
   task automatic run_dust_cams();       /*verilator no_inline_task*/ test_dust_cams();      endtask
+  task automatic run_pair();            /*verilator no_inline_task*/ test_pair();           endtask
 
   // ===========================================================================
   // Main
@@ -1382,6 +1384,7 @@ module tb_usk;
       "latency":        run_latency();
       "dust_rate":      run_dust_rate();
       "dust_cams":      run_dust_cams();
+      "pair":           run_pair();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
