@@ -12,7 +12,10 @@ stall cycles or ``latency`` for record latency, and two figures are joined by
 "and". Such a test does not fail ``make test`` or ``make coverage`` when every
 error it reports is a miss of a figure named for it, and it is then reported
 on a line of its own. Any other error, a failed assertion or a watchdog stop
-fails the run as it does for any other test.
+fails the run as it does for any other test. A test that a design fault not
+yet mended makes fail is named as test ``NAME`` (fails). Any run of it that
+ends without a simulator crash is reported on a line of its own as a known
+failure and does not fail the run.
 
 .. list-table::
    :header-rows: 1
@@ -87,32 +90,27 @@ fails the run as it does for any other test.
        the suite, on the first 12 rows of the comb, found 5 of its 14 cycles
        in the feature store, whose bank queues were full at one cluster of
        labels in one bank.
-   * - Dust rows stall the input
-     - Rows that open and close 4,096 one-pixel components every two line
-       times at width 8,192 hold the input (interface specification, section
-       12). Each such component takes two of the feature store's update
-       slots, a fresh add and a close that carries its tally, and its close
-       leaves through a done path of one record a clock. The closes of a dust
-       row all reach the store while the empty row below it is swept, at up
-       to two a clock, so the done path runs at one a clock on that row and
-       the next dust row's adds then share the lanes with the closes left
-       over. A period of two rows takes about 6,150 cycles against 4,160.
-       At the block input, with one camera, a bus that is always ready and
-       SET_AREA_MIN 2, test ``top_dust_filtered`` (misses ``stall``) on 8 rows
-       of the minimal build and test ``top_default_dust_filtered`` (misses
-       ``stall``) on 12 rows of the default build stall the input 2,906
-       cycles each,
-       against 4,338 and 4,416 before the tally was carried on the close.
-       test ``core_tp_dust`` (misses ``stall``), 12 rows of dust every second
-       column in the labeling core alone, stalls its input 9,767 cycles in
-       the minimal build, and the same test run outside the suite with 8 rows
-       stalls 5,640. Before the tally was carried on the close, these rows
-       stalled 12,305 and 7,254 cycles. Probes outside the
-       suite found that a done queue of 16 or 32 entries, or a close queue in
-       the labeler of 256 or 2,048, gains less than 1%. Holding no input on
-       such rows would need their closes to leave at close to two a clock
-       through the done path and the completion, or an issue slot of their
-       own beside the two update lanes. Neither was built.
+   * - Label image after an uncorrectable feature-store error
+     - A double-bit error in a feature-store read clears the record's
+       provisional ID, so that a damaged ID never reaches the label image.
+       The completion then sends no remap entry for that root, and the store
+       sends no link for a loser merged into it later. The remap pass reads
+       every ID below the frame's count and so reads entries that were never
+       written. In the simulator such an entry is unknown on a buffer's first
+       use after reset, and the pass stops in mid-table: the frame is never
+       published, the next frame is dropped for a full ring, and the beats
+       already queued of the cut burst join the next frame's first remap
+       burst (25 beats for AWLEN 15). In silicon the pass would finish and
+       publish the frame with stale entries for those IDs and status bit 7
+       clear. test ``top_default_pair_inject`` (fails) shows it, and
+       ``top_default_pair_inject_limg_off`` passes the same injections with
+       the label image off. A mend that marks such a frame at its frame end
+       and writes its whole table as 0xFFFF ended every round when tried on
+       a copy outside the tree, and is not built. That test then still
+       differs from the reference model in status bit 7, which the RTL clears
+       for a poisoned frame and neither the model nor section 7.4 of the
+       interface specification does. The label-image check of the top-level
+       testbench skips every frame with an injection.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the
