@@ -89,9 +89,17 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        dust rows, provisional IDs up to and past 65,535, merge bursts into
        one winner with writes merged, and the checkerboard and two-sided
        comb with the feature store attached and any input stall failing the
-       test
-     - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``core_store_checker``,
-       ``core_store_comb2``, ``top_faults``, ``top_stages_cuts``
+       test. Six rows of 4,000 one-pixel components, each followed by their
+       4,000 closes with every record dropped, where a single cycle with
+       fewer than two closes taken fails the test. Twelve and 48 rows of
+       dust at width 8,192 in the labeling core, store and completion, with
+       any input stall failing the test. A burst of completed roots held
+       back and then freed two a clock in random lane patterns, where ready
+       may be low on at most 2% of the paired clocks
+     - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``feat_close_rate``,
+       ``core_store_checker``, ``core_store_comb2``, ``core_tp_dust``,
+       ``core_tp_dust_long``, ``label_free_burst``, ``top_faults``,
+       ``top_stages_cuts``
    * - Histogram
      - Back-to-back frames, both buffers held, reset in mid-frame, a commit
        in the first cycle after reset
@@ -330,7 +338,9 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        image only after its slot was released (a halted camera's frame ahead
        of a 2,048-wide frame under a slow bus, cover point ``c_late_end``),
        progress marks and row-end marks in random frames, and frames with no
-       foreground
+       foreground. Completed roots two a clock over 4,096 IDs of one frame,
+       in ID order, in random order and all in one bank, with and without
+       link entries beside them, and the remap table checked
      - ``limg*``, ``dma_limg_random``, ``top_limg_*``, ``top_default_*``
    * - Relabel engine
      - Every final image checked pixel by pixel against the reference model,
