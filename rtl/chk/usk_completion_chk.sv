@@ -29,7 +29,8 @@ module usk_completion_chk
     input logic                                           limg_ready,
     input usk_remap_done_t [ DONE_LANES-1:0]              limg_data,
     input logic            [ DONE_LANES-1:0]              c2_drop,
-    input logic            [ DONE_LANES-1:0]              c2_pushed
+    input logic            [ DONE_LANES-1:0]              c2_pushed,
+    input logic                                           c2_complete
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -234,6 +235,63 @@ module usk_completion_chk
   else $error("frame end counts %0d records, %0d were queued",
               $sampled(end_rec.records), $sampled(queued_records[push_entry.slot]));
   // verilog_format: on
+
+  // A kept root's remap entry names the place its record took in the queue,
+  // counted per slot, and a dropped root's entry names no record. The entry
+  // and the push can go in either order, so each lane keeps whichever came
+  // first until its transfer completes.
+  logic [DONE_LANES-1:0]            lane_pushed;
+  logic [DONE_LANES-1:0][PID_W-1:0] lane_index;
+  logic [DONE_LANES-1:0]            lane_sent;
+  logic [DONE_LANES-1:0][PID_W-1:0] lane_value;
+  logic [DONE_LANES-1:0]            push_here;
+  logic [DONE_LANES-1:0]            sent_here;
+  logic [DONE_LANES-1:0]            index_known;
+  logic [DONE_LANES-1:0][PID_W-1:0] index_now;
+  logic [DONE_LANES-1:0]            value_known;
+  logic [DONE_LANES-1:0][PID_W-1:0] value_now;
+
+  always_comb begin
+    for (int l = 0; l < DONE_LANES; l++) begin
+      push_here[l]   = push_take && push_entry.kind == ENTRY_COMPONENT && push_lane[l];
+      sent_here[l]   = limg_take[l] && !limg_data[l].frame_end;
+      index_known[l] = lane_pushed[l] || push_here[l];
+      index_now[l]   = lane_pushed[l] ? lane_index[l] : PID_W'(queued_records[push_entry.slot]);
+      value_known[l] = lane_sent[l] || sent_here[l];
+      value_now[l]   = lane_sent[l] ? lane_value[l] : limg_data[l].entry.value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || c2_complete) begin
+      lane_pushed <= '0;
+      lane_sent   <= '0;
+    end else begin
+      lane_pushed <= lane_pushed | push_here;
+      lane_sent   <= lane_sent | sent_here;
+    end
+    for (int l = 0; l < DONE_LANES; l++) begin
+      if (push_here[l]) lane_index[l] <= PID_W'(queued_records[push_entry.slot]);
+      if (sent_here[l]) lane_value[l] <= limg_data[l].entry.value;
+    end
+  end
+
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_remap
+    // verilog_format: off
+    a_remap_index :
+    assert property (@(posedge clk)
+        index_known[l] && value_known[l] && !(lane_pushed[l] && lane_sent[l]) |->
+        value_now[l] == index_now[l])
+    else $error("lane %0d root names record %0d, its record is number %0d of its frame",
+                l, $sampled(value_now[l]), $sampled(index_now[l]));
+
+    a_remap_dropped :
+    assert property (@(posedge clk)
+        sent_here[l] && c2_drop[l] |-> limg_data[l].entry.value == PID_NONE)
+    else $error("lane %0d dropped root names record %0d", l,
+                $sampled(limg_data[l].entry.value));
+    // verilog_format: on
+  end
 
   // Lane 1 of a transfer follows lane 0 of the same slot
   for (genvar l = 0; l < DONE_LANES; l++) begin : g_index

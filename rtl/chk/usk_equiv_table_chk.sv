@@ -4,41 +4,53 @@
 
 module usk_equiv_table_chk
   import usk_pkg::*;
-(
-    input logic                               clk,
-    input logic                               rst_n,
+#(
+    parameter int unsigned LISTS        = 8,
+    parameter int unsigned ENTRY_W      = LABEL_W - $clog2(LISTS),
+    parameter int unsigned RETURN_DEPTH = 8
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
     // Flatten writes, two per clock
-    input logic [           1:0]              flat_we,
-    input logic [           1:0][LABEL_W-1:0] flat_waddr,
-    input logic [           1:0][LABEL_W-1:0] flat_wparent,
-    input logic [           1:0][ RANK_W-1:0] flat_wrank,
-    input logic [           1:0][ RANK_W-1:0] flat_entry_rank,
-    input logic [           1:0]              flat_root_merged,
-    input logic                               flat_start,
-    input logic [           1:0]              flat_stored,
+    input logic [             1:0]              flat_we,
+    input logic [             1:0][LABEL_W-1:0] flat_waddr,
+    input logic [             1:0][LABEL_W-1:0] flat_wparent,
+    input logic [             1:0][ RANK_W-1:0] flat_wrank,
+    input logic [             1:0][ RANK_W-1:0] flat_entry_rank,
+    input logic [             1:0]              flat_root_merged,
+    input logic                                 flat_start,
+    input logic [             1:0]              flat_stored,
     // Merges and the queues' hold
-    input logic [           1:0]              merge_valid,
-    input logic                               merge_hold,
+    input logic [             1:0]              merge_valid,
+    input logic                                 merge_hold,
     // Link reads left out, and the merged bits their answers find
-    input logic [           1:0]              link_req,
-    input logic [           1:0]              link_read,
-    input logic [           1:0]              link_merged,
+    input logic [             1:0]              link_req,
+    input logic [             1:0]              link_read,
+    input logic [             1:0]              link_merged,
     // First-level answers and the merged bits of the previous row
-    input logic [           1:0]              root_asked,
-    input logic [           1:0]              root_merged,
-    input logic [           1:0][LABEL_W-1:0] root_parent,
-    input logic [           1:0]              root_poison,
-    input logic [           1:0]              root_wait,
-    input logic [    LABELS-1:0]              merged_prev,
+    input logic [             1:0]              root_asked,
+    input logic [             1:0]              root_merged,
+    input logic [             1:0][LABEL_W-1:0] root_parent,
+    input logic [             1:0]              root_poison,
+    input logic [             1:0]              root_wait,
+    input logic [      LABELS-1:0]              merged_prev,
     // Free list traffic
-    input logic [           1:0]              release_valid,
-    input logic [           1:0][LABEL_W-1:0] release_label,
-    input logic [DONE_LANES-1:0]              done_valid,
-    input logic                               done_ready,
-    input logic [DONE_LANES-1:0][LABEL_W-1:0] done_label,
-    input logic [           4:0]              alloc_count,
-    input logic [           3:0][LABEL_W-1:0] alloc_label,
-    input logic [           1:0]              alloc_take
+    input logic [             1:0]              release_valid,
+    input logic [             1:0][LABEL_W-1:0] release_label,
+    input logic [  DONE_LANES-1:0]              done_valid,
+    input logic                                 done_ready,
+    input logic [  DONE_LANES-1:0][LABEL_W-1:0] done_label,
+    input logic [             4:0]              alloc_count,
+    input logic [             3:0][LABEL_W-1:0] alloc_label,
+    input logic [             1:0]              alloc_take,
+    // List writes and the queue heads that leave for them
+    input logic [             1:0]              release_pop,
+    input logic [             1:0][LABEL_W-1:0] release_head,
+    input logic [RETURN_DEPTH-1:0]              returned_valid,
+    input logic [RETURN_DEPTH-1:0]              returned_leave,
+    input logic [RETURN_DEPTH-1:0][LABEL_W-1:0] returned_label,
+    input logic [       LISTS-1:0]              push,
+    input logic [       LISTS-1:0][ENTRY_W-1:0] push_entry
 );
 
   int failures = 0;
@@ -194,5 +206,83 @@ module usk_equiv_table_chk
     assert property (alloc_take > 2'(index) |-> !handed[alloc_label[index]])
     else fail("usk_equiv_table: label allocated twice");
   end
+
+  // ===========================================================================
+  // List writes
+  // ===========================================================================
+  // Every label that leaves the release or return queue is written to the
+  // list named by its low bits, and no list takes two words in one clock
+  localparam int unsigned LIST_SEL_W = $clog2(LISTS);
+  localparam int unsigned WRITERS = 2 + RETURN_DEPTH;
+
+  logic [WRITERS-1:0]              source_valid;
+  logic [WRITERS-1:0][LABEL_W-1:0] source_label;
+  logic [  LISTS-1:0][        1:0] writers;
+  logic                            list_shared;
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      source_valid[index] = release_pop > 2'(index);
+      source_label[index] = release_head[index];
+    end
+    for (int index = 0; index < RETURN_DEPTH; index++) begin
+      source_valid[2+index] = returned_leave[index];
+      source_label[2+index] = returned_label[index];
+    end
+
+    writers = '0;
+    for (int source = 0; source < WRITERS; source++) begin
+      if (source_valid[source] && writers[source_label[source][LIST_SEL_W-1:0]] != 2'd2) begin
+        writers[source_label[source][LIST_SEL_W-1:0]] += 2'd1;
+      end
+    end
+  end
+
+  for (genvar source = 0; source < WRITERS; source++) begin : g_source
+    logic [LIST_SEL_W-1:0] list;
+
+    assign list = source_label[source][LIST_SEL_W-1:0];
+
+    // verilog_format: off
+    a_list_push :
+    assert property (source_valid[source] |->
+                     push[list] && push_entry[list] == source_label[source][LABEL_W-1:LIST_SEL_W])
+    else fail($sformatf("usk_equiv_table: label %0d left its queue but list %0d took %0d",
+                        $sampled(source_label[source]), $sampled(list),
+                        $sampled({push_entry[list], list})));
+    // verilog_format: on
+  end
+
+  for (genvar index = 0; index < RETURN_DEPTH; index++) begin : g_returned
+    a_returned_leave :
+    assert property (returned_leave[index] |-> returned_valid[index])
+    else fail("usk_equiv_table: empty return queue place left for a list");
+  end
+
+  for (genvar list = 0; list < LISTS; list++) begin : g_list_write
+    a_list_writer :
+    assert property (push[list] |-> writers[list] != 2'd0)
+    else fail($sformatf("usk_equiv_table: list %0d written with no source", list));
+
+    a_list_one_source :
+    assert property (writers[list] <= 2'd1)
+    else fail($sformatf("usk_equiv_table: list %0d written by two sources in a clock", list));
+  end
+
+  // Two returned roots of one list wait in the queue together
+  always_comb begin
+    list_shared = 1'b0;
+    for (int first = 0; first < RETURN_DEPTH; first++) begin
+      for (int second = first + 1; second < RETURN_DEPTH; second++) begin
+        if (returned_valid[first] && returned_valid[second] &&
+            returned_label[first][LIST_SEL_W-1:0] == returned_label[second][LIST_SEL_W-1:0]) begin
+          list_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_return_same_list :
+  cover property (list_shared);
 
 endmodule

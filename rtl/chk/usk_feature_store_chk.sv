@@ -339,6 +339,73 @@ module usk_feature_store_chk
   assert property (@(posedge clk) done_valid != '0 |-> owed >= OWED_W'(offered))
   else $error("done without a close");
 
+  // Each slot's closes are counted until their dones are taken, and a frame
+  // end leaves only once every close of its slot has
+  logic [     SLOTS-1:0][OWED_W-1:0] slot_owed;
+  logic [     SLOTS-1:0][OWED_W-1:0] slot_owed_next;
+  logic [DONE_LANES-1:0]             done_take;
+  logic                              end_take;
+  logic [    SLOT_W-1:0]             end_slot;
+
+  assign done_take = done_valid & {DONE_LANES{done_ready}};
+  assign end_take  = done_take[0] && done_data[0].frame_end;
+  assign end_slot  = done_data[0].slot;
+
+  always_comb begin
+    slot_owed_next = slot_owed;
+    if (featop_valid && featop_ready) begin
+      for (int i = 0; i < FEAT_CLOSE_LANES; i++) begin
+        if (featop_data.close_valid[i]) begin
+          slot_owed_next[featop_data.close[i].slot] += OWED_W'(1);
+        end
+      end
+    end
+    for (int l = 0; l < DONE_LANES; l++) begin
+      if (done_take[l] && !done_data[l].frame_end) begin
+        slot_owed_next[done_data[l].slot] -= OWED_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_owed <= '0;
+    end else begin
+      slot_owed <= slot_owed_next;
+    end
+  end
+
+  for (genvar l = 0; l < DONE_LANES; l++) begin : g_slot_owed
+    a_done_slot_owed :
+    assert property (@(posedge clk)
+        done_take[l] && !done_data[l].frame_end |-> slot_owed[done_data[l].slot] != '0)
+    else $error("slot %0d done without a close", done_data[l].slot);
+  end
+
+  // verilog_format: off
+  a_end_after_dones :
+  assert property (@(posedge clk) end_take |-> slot_owed[end_slot] == '0)
+  else $error("slot %0d frame end leaves with %0d dones missing", end_slot,
+              $sampled(slot_owed[end_slot]));
+  // verilog_format: on
+
+  // A done pair is first offered only once every link pushed before it has
+  // been taken, so a merge's link entry reaches the label image before the
+  // done of its winner
+  logic done_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_held <= 1'b0;
+    end else begin
+      done_held <= done_valid[0] && !done_ready;
+    end
+  end
+
+  a_done_after_links :
+  assert property (@(posedge clk) done_valid[0] && !done_held |-> link_valid == '0)
+  else $error("done pair offered while a link waits for the label image");
+
   a_done_push :
   assert property (@(posedge clk) $countones(
       done_push

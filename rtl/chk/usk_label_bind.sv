@@ -69,5 +69,12 @@ bind usk_equiv_table usk_equiv_table_chk u_equiv_table_chk (
     .done_label(free.label),
     .alloc_count(eqt.alloc_count),
     .alloc_label(eqt.alloc_label),
-    .alloc_take(eqt.alloc_take)
+    .alloc_take(eqt.alloc_take),
+    .release_pop(u_free.rel_pop),
+    .release_head({u_free.rel_second, u_free.rel_first}),
+    .returned_valid(u_free.returned_valid),
+    .returned_leave(u_free.returned_leave),
+    .returned_label(u_free.returned_label),
+    .push(u_free.push),
+    .push_entry(u_free.push_entry)
 );

@@ -808,6 +808,33 @@ module tb_label;
     end
   end
 
+  // ===========================================================================
+  // Label count
+  // ===========================================================================
+  // Labels the free lists hold: never handed out, stored in a list, read and
+  // not yet buffered, in the allocation buffer, or waiting to be written back
+  localparam int LISTS = 8;
+
+  int list_dropped;
+
+  function automatic int free_labels();
+    int count;
+    count = u_table.u_free.buf_count + u_table.u_free.rel_count +
+        $countones(u_table.u_free.fetch_valid) + $countones(u_table.u_free.check_valid) +
+        $countones(u_table.u_free.returned_valid);
+    for (int list = 0; list < LISTS; list++) begin
+      count += LABELS / LISTS - int'(u_table.u_free.virgin_next[list]) +
+          int'(u_table.u_free.stored[list]);
+    end
+    return count;
+  endfunction
+
+  // A list word read with a double-bit error drops its label
+  always @(posedge clk) begin
+    if (!rst_n) list_dropped <= 0;
+    else list_dropped <= list_dropped + int'(u_table.u_free.list_uncorr);
+  end
+
   always @(posedge clk) begin
     if (rst_n && free.valid != '0) begin
       if (free.ready) begin
@@ -912,6 +939,7 @@ module tb_label;
 
   initial begin
     int cycles;
+    int live_labels;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else seed = $urandom;
     if (!$value$plusargs("test=%d", test_sel)) test_sel = 0;
@@ -959,6 +987,29 @@ module tb_label;
     repeat (50) @(posedge clk);
     if (frames_ended != frames_sent)
       fail($sformatf("only %0d of %0d frames ended", frames_ended, frames_sent));
+    // Wait for the filter model and the table's queues to return every label
+    while ((free_queue.size() != 0 || free.valid != '0 ||
+            u_table.u_free.returned_valid != '0 || u_table.u_free.rel_count != '0) &&
+           cycles < 4000000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    repeat (10) @(posedge clk);
+    live_labels = 0;
+    for (int l = 0; l < LABELS; l++) live_labels += int'(record[l].live);
+    $display("labels free %0d, live %0d, dropped from the lists %0d", free_labels(), live_labels,
+             list_dropped);
+    // Every label but label 0 is free, still names an open record, or was
+    // dropped from a list
+    if (free_labels() + live_labels + list_dropped != LABELS - 1) begin
+      fail($sformatf(
+           "%0d labels free, %0d live and %0d dropped after the last frame, %0d expected",
+           free_labels(),
+           live_labels,
+           list_dropped,
+           LABELS - 1
+           ));
+    end
     // An entry lost in both codewords drops the run or merge it hits, so its
     // record can stay open. Those losses are counted, not failed.
     for (int l = 0; l < LABELS; l++) begin
