@@ -35,7 +35,7 @@ module usk_feat_dispatch
     output logic          [    VALUE_W-1:0]                    flush_value,
     input  logic          [      ROB_W-1:0]                    rob_tail,
     input  logic          [        ROB_W:0]                    rob_free,
-    input  logic          [            1:0]                    done_pop,
+    input  logic          [ DONE_POP_W-1:0]                    done_pop,
     input  logic          [            1:0]                    link_release,
     input  logic          [     VALUES-1:0]                    value_release,
     output logic          [     VALUES-1:0]                    value_alloc

@@ -254,6 +254,7 @@ package usk_feat_pkg;
   localparam int unsigned VALUE_W = $clog2(VALUES);
   localparam int unsigned ROB_DEPTH = 128;
   localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
+  localparam int unsigned DONE_POP_W = $clog2(DONE_LANES + 1);
 
   // Cycles from issue to the RAM write. A label issued again within
   // WRITE_DELAY cycles of a write takes the written record from the lanes

@@ -29,7 +29,7 @@ module usk_feat_retire
     input  logic             [  LANES_UPD-1:0][PID_W-1:0] rob_fill_pid,
     input  logic             [ DONE_LANES-1:0]            done_push,
     input  usk_done_t        [ DONE_LANES-1:0]            done_entry,
-    output logic             [            1:0]            done_pop,
+    output logic             [ DONE_POP_W-1:0]            done_pop,
     input  logic                                          link_push,
     input  usk_link_pair_t                                link_entry,
     output logic                                          link_pop,
@@ -187,7 +187,7 @@ module usk_feat_retire
   assign link_pending    = link_out_valid;
 
   // Links in the queue in the next cycle
-  assign link_waiting = link_count + LINK_COUNT_W'(link_push) - LINK_COUNT_W'(link_pop) != '0;
+  assign link_waiting    = link_count + LINK_COUNT_W'(link_push) - LINK_COUNT_W'(link_pop) != '0;
 
   // ===========================================================================
   // Done banks
@@ -195,21 +195,21 @@ module usk_feat_retire
   // Dones wait in two banks that take stored entries in turn, so each bank
   // takes and gives at most one entry a cycle and the queue two. The bank
   // counts differ by at most one, so each holds half the credits.
-  logic            [1:0]                   bank_in_valid;
-  logic            [1:0]                   bank_in_ready;
-  usk_done_store_t [1:0]                   bank_in_data;
-  logic            [1:0]                   bank_out_valid;
-  logic            [1:0]                   bank_out_ready;
-  usk_done_store_t [1:0]                   bank_out_data;
-  logic            [1:0][BANK_COUNT_W-1:0] bank_count;
-  logic                                    write_bank;
-  logic                                    read_bank;
+  logic            [DONE_LANES-1:0]                   bank_in_valid;
+  logic            [DONE_LANES-1:0]                   bank_in_ready;
+  usk_done_store_t [DONE_LANES-1:0]                   bank_in_data;
+  logic            [DONE_LANES-1:0]                   bank_out_valid;
+  logic            [DONE_LANES-1:0]                   bank_out_ready;
+  usk_done_store_t [DONE_LANES-1:0]                   bank_out_data;
+  logic            [DONE_LANES-1:0][BANK_COUNT_W-1:0] bank_count;
+  logic                                               write_bank;
+  logic                                               read_bank;
   // Only the checker reads whether every push found room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    done_push_ready;
+  logic                                               done_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < DONE_LANES; b++) begin : g_bank
     usk_fifo #(
         .WIDTH(DONE_STORE_W),
         .DEPTH(HALF_DEPTH)
@@ -231,32 +231,30 @@ module usk_feat_retire
   // ===========================================================================
   // Done output pair
   // ===========================================================================
-  // done.valid and done.data come straight from a pair of registers, which
-  // take the oldest dones in order: the bank heads, then the dones of this
-  // cycle, which skip the banks when nothing is stored. A pair on offer is
-  // held until taken. A pair is first offered only when the link queue is
-  // empty, so every link before its dones has been taken. A frame end takes
-  // the first register and leaves the second empty.
+  // done.valid and done.data come straight from the pair registers. A pair
+  // is first offered only with the link queue empty, because every link
+  // must reach the label image before the dones behind it. A frame end
+  // takes lane 0 alone.
   usk_done_store_t [DONE_LANES-1:0] pushed;
-  logic            [           1:0] heads;
-  logic            [           1:0] arrivals;
-  logic            [           1:0] head_count;
+  logic            [DONE_LANES-1:0] heads;
+  logic            [DONE_POP_W-1:0] arrivals;
+  logic            [DONE_POP_W-1:0] head_count;
   logic                             stored_seen;
-  logic            [           1:0] source_count;
-  usk_done_store_t [           1:0] source;
-  logic            [           1:0] source_end;
+  logic            [DONE_POP_W-1:0] source_count;
+  usk_done_store_t [DONE_LANES-1:0] source;
+  logic            [DONE_LANES-1:0] source_end;
   logic            [DONE_LANES-1:0] pair_full;
   logic            [DONE_LANES-1:0] pair_valid;
   usk_done_store_t [DONE_LANES-1:0] pair;
   logic                             taken;
   logic                             pair_hold;
-  logic            [           1:0] kept;
+  logic            [DONE_POP_W-1:0] kept;
   logic                             kept_end;
   logic            [DONE_LANES-1:0] load;
-  logic            [           1:0] moved;
-  logic            [           1:0] heads_moved;
-  logic            [           1:0] arrivals_moved;
-  logic            [           1:0] arrivals_kept;
+  logic            [DONE_POP_W-1:0] moved;
+  logic            [DONE_POP_W-1:0] heads_moved;
+  logic            [DONE_POP_W-1:0] arrivals_moved;
+  logic            [DONE_POP_W-1:0] arrivals_kept;
   logic            [DONE_LANES-1:0] pair_full_next;
   logic                             offer_next;
 
@@ -270,7 +268,7 @@ module usk_feat_retire
     heads[0] = bank_out_valid[read_bank];
     heads[1] = heads[0] && bank_out_valid[!read_bank];
     arrivals = 2'(done_push[0]) + 2'(done_push[1]);
-    stored_seen  = (BANK_COUNT_W + 1)'(bank_count[0]) + (BANK_COUNT_W + 1)'(bank_count[1]) ==
+    stored_seen = (BANK_COUNT_W + 1)'(bank_count[0]) + (BANK_COUNT_W + 1)'(bank_count[1]) ==
         (BANK_COUNT_W + 1)'(heads[0]) + (BANK_COUNT_W + 1)'(heads[1]);
     head_count = 2'(heads[0]) + 2'(heads[1]);
     source_count = head_count;
@@ -293,7 +291,7 @@ module usk_feat_retire
         source[1] = pushed[1];
       end
     endcase
-    for (int i = 0; i < 2; i++) source_end[i] = done_load(source[i]).frame_end;
+    for (int i = 0; i < DONE_LANES; i++) source_end[i] = done_load(source[i]).frame_end;
   end
 
   // A pair on offer is either taken whole or held. A pair not yet on offer
@@ -347,12 +345,12 @@ module usk_feat_retire
   // did not move are stored in turn
   always_comb begin
     bank_out_ready = '0;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < DONE_LANES; i++) begin
       if (2'(i) < heads_moved) bank_out_ready[read_bank^1'(i)] = 1'b1;
     end
     bank_in_valid = '0;
     bank_in_data  = '0;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < DONE_LANES; i++) begin
       if (2'(i) < arrivals_kept) begin
         bank_in_valid[write_bank^1'(i)] = 1'b1;
         bank_in_data[write_bank^1'(i)]  = pushed[arrivals_moved[0]^1'(i)];

@@ -110,7 +110,7 @@ module usk_feature_store
   logic          [      PID_W-1:0]                    hot_pid;
   logic          [      ROB_W-1:0]                    rob_tail;
   logic          [        ROB_W:0]                    rob_free;
-  logic          [            1:0]                    done_pop;
+  logic          [ DONE_POP_W-1:0]                    done_pop;
   logic          [            1:0]                    link_release;
   logic          [     VALUES-1:0]                    value_release;
   logic          [     VALUES-1:0]                    value_alloc;

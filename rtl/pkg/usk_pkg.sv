@@ -356,8 +356,8 @@ package usk_pkg;
   localparam int unsigned PID_MAX_IDS = REMAP_ENTRIES - 2;
 
   // Finished components leave the store and the completion up to two a
-  // clock, the rate at which the labeler closes them, and each frees its
-  // label and writes its remap entry in the same clock.
+  // clock, the rate at which the labeler closes them. Their label frees and
+  // remap entries also go up to two a clock.
   localparam int unsigned DONE_LANES = 2;
 
   // Finished component or frame end, from the store to the filter. last_end
