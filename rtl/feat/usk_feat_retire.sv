@@ -231,10 +231,14 @@ module usk_feat_retire
   // ===========================================================================
   // Done output pair
   // ===========================================================================
-  // done.valid and done.data come straight from the pair registers. A pair
-  // is first offered only with the link queue empty, because every link
-  // must reach the label image before the dones behind it. A frame end
-  // takes lane 0 alone.
+  // done.valid and done.data come straight from the port pair. A pair is
+  // formed from the sources only while the staging pair is empty, so the
+  // banks never wait on done.ready, an input with half the period. The pair
+  // formed goes straight to the port pair when that is empty or taken in the
+  // same cycle, and waits in the staging pair otherwise. A pair is first
+  // offered only with the link queue empty, because every link must reach
+  // the label image before the dones behind it. A frame end takes lane 0
+  // alone.
   usk_done_store_t [DONE_LANES-1:0] pushed;
   logic            [DONE_LANES-1:0] heads;
   logic            [DONE_POP_W-1:0] arrivals;
@@ -243,19 +247,21 @@ module usk_feat_retire
   logic            [DONE_POP_W-1:0] source_count;
   usk_done_store_t [DONE_LANES-1:0] source;
   logic            [DONE_LANES-1:0] source_end;
-  logic            [DONE_LANES-1:0] pair_full;
-  logic            [DONE_LANES-1:0] pair_valid;
-  usk_done_store_t [DONE_LANES-1:0] pair;
+  logic            [DONE_LANES-1:0] form;
+  logic            [DONE_LANES-1:0] stage_full;
+  usk_done_store_t [DONE_LANES-1:0] stage;
+  logic            [DONE_LANES-1:0] out_full;
+  logic            [DONE_LANES-1:0] out_valid;
+  usk_done_store_t [DONE_LANES-1:0] out;
+  logic                             staged;
   logic                             taken;
-  logic                             pair_hold;
-  logic            [DONE_POP_W-1:0] kept;
-  logic                             kept_end;
-  logic            [DONE_LANES-1:0] load;
+  logic                             out_free;
   logic            [DONE_POP_W-1:0] moved;
   logic            [DONE_POP_W-1:0] heads_moved;
   logic            [DONE_POP_W-1:0] arrivals_moved;
   logic            [DONE_POP_W-1:0] arrivals_kept;
-  logic            [DONE_LANES-1:0] pair_full_next;
+  logic            [DONE_LANES-1:0] out_full_next;
+  logic            [DONE_LANES-1:0] stage_full_next;
   logic                             offer_next;
 
   always_comb begin
@@ -294,51 +300,53 @@ module usk_feat_retire
     for (int i = 0; i < DONE_LANES; i++) source_end[i] = done_load(source[i]).frame_end;
   end
 
-  // A pair on offer is either taken whole or held. A pair not yet on offer
-  // keeps what it holds and fills its empty registers.
-  assign taken     = pair_valid[0] && done.ready;
-  assign pair_hold = pair_valid[0] && !done.ready;
-  assign kept      = taken ? 2'd0 : 2'(pair_full[0]) + 2'(pair_full[1]);
-  assign kept_end  = done_load(pair[0]).frame_end;
+  // Pair formed this cycle
+  assign staged = stage_full != '0;
 
   always_comb begin
-    load = '0;
-    if (!pair_hold) begin
-      case (kept)
-        2'd0: begin
-          load[0] = source_count != '0;
-          load[1] = source_count == 2'd2 && !source_end[0] && !source_end[1];
-        end
-        2'd1:    load[1] = source_count != '0 && !kept_end && !source_end[0];
-        default: ;
-      endcase
+    form = '0;
+    if (!staged) begin
+      form[0] = source_count != '0;
+      form[1] = source_count == 2'd2 && !source_end[0] && !source_end[1];
     end
-    moved          = 2'(load[0]) + 2'(load[1]);
+    moved          = 2'(form[0]) + 2'(form[1]);
     heads_moved    = head_count < moved ? head_count : moved;
     arrivals_moved = moved - heads_moved;
     arrivals_kept  = arrivals - arrivals_moved;
   end
 
+  // Port pair and staging pair
+  assign taken    = out_valid[0] && done.ready;
+  assign out_free = !out_full[0] || taken;
+
   always_comb begin
-    pair_full_next = pair_hold ? pair_full : (taken ? '0 : pair_full) | load;
-    offer_next     = pair_full_next[0] && (pair_hold || !link_waiting);
+    if (out_free) begin
+      out_full_next   = staged ? stage_full : form;
+      stage_full_next = '0;
+    end else begin
+      out_full_next   = out_full;
+      stage_full_next = stage_full | form;
+    end
+    offer_next = out_full_next[0] && ((out_valid[0] && !taken) || !link_waiting);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pair_full  <= '0;
-      pair_valid <= '0;
+      out_full   <= '0;
+      out_valid  <= '0;
+      stage_full <= '0;
     end else begin
-      pair_full  <= pair_full_next;
-      pair_valid <= pair_full_next & {DONE_LANES{offer_next}};
+      out_full   <= out_full_next;
+      out_valid  <= out_full_next & {DONE_LANES{offer_next}};
+      stage_full <= stage_full_next;
     end
   end
 
-  // The second register takes the first source when the first register
-  // keeps its done
+  // The staging pair loads whenever it is empty, and only its flags say
+  // whether it holds the pair
   always_ff @(posedge clk) begin
-    if (load[0]) pair[0] <= source[0];
-    if (load[1]) pair[1] <= load[0] ? source[1] : source[0];
+    if (out_free) out <= staged ? stage : source;
+    if (!staged) stage <= source;
   end
 
   // Bank heads that moved leave their banks, and dones of this cycle that
@@ -368,11 +376,11 @@ module usk_feat_retire
     end
   end
 
-  assign done.valid = pair_valid;
-  assign done_pop   = taken ? 2'(pair_valid[0]) + 2'(pair_valid[1]) : '0;
+  assign done.valid = out_valid;
+  assign done_pop   = taken ? 2'(out_valid[0]) + 2'(out_valid[1]) : '0;
 
   for (genvar l = 0; l < DONE_LANES; l++) begin : g_done
-    assign done.data[l] = done_load(pair[l]);
+    assign done.data[l] = done_load(out[l]);
   end
 
 endmodule
