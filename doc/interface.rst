@@ -1507,11 +1507,11 @@ per line (``make test``, tests ``top_latency_switch`` and
      - Bound, cycles
    * - Minimal
      - 4
-     - 2,112 to 2,250
+     - 2,112 to 2,249
      - 476 to 608
    * - Default
      - 4
-     - 9,897 to 10,215
+     - 9,895 to 10,215
      - 476 to 608
 
 The table below gives the switches measured at width 5,120 with 32 cycles of
@@ -1735,6 +1735,11 @@ row, so it falls behind only at bank conflicts and catches up in the
 blanking. Its bank queues hold 16 operations and its reorder buffer 128
 runs, and the rightmost-run table's write queues hold 16 words per bank.
 These absorb the bank conflicts of a dense row of labels from random banks.
+Closes count among the two operations, and finished components leave the
+store through a done queue of 32 entries, two per clock, to the filter,
+which drops, frees and maps two per clock and queues one kept record per
+clock. An empty row under 4,096 one-pixel components therefore closes them
+within its own line time.
 
 The table below gives the overhead that the rate tests print for the
 densest rows of each frame, the worst row and the mean.
@@ -1770,8 +1775,8 @@ densest rows of each frame, the worst row and the mean.
      - Default, label image on
      - Nested U shapes, 8,192 x 256
      - 130
-     - 1,388
-     - 23
+     - 12
+     - 10
    * - ``top_default_rate_dash``
      - Default, label image on
      - Dashes, 8,192 x 128
@@ -1829,6 +1834,5 @@ densest rows of each frame, the worst row and the mean.
 
 Every one of these tests ran with no input stall. The comb's densest rows
 leave 18 of their 32 blanking cycles. The worst rows of the checkerboard in
-the default build, of the two-sided comb and of the nested U shapes exceed
-16 cycles (known issue). The nested U shapes' arms merge many rows down, and
-a row that looks up a chain of merges waits for its flatten (section 12.2).
+the default build and of the two-sided comb exceed 16 cycles (known
+issue).

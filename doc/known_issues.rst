@@ -31,9 +31,9 @@ failure and does not fail the run.
        elastic buffer (``top_stair_chain``, ``top_stair_split``). Chains of 3
        to 127 merges repeated as often as their ranks allow are not kept up
        with (interface specification, section 12.2). test ``top_rate_chain`` (misses ``stall`` and ``latency``) and test ``top_default_rate_chain`` (misses ``stall`` and ``latency``), with 64 chains of 63 merges every 67 rows, stall the input
-       5,815 cycles over 268 rows in the minimal build, with the lag peaking
-       at 4,526 cycles, and 6,402 cycles in the default build (``make test``
-       in the CI run of release 1.1). Release 1.0 stalled 11,936 and 11,140
+       5,791 cycles over 268 rows in the minimal build, with the lag peaking
+       at 4,523 cycles, and 6,607 cycles in the default build (``make
+       test``). Release 1.0 stalled 11,936 and 11,140
        cycles. The row after each chain row is held longer than the 2,033
        cycles of the flatten alone, because the flatten also waits for the
        feature store to take its merges, and the rows between recover only
@@ -53,18 +53,18 @@ failure and does not fail the run.
        their cause.
        test ``top_rate_stairs`` (misses ``stall`` and ``latency``), with bands of staircases of 3, 7 and 15
        merges over 268 rows, stalls the input 98,398 cycles, with the lag
-       peaking at 7,146 cycles and the latency at most 7,320 cycles.
+       peaking at 7,146 cycles and the latency at most 7,315 cycles.
        test ``top_default_rate_stairs`` (misses ``stall`` and ``latency``) stalls 113,222 cycles, with the lag
        peaking 7,882 cycles above its least row and the latency at most
-       7,326 cycles. That frame uses more than
+       7,325 cycles. That frame uses more than
        65,534 IDs, so its label image is marked invalid and LIMG_FULL is
        logged, as the testbench expects. test ``top_rate_three_hop`` (misses ``stall`` and ``latency``), with
-       three-level nests every 16 rows over 270 rows, stalls the input 222
-       cycles, with the lag peaking at 2,731 cycles and the latency at most
-       4,992 cycles. test ``top_default_rate_three_hop`` (misses ``stall`` and ``latency``) stalls 14,591
-       cycles, with the lag peaking 3,715 cycles above its least row and the
-       latency at most 5,786 cycles. Its densest rows, the stripes under
-       each lookup row, lose 125 cycles on average and 261 at most with the
+       three-level nests every 16 rows over 270 rows, stalls the input 581
+       cycles, with the lag peaking at 2,780 cycles and the latency at most
+       5,003 cycles. test ``top_default_rate_three_hop`` (misses ``stall`` and ``latency``) stalls 14,701
+       cycles, with the lag peaking 3,700 cycles above its least row and the
+       latency at most 5,823 cycles. Its densest rows, the stripes under
+       each lookup row, lose 127 cycles on average and 254 at most with the
        label image on, against a mean of 14 in the minimal build.
        The comb of review case M1 (``top_rate_m1_comb``,
        ``top_default_rate_m1_comb``) passes with no stall. The present
@@ -81,10 +81,9 @@ failure and does not fail the run.
        with the label image on, at 14 cycles on its worst row. Other rate
        tests print a worst densest row above 16 cycles, with a mean well
        below: the checkerboard in the default build with the label image on
-       (``top_default_rate_checker``) 25 cycles against a mean of 9, the
-       nested U shapes in the same build (``top_default_rate_nest``) 1,388
-       against 23, and the two-sided comb in the minimal build
-       (``top_rate_comb2``) 23 against 8. These tests pass with no input
+       (``top_default_rate_checker``) 25 cycles against a mean of 9, and
+       the two-sided comb in the minimal build (``top_rate_comb2``) 23
+       against 8. These tests pass with no input
        stall. Those rows were not traced, so which part of the row sequence
        they lose is not known. A probe outside
        the suite, on the first 12 rows of the comb, found 5 of its 14 cycles
@@ -329,52 +328,51 @@ failure and does not fail the run.
        buffers. Which branches they are was not looked up. ``make coverage`` on this release
        gave 99.9% of lines (3,319 of 3,321) and 99.0% of branches (2,079 of
        2,100), and all 72 cover points of the plan.
-   * - Timing margin of full-size synthesis
-     - Both builds meet 575 MHz in the synthesis estimate of this release,
-       under the even port budgets, the minimal build by 28.5 ps (``make
-       synth``) and the default build, with the relabel engine, by 19.4 ps
-       (``make synth SYN_BUILD=default``). In both the worst path runs in a
-       lane of the feature store's apply stage, from its source register
-       (``u_apply.source``) to its carry register (``u_apply.mid_carry``).
+   * - Timing of full-size synthesis
+     - In the synthesis estimate of this release, under the even port
+       budgets, the minimal build meets 575 MHz by 5.3 ps (``make synth``),
+       on a path in a lane of the feature store's apply stage from its source
+       register (``u_apply.source``) to its carry register
+       (``u_apply.mid_carry``). The default build misses by 42.1 ps (``make
+       synth SYN_BUILD=default``) on the path from ``rst_n`` to
+       ``m_axi_rready``, which the relabel engine's read channel drives from
+       the reset alone and which has the reset's budget of 20% of the
+       period. A run of the default build on the RTL before the last change
+       to the feature store's done queue, which is far from that path, met
+       by 4.1 ps with its worst path from ``rst_n`` to ``irq_err``, and the
+       relabel engine meets setup in its own layout. Runs of the same build
+       have moved by 30 to 45 ps after changes away from their worst paths.
        Alone, under the earlier budgets, the labeler meets by 12.1 ps (``make
-       synth-unit UNIT=labeler``). Runs of the same build have moved by 30 ps
-       after changes away from their worst paths, so a margin of a few
-       picoseconds can become a miss after an unrelated change.
+       synth-unit UNIT=labeler``).
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Every block was laid out on the RTL of this release under the port
-       budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route
-       with no DRC violation and no unrouted net, meet hold at both corners
-       and pass both equivalence proofs, and 13 meet setup at both corners.
-       Two miss setup at the slow corner, each after two layouts, and meet it
-       at the fast one.
+       The labeling core, the feature store, the completion and the label
+       image were laid out on the RTL of this release, and the other eleven
+       blocks in the release before, whose RTL of theirs differs from this
+       release's only in a package constant that none of them uses. All use
+       the port budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15
+       route with no DRC violation and no unrouted net, meet hold at both
+       corners and pass both equivalence proofs, and 14 meet setup at both
+       corners.
 
-       The labeling core misses by 110.6 ps, with a total of -18,474.0 ps
-       (``make pnr-block BLOCK=label_core PNR_CORES=4``, ``make
-       pnr-report``, 35 minutes wall and 14.6 GB at its peak). Its worst
-       paths run between registers of the labeler, from the window's held
-       runs (``u_window.held``) through the step plan and the merge decision
-       to the sweep's merge register (``u_sweep.merge_q``). That is the
-       labeler's loop of one step a clock, and about half of its 1,725 ps of
-       data path is buffers and inverters on wires across a die of
-       550,583 um2. The layout-size synthesis met every path. A second layout
-       with the router set to give long late wires more room gave the same
-       figures. Its layout before this release missed by 178.8 ps on another
-       path of the same loop. Cutting the loop would need a second pipeline
-       stage in the step plan, which the labeler's one-run-a-clock rate does
-       not leave room for without a new design.
+       The feature store misses setup at the slow corner by 19.2 ps, with a
+       total of -392.3 ps, and meets it at the fast one (``make pnr-block
+       BLOCK=feature_store PNR_CORES=4``, ``make pnr-report``, 27 minutes
+       wall and 12.0 GB at its peak). Its worst paths run from the
+       ``done.ready`` input, which has half the period, to the enables of
+       the done queue's port pair (``u_retire.out``), about 1,480 registers.
+       That is its best figure of two layouts of this release. The first
+       missed by 322.6 ps on paths from ``done.ready`` through the pair's
+       load decision into the done banks, which no longer wait on that
+       input. Its layout in the release before missed by 14.1 ps on the
+       ``done.data`` port, which is now driven from registers.
 
-       The feature store misses by 14.1 ps, with a total of -22.0 ps, on
-       two bits of its ``done.data`` port (``make pnr-block
-       BLOCK=feature_store PNR_CORES=4``, 31 minutes wall). The port is
-       driven from the three-entry output queue of the done queue
-       (``usk_fifo``), whose select and wire to the pin take the output's
-       half of the period. A second layout with a skid buffer in front of the
-       port moved the miss inside the block, to 156.9 ps with a total of
-       -91,633.2 ps on paths into the skid's register and in the delta stage,
-       and the skid was not kept. Its layout before this release met by
-       41.5 ps, under port budgets of 60% a side.
+       The labeling core meets setup by 39.9 ps. Its layout in the release
+       before missed by 110.6 ps on the labeler's loop of one step a clock,
+       from the window's held runs (``u_window.held``) to the sweep's merge
+       register (``u_sweep.merge_q``). That loop did not change, so its
+       margin rests on one layout.
    * - Port timing in layout
      - Ports are timed against a virtual clock that follows the block's own
        clock tree, with each corner in a timing mode of its own, so that the
@@ -392,7 +390,10 @@ failure and does not fail the run.
        same cycle. With relabeling on, the worst record of
        ``top_relabel_rate_idle`` rose from 4,951 to 5,549 cycles (mean 4,826)
        against 4,416, while that of ``top_relabel_rate`` fell from 10,645 to
-       10,411. The figures with relabeling off moved by at most 14 cycles.
+       10,411, and the figures with relabeling off moved by at most 14
+       cycles. With the finished components leaving the feature store two a
+       clock, the worst records of ``top_relabel_rate`` are 9,226 cycles with
+       relabeling off and 10,262 with it on (``make test``).
        Both tests missed ``latency`` before. The cause was not traced. A
        suspect is a label-image burst that waits behind a final-image burst
        of up to 16 beats granted in the same cycle.
@@ -411,7 +412,7 @@ failure and does not fail the run.
        proofs. On the layouts of this release every proof of every block
        passed (``make pnr-eq``), the labeling core's and the relabel engine's
        flat, where their earlier RTL proofs had given no answer within 900 s.
-       The labeling core's RTL proof took about six minutes of its budget.
+       The labeling core's RTL proof took about three minutes of its budget.
    * - Four cameras at full height
      - ``top_cams`` and ``top_default_cams`` stream frames of 128 rows. Whole
        5,120-row frames were not simulated, so the figure of 20 frames per
@@ -508,10 +509,10 @@ failure and does not fail the run.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 8,953 cycles after the block input
+       are correct. A record leaves up to 9,226 cycles after the block input
        beat that completes its last pixel's windows with relabeling off and
-       up to 10,411 with it on (means 4,748 and 5,852), against 4,416, and up
-       to 7,952 and 9,098 cycles after its last pixel entered the run encoder
+       up to 10,262 with it on (means 4,844 and 5,571), against 4,416, and up
+       to 8,225 and 8,695 cycles after its last pixel entered the run encoder
        (``make test``). Counted from the run encoder input, every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
        last row ends about 512 components, which complete at about one
@@ -524,7 +525,7 @@ failure and does not fail the run.
        states the bound, so the test holds the design to more than the
        specification asks. The same test on three frames
        (``top_relabel_rate_idle``), with the spiral last and followed by
-       idle, keeps every record within 3,959 and 3,943 cycles of the run
+       idle, keeps every record within 3,961 and 3,943 cycles of the run
        encoder input, but misses the bound from the block input (next item).
        A probe of the first pass over the 7,600 cycles after the spiral's
        last row found 1,852 record beats and 3,303 label-image beats on the
@@ -552,25 +553,25 @@ failure and does not fail the run.
        records. test ``top_latency_switch`` (misses ``latency``) offers frames 312 to 576 wide
        and 6 rows high on camera 1 while a frame of 8,192 x 6 is on the wire
        from camera 0, with 32 cycles of blanking, and their worst records
-       leave 2,112 to 2,250 cycles after the reference beat, against bounds
-       of 476 to 608. test ``top_default_latency_switch`` (misses ``latency``) gives 9,897 to
+       leave 2,112 to 2,249 cycles after the reference beat, against bounds
+       of 476 to 608. test ``top_default_latency_switch`` (misses ``latency``) gives 9,895 to
        10,215 cycles against the same bounds. The frames of 8,192 stay within
        their bound of 4,416, at most 2,151 and 4,106 cycles.
        test ``top_default_latency_idle`` (misses ``latency``) sends a frame of 1,754 x 11 on
        camera 1 once a frame of 2,808 x 11 on camera 3 has been published
        and the block has gone idle. The record of a component ending at
-       (10, 0) is written 1,483 cycles after input pixel (13, 3) is taken,
+       (10, 0) is written 1,492 cycles after input pixel (13, 3) is taken,
        against 2 x 471 + 256 = 1,198. The run encoder took that pixel at
-       least 688 cycles after input pixel (13, 3), more than the three rows
+       least 698 cycles after input pixel (13, 3), more than the three rows
        and three columns that the stages are credited, and the cause was not
-       traced. test ``top_relabel_rate_idle`` (misses ``latency``) misses at 4,965 cycles with
+       traced. test ``top_relabel_rate_idle`` (misses ``latency``) misses at 4,967 cycles with
        relabeling off and 5,549 with it on, against 4,416, on the last row of
        the spiral, its third frame. The worst record of each frame grows from
-       the first frame to the third (2,211, 3,976 and 4,965 cycles with
+       the first frame to the third (2,211, 3,976 and 4,967 cycles with
        relabeling off), which suggests that the lag left by each switch adds
        up over frames sent back to back, but this was not traced. The tests
        that stall the input miss as well, because their beats wait in the
-       elastic buffer: test ``top_rate_chain`` (misses ``stall`` and ``latency``) at 7,129 cycles and test ``top_default_rate_chain`` (misses ``stall`` and ``latency``) at 8,031, besides the merge-set tests
+       elastic buffer: test ``top_rate_chain`` (misses ``stall`` and ``latency``) at 7,104 cycles and test ``top_default_rate_chain`` (misses ``stall`` and ``latency``) at 8,099, besides the merge-set tests
        above. All figures are from ``make test``.
    * - Relabel ID-limit test
      - ``top_relabel_ids`` reaches 65,534 and 65,535 IDs with combs of one
