@@ -298,36 +298,29 @@ failure and does not fail the run.
        staircase tests in ``make test`` and a build cache kept between runs
        were not tried.
    * - Coverage of short forms and failing tests
-     - ``dv/coverage_skip.txt`` was chosen from the per-test data of a
-       coverage run of the whole list at release 1.1, with the merge-set and
-       relabel tests of this release measured on their own and added to it.
-       In that run the rate tests of the comb, two-sided comb, checkerboard
-       and chains ran on 140 rows and the staircases on 512 steps. The
-       selection leaves out every rate and staircase test, but a point that
-       only their full forms reach was not in that data, and ``make
-       coverage-survey``, which measures the full forms beside the short
-       ones, has not been run. The feature store's RTL changed after that
-       run, and the coverage run of this release still met every limit.
-       Three branches of that run's union are spared, each reached by a
-       test whose build serves no other kept test: ``usk_dma_ring.sv`` line
-       342 (``top_rel_ring_edge``, the minimal top-level build),
-       ``usk_label_errq.sv`` line 112 (``core_ecc_queue``) and
-       ``usk_classifier.sv`` line 229 (``classifier``), of which the last is
-       gone since the classifier's LUT read changed. The rate tests listed for
-       input stalls are left out of the run, so the points that only they
-       reach are not counted. A listed test that runs under coverage and fails
-       by its listed misses alone merges its data. Lines 341 and 342 of
-       ``usk_eqt_replay.sv`` and 21 branches (``usk_eqt_flatten.sv`` 5,
-       ``usk_ingress_frame.sv`` 5, ``usk_context.sv`` 5, two in
-       ``usk_limg_pass.sv``, one each in ``usk_feat_burst.sv``,
-       ``usk_regs.sv``, ``usk_dma_ring.sv`` and ``usk_label_errq.sv``) are
-       hit by no test of the list and have no exclusion. Four of those in
-       ``usk_context.sv`` came with the frame-size clamp, and the ones in
-       ``usk_dma_ring.sv`` and ``usk_label_errq.sv`` were first missed in
-       this release's run, after the record DMA took its writers through
-       buffers. Which branches they are was not looked up. ``make coverage`` on this release
-       gave 99.9% of lines (3,319 of 3,321) and 99.0% of branches (2,079 of
-       2,100), and all 72 cover points of the plan.
+     - ``dv/coverage_skip.txt`` was chosen by ``make coverage-survey`` from
+       the per-test data of a coverage run of the whole list on this
+       release's RTL, in which the rate tests of the comb, two-sided comb,
+       checkerboard, nested U shapes and chains ran on 140 rows and the
+       staircases on 512 steps beside their full forms. Each short form
+       reached what its full form reached, and the selection keeps none of
+       them. One branch of that run's union is spared, reached by a test
+       whose build serves no other kept test: ``usk_classifier.sv`` line 234
+       (``classifier``). The short forms of the chain tests missed their
+       stall and latency figures as their full forms do, and
+       ``top_limg_late_end`` failed in that run, so these have no data in
+       it. That test has since been made to reach its case in both
+       simulators, and it runs under coverage. The rate tests listed for
+       input stalls are left out of ``make coverage``, so the points that
+       only they reach are not counted. A listed test that runs under
+       coverage and fails by its listed misses alone merges its data. Lines
+       341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
+       (``usk_context.sv`` 5, ``usk_ingress_frame.sv`` 5,
+       ``usk_eqt_flatten.sv`` 5, one each in ``usk_feat_burst.sv``,
+       ``usk_limg_pass.sv`` and ``usk_regs.sv``) are hit by no test of the
+       list and have no exclusion. Which branches they are was not looked
+       up. The survey's union held 99.9% of lines (3,437 of 3,439) and 99.2%
+       of branches (2,118 of 2,136), and all 72 cover points of the plan.
    * - Timing of full-size synthesis
      - In the synthesis estimate of this release, under the even port
        budgets, the minimal build meets 575 MHz by 5.3 ps (``make synth``),
@@ -392,8 +385,8 @@ failure and does not fail the run.
        against 4,416, while that of ``top_relabel_rate`` fell from 10,645 to
        10,411, and the figures with relabeling off moved by at most 14
        cycles. With the finished components leaving the feature store two a
-       clock, the worst records of ``top_relabel_rate`` are 9,226 cycles with
-       relabeling off and 10,262 with it on (``make test``).
+       clock, the worst records of ``top_relabel_rate`` are 9,218 cycles with
+       relabeling off and 10,431 with it on (``make test``).
        Both tests missed ``latency`` before. The cause was not traced. A
        suspect is a label-image burst that waits behind a final-image burst
        of up to 16 beats granted in the same cycle.
@@ -422,8 +415,9 @@ failure and does not fail the run.
        without the label image, where no progress mark is sent, so the
        label-image writer's pacing is checked only in simulation. The late
        end entry of ``top_limg_late_end`` is that of the frame behind the
-       halted one, which waits behind the first row of the next frame, and
-       depends on the test's seed and bus settings.
+       halted one. It waits behind the first row of the next frame, which
+       carries a dot every 16 columns, and follows the slot's release by
+       about 6,000 cycles in both simulators.
    * - Simulator slow mode in long tests
      - On a loaded machine the simulator sometimes restarts a long run in a
        slower mode, and ``core_lab_stair``, ``top_stair_chain`` and
@@ -509,10 +503,10 @@ failure and does not fail the run.
        and 327 blobs), first with relabeling off and then with each frame
        relabeled while the next one is labeled, under 70% bus backpressure
        (review E4). Neither pass stalls the input, and all four final images
-       are correct. A record leaves up to 9,226 cycles after the block input
+       are correct. A record leaves up to 9,218 cycles after the block input
        beat that completes its last pixel's windows with relabeling off and
-       up to 10,262 with it on (means 4,844 and 5,571), against 4,416, and up
-       to 8,225 and 8,695 cycles after its last pixel entered the run encoder
+       up to 10,431 with it on (means 4,852 and 6,034), against 4,416, and up
+       to 8,217 and 8,865 cycles after its last pixel entered the run encoder
        (``make test``). Counted from the run encoder input, every late record
        belongs to the spiral, or to the blobs frame behind it. The spiral's
        last row ends about 512 components, which complete at about one

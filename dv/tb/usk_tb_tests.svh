@@ -2813,6 +2813,10 @@ endtask
 // released while its end entry still waits behind the first row of camera
 // 1's frame after the restart, which the writer sends at the bus's pace. The
 // late entry is counted by the label image checker (cover c_late_end).
+//
+// That first row carries a dot every 16 columns, and the end entry joins the
+// writer's run queue only once the writer has passed most of them, about
+// 6,000 cycles after the release.
 task automatic test_limg_late_end();
   usk_ref_ctx      ctx;
   usk_tb_frame     job;
@@ -2882,6 +2886,10 @@ task automatic test_limg_late_end();
   expect_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h0, "HALTED after the restart");
   job = new_frame(1, 2);
   job.fill_blobs(40);
+
+  // Dots along the first row
+  for (int x = 8; x < 2048; x += 16) job.put(x, 0, 1);
+
   job.name = "after the restart";
   send(job);
   wait_done(2_000_000, "limg_late_end");
