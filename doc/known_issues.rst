@@ -310,10 +310,12 @@ failure and does not fail the run.
        stall and latency figures as their full forms do, and
        ``top_limg_late_end`` failed in that run, so these have no data in
        it. That test has since been made to reach its case in both
-       simulators, and it runs under coverage. The rate tests listed for
-       input stalls are left out of ``make coverage``, so the points that
-       only they reach are not counted. A listed test that runs under
-       coverage and fails by its listed misses alone merges its data. Lines
+       simulators, and it runs under coverage. A listed test that runs
+       under coverage and fails by its listed misses alone merges its data,
+       so the selection counts such data too. It keeps
+       ``top_relabel_rate_idle`` for a cover point of the plan that only the
+       two full-rate relabel tests reach, and leaves the other listed tests
+       out. Lines
        341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
        (``usk_context.sv`` 5, ``usk_ingress_frame.sv`` 5,
        ``usk_eqt_flatten.sv`` 5, one each in ``usk_feat_burst.sv``,
