@@ -272,31 +272,6 @@ failure and does not fail the run.
        written. The FIFO, error log and context proofs are unbounded, the error
        log with its six sources, the relabel engine among them, and the record
        DMA proof is bounded at depth 14.
-   * - CI time
-     - CI runs ``make lint elab mutants test coverage formal`` and must take
-       at most 100 processor-minutes, which it does not. This is the third
-       attempt at that budget. On a clean clone of this release with an
-       empty HOME on eight cores, ``.ci/run`` took 1.4 processor-minutes for
-       ``make lint``, 0.2 for ``make elab``, 9.7 for ``make mutants``, 219.6
-       for ``make test`` (27.6 minutes wall), 64.0 for ``make coverage``
-       (11.8 wall) and 17.2 for ``make formal`` (5.4 wall), 312 in all in 48
-       minutes wall. A two-core machine would need about two and a half
-       hours, over the two-hour limit. ``make coverage`` runs the 51 tests
-       that ``dv/coverage_skip.txt`` leaves in, the 19 tests added since the
-       last selection among them, in 14 builds (3,263 s of builds and 630 s
-       of tests). ``make formal`` leaves out five of the
-       table's induction tasks (``make formal-slow``), the table's bounded
-       tasks (``make formal-eqt-bounded``) and the feature-store proof
-       (``make formal-feat``). ``make test`` is most of the rest, and the
-       six merge-set rate tests and ``top_relabel_rate_idle`` added about 29
-       processor-minutes to it in this release. On twelve top-level tests,
-       each run alone from an empty build cache took about what the whole
-       list gave it at eight jobs (see the slow-mode item), so running
-       ``make test`` with fewer jobs would not shorten it. Its processor time
-       is the simulation itself, and no simulator setting was found that
-       cuts it without weakening a check. Shorter forms of the rate and
-       staircase tests in ``make test`` and a build cache kept between runs
-       were not tried.
    * - Coverage of short forms and failing tests
      - ``dv/coverage_skip.txt`` was chosen by ``make coverage-survey`` from
        the per-test data of a coverage run of the whole list on this

@@ -619,9 +619,8 @@ most ``COVERAGE_SPARE`` line or branch points (10 in all) and saves at least
 ``COVERAGE_SPARE_RATE`` processor seconds (120) for each of them. A cover
 point is never spared, and the list names every spared point. A listed test
 that fails by its listed misses alone runs to its end and merges its data,
-but the selection leaves out the long rate tests listed for stalls, and once
-one is fixed it runs under coverage only after the next selection. Every other test is named in
-the list with its reason. The selection is repeated when
+and the selection weighs its data as it weighs a passing test's. Every other
+test is named in the list with its reason. The selection is repeated when
 tests or RTL change much, because a test left out may become the only one to
 reach a point after an RTL change, and the report then shows the loss.
 
