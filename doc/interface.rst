@@ -200,9 +200,10 @@ are logged (NO_SOF), once per run of dropped beats. EXTRA_LINE is logged once
 per frame. A long line is logged on every long line.
 
 A frame ends with its last pixel. The rest of a long last line is dropped
-while the camera keeps the grant until TLAST. A timeout or start of frame
-meanwhile releases the grant and does not truncate the frame, and no
-EXTRA_LINE is logged for these beats.
+without an entry while the camera keeps the grant until TLAST. A timeout or
+start of frame meanwhile releases the grant and does not truncate the frame,
+and beats of that line after a timeout are dropped as lines after H
+(EXTRA_LINE).
 
 Padded pixels are background, and the frame's bit-quad windows are counted
 over the padded rows as over any other rows.
@@ -971,6 +972,11 @@ after ID 65,533 get no ID, the pixels of runs that carry such a label hold
 once. A frame that ran out of labels also has status
 bit 7 clear.
 
+A poisoned record may carry a damaged ID, so the block does not trust the
+IDs of a frame with a poisoned component record. Such a frame writes its
+label image as usual and writes every entry of its remap table as 0xFFFF,
+ids counts the IDs given, and status bit 7 is clear.
+
 The remap table is collected on chip in two buffers of 65,536 entries. A
 frame whose context set has the label image on takes one at commit and
 releases it when its frame-end record has passed the DMA and every write of
@@ -1329,7 +1335,7 @@ does.
      - 64
      - 72
      - The record is poisoned. It still goes to the ring of the frame it
-       belongs to
+       belongs to, and a label image of that frame is not valid (section 7.4)
    * - 4
      - Free lists
      - log2(LABELS) - 3
