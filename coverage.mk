@@ -1,5 +1,5 @@
 # =============================================================================
-# coverage.mk : line and branch coverage of the test lists under Verilator
+# coverage.mk : line and branch coverage of the test lists
 # =============================================================================
 
 COVERAGE_DIR        ?= $(BUILD_DIR)/coverage
@@ -57,7 +57,7 @@ COVERAGE_SKIP        ?= ^top_twins_
 COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with the formal twins bound
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
-# rate tests stream 256 to 384 rows of 8,192 pixels and the staircase tests
+# rate tests stream 256 to 512 rows of 8,192 pixels and the staircase tests
 # chain 4,096 merges, and the full forms still run in make test. The skip list
 # leaves out every rate and staircase test, known failures included, so the
 # short forms serve make coverage-survey alone. The nested U shapes of 140 rows

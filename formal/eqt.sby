@@ -34,8 +34,7 @@
 #    to free inputs, which leaves every value the design can give them,
 #    and drops the lookup rules and the completion's lookup rule, which
 #    only narrow its inputs. Its induction step took under two minutes
-#    with bitwuzla. An earlier form, which compared whole words and bounded
-#    every bank, had not finished after 15 minutes with yices.
+#    with bitwuzla.
 #  - The copy task proves, by k-induction at depth 3, that each root copy,
 #    its write queues included, holds at the watched label the last root
 #    that the flatten wrote there, and that a granted read of the label on

@@ -31,11 +31,11 @@
 # which can come no earlier than step 18. Task records leaves out the
 # frame-end checks and runs to depth 19, which takes in that first record,
 # and task deep checks them all to depth 40. All three run outside CI, bmc
-# by make formal-feat because it takes about six processor-minutes, and the
-# others by make formal-feat-deep because step 18 of records has not yet
-# been decided and deep has not been run. Tasks records_kind (k-induction at
-# depth 8) and records_pdr (abc pdr) try the same properties, with the
-# frame-end checks, unbounded. No helper invariants of the store's pipeline
+# by make formal-feat because it takes about two and a half
+# processor-minutes, and the others by make formal-feat-deep because step 18
+# of records has not yet been decided and deep has not been run. Tasks
+# records_kind (k-induction at depth 8) and records_pdr (abc pdr) try the
+# same properties, with the frame-end checks, unbounded. No helper invariants of the store's pipeline
 # are written, so neither has proved them, and both run outside CI by make
 # formal-feat-unbounded.
 #

@@ -1,5 +1,5 @@
 # =============================================================================
-# label.sby : labeler and table at 16 pixels and 16 labels, bounded
+# label.sby : bounded labeler and table proof, 16 pixels and labels
 # =============================================================================
 # Frames of one or two rows, two being the fewest with a merge, of any width
 # up to 16 pixels, back to back with any gaps between beats. The stimulus

@@ -312,7 +312,9 @@ module usk_feat_dispatch
   // ===========================================================================
   // Credits of the done and link queues
   // ===========================================================================
-  // Either queue gives back up to two entries a cycle
+  // The done queue gives back up to two credits a cycle, the link queue up to
+  // three: one for the entry it pops and one for each linking lane that sent
+  // nothing
   logic [DONE_W-1:0] done_taken;
   logic [LINK_W-1:0] link_taken;
 

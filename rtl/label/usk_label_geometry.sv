@@ -146,7 +146,7 @@ module usk_label_geometry
           scan_pick = 2'(lane + 1);
         end
       end
-      // Three passes select the same entries as none, as the case did
+      // Three passes select the same entries as none
       for (int pass = 0; pass < 4; pass++) begin
         int unsigned shift;
         shift = (pass == 3) ? 0 : pass;

@@ -314,7 +314,7 @@ module usk_label_ops
   // Operation queue
   // ===========================================================================
   // The port is driven by the output register, and the queue behind it holds
-  // the other three places. fo_count counts both, so go is unchanged.
+  // the other three places. fo_count counts both, so go sees all four.
   localparam int unsigned FO_QUEUE = FO_DEPTH - 1;
 
   usk_featop_t [FO_QUEUE-1:0] fo_mem;
