@@ -37,9 +37,8 @@ PNR_HOOK     := $(abspath tools/pnr_hooks.tcl)
 PNR_HOOKS    := PRE_FLOORPLAN PRE_GLOBAL_PLACE PRE_RESIZE PRE_CTS PRE_GLOBAL_ROUTE \
                 PRE_DETAIL_ROUTE PRE_FINAL_REPORT PRE_SIGNOFF
 
-# Completion is laid out at high effort. This was set for a ready path from
-# an input to an output that is now cut by a register, and is kept so that
-# the figures of the README are those that this file reproduces.
+# Completion is laid out at high effort, the setting of the layout whose
+# figures the README gives.
 PNR_EFFORT_completion := high
 
 # Blocks whose RTL proof gave no answer flat are proved module by module.
