@@ -1292,7 +1292,10 @@ one cycle.
 
 Writing INJECT with ARM set flips the chosen bit, or both chosen bits when
 DOUBLE is set, of the codeword presented to the decoder on the next read of
-the chosen memory, and ARM clears once that read has taken place. The bit
+the chosen memory. ARM clears at the first error that the unit holding the
+chosen memory reports after the write (the labeling core for memories 0, 1,
+2, 4 and 5, the feature store for memory 3), which is the injected one
+unless a real error in another memory of that unit comes first. The bit
 numbers are copied from INJECT_BITS when INJECT is written, so an
 INJECT_BITS write applies from the next INJECT write. A single-bit
 injection is corrected and counted in ECC_CORR. A double-bit injection is
@@ -1377,7 +1380,7 @@ wvalid, arvalid and the interrupts are low from the first clock edge at which
 low while ``rst_n`` is low. Reset discards every frame in
 flight and every buffered beat, record and error entry, and sets every
 register to its reset value. The context sets keep their fields, except the
-label image option (section 5.4). A stream beat or an APB access offered in
+label image and relabel options (section 5.4). A stream beat or an APB access offered in
 the first cycle after the edge that samples ``rst_n`` high is taken as usual.
 When GRAY_STATS is built, both
 histogram buffers are empty from the first cycle after reset, so the commit
@@ -1423,7 +1426,9 @@ as listed below.
    * - A frame published in the cycle a job ends and leaves the queue
      - The ending job frees its place first, so the new job is queued
    * - A job dropped in the cycle another job of the same camera ends
-     - Both set CAM_IRQ.RELABEL. RELABEL_STATUS shows the dropped job
+     - The end is reported a cycle after the drop. Both set
+       CAM_IRQ.RELABEL, and RELABEL_STATUS then shows the job that ended,
+       while RELABEL_DROPS and the RELABEL_DROP entry keep the drop
    * - A frame's first label-image burst in the cycle a job is queued, with
        overlapping areas
      - Either the job is queued as aborted or it is aborted within 16 cycles.
@@ -1436,10 +1441,7 @@ as listed below.
        the bus is free
    * - Final-image writes and records, label image or remap bursts on the
        write channels
-     - Records, label image and remap bursts go first. Final-image
-       addresses follow them after the gap given in section 7.5. A
-       label-image or remap address that becomes ready in the cycle a
-       final-image address is taken follows it
+     - Section 7.5
    * - Write to FINAL_BASE or FINAL_STRIDE while a job runs
      - The job keeps the values copied at its frame's commit
    * - RELABEL_DROPS clear in the cycle of a drop
@@ -1455,6 +1457,8 @@ times plus 256 cycles of the input beat that completes the 3x3 windows of its
 component's last pixel. A line time is the frame's ceil(W/4) beats plus its
 horizontal blanking. Records beyond the bus bandwidth queue, and a full queue
 holds back the labeler and then the input, without losing a record.
+Repeated merge chains (section 12.2) and a narrow frame that follows a wide
+one (section 12.1) miss these figures, as the known issues list.
 
 The reference beat credits the look-ahead of the 3x3 stages and nothing
 else. For a last pixel (x, y) it is the beat that carries pixel (x + S,
@@ -1472,9 +1476,8 @@ one-pixel runs) gives it 1,024 beats, which at one beat per clock take 1,024
 of the row's 2,080 cycles of line time, and an empty row takes it as long.
 
 The relabel engine never holds the labeling path. Final-image data holds the
-write data channel for at most 17 beats at a time (section 7.5), which is the
-only lag it adds to records, label image and remap bursts, and these take
-the write channels ahead of it otherwise.
+write data channel for at most 17 beats at a time (section 7.5), and records,
+label image and remap bursts take the write channels ahead of it otherwise.
 
 12.1 Frame Switch
 -----------------
@@ -1582,8 +1585,8 @@ blanking. A line then takes 2,080 cycles, of which 2,048 carry beats.
 
 The labeler sweeps two runs and two upper runs per clock. The densest row, a
 one-pixel run on every other column, holds 4,096 runs and is swept in 2,048
-cycles, so every row leaves at least the 32 cycles of its blanking to
-recover lag. After each row the flatten resolves that row's merge-log
+cycles, so every row leaves its 32 cycles of blanking, less the row overhead
+of section 12.3, to recover lag. After each row the flatten resolves that row's merge-log
 entries at two per clock, and a row that looks up a label merged on the row
 above waits for it. A row that carries a chain of M merges therefore holds
 the next row for about M/2 + 17 cycles. While the sweep waits, the run FIFO
@@ -1595,10 +1598,11 @@ sweep order. Ranks follow the raster order of each component's first run, so
 these components start on k + 1 different rows, and the chain takes k + 1
 rows to build. One row holds at most 4,095 chained merges (a staircase of
 4,096 steps), which flatten in 2,065 cycles. The run FIFO takes 512 of
-them, so the lag at the run encoder input peaks near 1,553 cycles (1,583
-measured), well inside the elastic buffer. The dense rows that follow
-recover 32 cycles each, so the lag is gone about 50 rows later, long before
-the 4,096 rows that the next chain of that length needs.
+them, so the lag at the run encoder input peaks near 1,553 cycles (1,529 in
+``top_stair_chain``, ``make test``), well inside the elastic buffer. The
+dense rows that follow recover the part of their blanking that the sweep
+leaves (section 12.3), so the lag is gone within a few hundred rows, long
+before the 4,096 rows that the next chain of that length needs.
 
 Only a lookup of a label whose target was itself merged later in the row
 waits. Every other merged label takes its target from the table at once, so
@@ -1614,7 +1618,7 @@ stems that look up the chain, with every row in between as dense as the
 chains allow. Such a row recovers lag only with the part of its blanking
 that the sweep leaves. In test ``top_rate_chain`` (run with ``+rate_trace``),
 whose rows between the chain rows carry about 4,000 one-pixel runs, each of
-them recovered 14 cycles. The table below sets the recovery of one period at
+them recovered 20 cycles. The table below sets the recovery of one period at
 that rate against the flatten time of one chain row at two entries per
 clock.
 
@@ -1633,87 +1637,88 @@ clock.
      - 4,095
      - 2,065
      - 4,099
-     - 57,386
+     - 81,980
      - none
    * - 1,023
      - 4
      - 4,092
      - 2,063
      - 1,027
-     - 14,378
+     - 20,540
      - none
    * - 255
      - 16
      - 4,080
      - 2,057
      - 259
-     - 3,626
+     - 5,180
      - none
    * - 127
      - 32
      - 4,064
      - 2,049
      - 131
-     - 1,834
-     - 215
+     - 2,620
+     - none
    * - 63
      - 64
      - 4,032
      - 2,033
      - 67
-     - 938
-     - 1,095
+     - 1,340
+     - 693
    * - 31
      - 128
      - 3,968
      - 2,001
      - 35
-     - 490
-     - 1,511
+     - 700
+     - 1,301
    * - 15
      - 256
      - 3,840
      - 1,937
      - 19
-     - 266
-     - 1,671
+     - 380
+     - 1,557
    * - 7
      - 512
      - 3,584
      - 1,809
      - 11
-     - 154
-     - 1,655
+     - 220
+     - 1,589
    * - 3
      - 1,024
      - 3,072
      - 1,553
      - 7
-     - 98
-     - 1,455
+     - 140
+     - 1,413
 
 A single chain row, even of 4,095 merges, stays inside the run FIFO and the
-elastic buffer, and chains of 255 merges or more are recovered before the
-next one. Repeated chains of 3 to 127 merges add lag on every period, so at
+elastic buffer, and chains of 127 merges or more are recovered before the
+next one. Repeated chains of 3 to 63 merges add lag on every period, so at
 two entries per clock the lag has no bound, and the input stalls once the
 run FIFO and the elastic buffer are full.
 
 In ``top_rate_chain`` (64 chains of 63 merges every 67 rows, 268 rows, minimal
-build) the row after each chain row was held 2,710 cycles in the first
-period and 3,235 to 3,290 cycles in the later ones, more than the 2,033
+build) the row after each chain row was held 2,702 cycles in the first
+period and 3,214 to 3,269 cycles in the later ones, more than the 2,033
 cycles of the flatten alone. The flatten passes its resolved merges to the
 feature store through a queue of eight pairs, so it runs no faster than the
 feature store takes them. The feature store folds merges into one winner at a
 time, and every change of winner, 64 on each chain row, costs it cycles while
-the sum of the winner before is written back. The input stalled 11,936 cycles
-and the lag peaked at 5,661 cycles. In the default build
-(``top_default_rate_chain``) the input stalled 11,140 cycles and the lag
-peaked at 12,681 cycles, of which about three line times are the 3x3 stages.
+the sum of the winner before is written back. The input stalled 5,791 cycles
+and the lag peaked at 4,523 cycles. In the default build
+(``top_default_rate_chain``) the input stalled 6,607 cycles and the lag
+peaked at 11,709 cycles, of which about three line times are the 3x3 stages
+(``make test``).
 
 A wider flatten alone does not bound the lag. By the same count, and with the
-feature store's wait left out, chains of 63 merges need five entries per
-clock, chains of 31 merges nine, chains of 15 merges sixteen and chains of 3
-merges thirty-eight. The lag of repeated chains is bounded only if the next
+feature store's wait left out, chains of 63 merges need four entries per
+clock, chains of 31 merges six, chains of 15 merges eleven and chains of 3
+merges twenty-five. The lag of repeated chains is bounded only if the next
 row's lookups stop waiting for the whole flatten.
 
 12.3 Row Overhead
@@ -1747,8 +1752,9 @@ which drops, frees and maps two per clock and queues one kept record per
 clock. An empty row under 4,096 one-pixel components therefore closes them
 within its own line time.
 
-The table below gives the overhead that the rate tests print for the
-densest rows of each frame, the worst row and the mean.
+The table below gives the overhead that the rate tests without input stall
+print for the densest rows of each frame, the worst row and the mean (``make
+test``).
 
 .. list-table::
    :header-rows: 1
@@ -1771,6 +1777,12 @@ densest rows of each frame, the worst row and the mean.
      - 255
      - 25
      - 9
+   * - ``top_default_rate_comb2``
+     - Default, label image on
+     - Two-sided comb, 8,192 x 384
+     - 288
+     - 25
+     - 8
    * - ``top_default_rate_checker``
      - Default, label image on
      - Spirals, 8,192 x 128
@@ -1838,7 +1850,7 @@ densest rows of each frame, the worst row and the mean.
      - 9
      - 8
 
-Every one of these tests ran with no input stall. The comb's densest rows
-leave 18 of their 32 blanking cycles. The worst rows of the checkerboard in
-the default build and of the two-sided comb exceed 16 cycles (known
+The worst rows of the checkerboard in the default build and of the two-sided
+comb in both builds exceed 16 cycles, as do those of the staircase tests and
+of the three-hop test in the default build, which stall the input (known
 issue).
