@@ -13,7 +13,7 @@ from the four cameras share one pixel pipeline and one labeling core, one frame
 at a time. No frame is stored.
 
 This document specifies what is seen at the ports and registers. A block that
-meets it is correct, and the testbench checks exactly these rules.
+meets it is correct.
 
 2 Ports
 =======
@@ -138,12 +138,11 @@ are ignored. Horizontal and vertical blanking are gaps in TVALID. The width W
 and height H of a frame come from the context set committed for it (section
 4).
 
-The input sustains one beat per clock on the granted camera. With at least 32
-cycles of horizontal blanking per line and widths up to 8,192, TREADY of the
-granted camera stays high. Each camera has an input buffer of eight beats. A
-camera that is not granted sees TREADY fall once its input buffer is full, so
-its receiver must hold its data. TREADY is low while ``rst_n`` is low and in
-the cycle in which it rises (section 10).
+The input sustains one beat per clock on the granted camera. Section 12 gives
+the blanking and record rate at which TREADY of the granted camera stays
+high. Each camera has an input buffer of eight beats. A camera that is not
+granted sees TREADY fall once its input buffer is full, so its receiver must
+hold its data. Section 10 gives TREADY during and just after reset.
 
 3.2 Arbitration
 ---------------
@@ -221,8 +220,8 @@ ingress.
 ============================
 
 Each camera has eight context sets (section 5.4) and a selector
-(``CAM_SELECT``). When the arbiter grants a frame and takes its first beat
-from the camera's input buffer, the selected set is copied into one of four
+(``CAM_SELECT``). When the arbiter grants a frame, before the frame's first
+beat leaves the camera's input buffer, the selected set is copied into one of four
 in-flight slots, together with the camera number,
 the set number and the camera's 16-bit sequence number, which is 0 after
 reset and then increments by one per committed frame. The copy is the commit. Because a camera's
@@ -236,9 +235,8 @@ frame-end record and every write of the frame has its response. While all
 four slots are in use, the commit waits and TREADY of the waiting camera falls
 once its buffer is full.
 
-A frame with no data for its last rows still completes, because the block
-pads the pipeline on its own after a frame ends. The frame-end record of a
-frame therefore never waits for the next frame.
+After a frame ends (section 3.3), the block pads the pipeline on its own, so
+the frame-end record never waits for data of a later frame.
 
 5 Registers
 ===========
@@ -249,13 +247,14 @@ frame therefore never waits for the next frame.
 The register port is APB4 with 32-bit data. Every access completes within
 four cycles of the access phase, except a context-set access and a LUT_DATA
 write, which complete within 16. A write takes effect in the first cycle of
-its access phase. An access to an unmapped or unaligned address, or to a
+its access phase, except a LUT_DATA write (section 5.5), which takes effect
+before it completes. An access to an unmapped or unaligned address, or to a
 global or camera register of a feature that is not built, completes with
 PSLVERR and has no effect. The context-set registers exist in every build.
 Writes to read-only registers are ignored without error, and reads of
 write-only registers return 0. PSTRB must be all ones for a write. A write
-with other strobes is ignored and answers PSLVERR. PREADY is low while
-``rst_n`` is low. Reserved bits read as zero.
+with other strobes is ignored and answers PSLVERR. Reserved bits read as
+zero.
 
 Counters are 32 bits wide and wrap, except ECC_CORR and ECC_UNCORR, which
 saturate.
@@ -585,8 +584,8 @@ rectangles, with x0 <= x <= x1 and y0 <= y <= y1. Pixels past the width are
 background.
 
 A LUT write takes effect between two beats. A write that needs a LUT word
-the classifier does not hold yet (the first write after a LUT_ADDR write, or
-one that crosses a 64-entry boundary) holds the pixel input for a few cycles. Pixels of an in-flight frame
+the classifier does not hold yet (the first write after reset or after a
+LUT_ADDR write, or one that crosses a 64-entry boundary) holds the pixel input for a few cycles. Pixels of an in-flight frame
 classified after the write see the new bit, so the boundary inside a frame is
 not defined. Firmware writes the page that no in-flight frame uses and
 switches pages through a context set.
