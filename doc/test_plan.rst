@@ -41,8 +41,11 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        reset in mid-traffic. Frame sizes of 0 and above the maximum, taken
        in the slot and read back as written. The camera enable set or
        toggled twice inside a discarded frame, also across a pause longer
-       than the timeout, and cleared inside an accepted frame
-     - ``ingress*``, ``top_faults``, ``top_contexts``
+       than the timeout, and cleared inside an accepted frame. A long last
+       line without TLAST cut by a timeout or by the next start of frame,
+       in both builds
+     - ``ingress*``, ``top_faults``, ``top_contexts``, ``top_tail_*``,
+       ``top_default_tail_*``
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
        Sobel shift, erode, dilate and pass with random masks, narrower and

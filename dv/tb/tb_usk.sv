@@ -1235,6 +1235,7 @@ module tb_usk;
   task automatic run_inject();          /*verilator no_inline_task*/ test_inject();         endtask
   task automatic run_inj_range();       /*verilator no_inline_task*/ test_inject_range();   endtask
   task automatic run_inj_twice();       /*verilator no_inline_task*/ test_inject_twice();   endtask
+  task automatic run_tail_cut();        /*verilator no_inline_task*/ test_tail_cut();       endtask
   task automatic run_stair_chain();     /*verilator no_inline_task*/ test_stair_chain();    endtask
   task automatic run_gray();            /*verilator no_inline_task*/ test_gray();           endtask
   task automatic run_morph();           /*verilator no_inline_task*/ test_morph();          endtask
@@ -1332,6 +1333,7 @@ module tb_usk;
       "inject":         run_inject();
       "inj_range":      run_inj_range();
       "inj_twice":      run_inj_twice();
+      "tail_cut":       run_tail_cut();
       "stair_chain":    run_stair_chain();
       "gray":           run_gray();
       "morph":          run_morph();

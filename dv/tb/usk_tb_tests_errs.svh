@@ -1,5 +1,5 @@
 // =============================================================================
-// usk_tb_tests_errs.svh : injection range and repeated-error cases
+// usk_tb_tests_errs.svh : injection, repeated-error and cut-line cases
 // =============================================================================
 
 // ===========================================================================
@@ -147,4 +147,77 @@ task automatic test_inject_twice();
   expect_error(ERR_ECC_DOUBLE, 0, 0, memory, 1, 0, memory == MEM_FREE_LISTS);
   expect_error(ERR_ECC_DOUBLE, 0, 0, memory, 1, 0, memory == MEM_FREE_LISTS);
   check_error_log(what);
+endtask
+
+// ===========================================================================
+// tail_cut
+// ===========================================================================
+// A frame of 16 x 2 whose last line runs one beat long without TLAST. The
+// frame ends with its last pixel and logs LONG_LINE. In case timeout the
+// camera then idles past the set's timeout, which releases the grant, and
+// its two late beats are dropped as lines after H (EXTRA_LINE). In case sof
+// the next frame starts at once, which releases the grant with no entry.
+// Neither cuts the first frame.
+task automatic test_tail_cut();
+  usk_ref_ctx      ctx;
+  usk_tb_frame     job;
+  usk_tb_frame     next;
+  string           tail_case;
+  longint unsigned when;
+  logic     [47:0] data;
+
+  tail_case = "timeout";
+  void'($value$plusargs("tail_case=%s", tail_case));
+  ctx         = make_ctx(16, 2);
+  ctx.timeout = 100;
+  apb.wr(REG_ERR_IRQ, 3);
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+
+  job = new_frame(0, 1);
+  job.fill_random(40);
+  job.fault       = FAULT_LONG;
+  job.fault_row   = 1;
+  job.fault_beats = 1;
+  job.name        = {"tail cut ", tail_case};
+  job.seq         = next_seq[0];
+  next_seq[0]++;
+  job.build_model();
+  expected[0].push_back(job);
+  limg_prepare(job);
+  expect_error(ERR_LONG_LINE, 0, job.seq, 1);
+  job.beat_time = new[8];
+
+  // Row 0, then row 1 with a fifth beat and no TLAST
+  for (int b = 0; b < 4; b++) begin
+    for (int lane = 0; lane < 4; lane++) data[12*lane+:12] = job.pixel(4 * b + lane, 0);
+    cam0.send_beat(data, b == 0, b == 3, when);
+    job.beat_time[b] = when;
+  end
+  cam0.blank(40);
+  for (int b = 0; b < 5; b++) begin
+    for (int lane = 0; lane < 4; lane++)
+      data[12*lane+:12] = (b < 4) ? job.pixel(4 * b + lane, 1) : 12'hfff;
+    cam0.send_beat(data, 1'b0, 1'b0, when);
+    if (b < 4) job.beat_time[4+b] = when;
+  end
+
+  if (tail_case == "sof") begin
+    cam0.blank(1);
+    next = new_frame(0, 1);
+    next.fill_random(40);
+    next.name = "tail cut, next frame";
+    send(next);
+  end else begin
+    expect_error(ERR_EXTRA_LINE, 0, job.seq, 0);
+    cam0.blank(300);
+    for (int b = 0; b < 2; b++) begin
+      data = {$urandom, $urandom};
+      cam0.send_beat(data, 1'b0, b == 1, when);
+    end
+    cam0.blank(1);
+  end
+
+  wait_done(50_000, job.name);
+  check_error_log(job.name);
 endtask
