@@ -18,8 +18,10 @@ every test. Each test has a fixed seed and is listed in ``dv/tests.list``.
 ===============
 
 The table below maps each area to its tests. Top-level tests run in the
-minimal build (``top_*``), in the default build (``top_default_*`` and
-``top_limg_*``) and in the builds ``stages`` and ``stats``.
+minimal build (``top_*``), in the default build (``top_default_*``,
+``top_limg_*`` and ``top_relabel_*``) and in the builds ``stages`` and
+``stats``. ``top_limg_regs_minimal`` runs in the minimal build, and
+``top_pair_fates_limg`` in the minimal build with the label image.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +114,7 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        responses, reset mid-burst, frame end behind many records
      - ``dma*``, ``top_ring``, ``top_reset``
    * - Registers and error log
-     - Reset values, ID 0x55530100, read-back, PSLVERR, W1C and counter
+     - Reset values, ID 0x55530101, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
        the lost count saturating at 65,535), ECC_CORR and ECC_UNCORR
        saturating when loaded close to the top, queue losses counted with
@@ -152,8 +154,8 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        63 merges repeated every 67 rows with dense rows between (section 12.2
        of the interface specification), two bands of teeth closed by full
        rows with 16 empty rows between them, 16 empty rows above teeth
-       that reach a full last row, and 64 empty rows above and below a comb
-       closed by a full row, whose label image and remap table are checked
+       that reach a full last row, and, in the default build alone, 64 empty
+       rows above and below a comb closed by a full row, whose label image and remap table are checked
        pixel by pixel against the reference model. The default-build tests
        run with the label image on and AW, W and B under random
        backpressure. Each fails on any input stall
@@ -452,7 +454,7 @@ CAM_IRQ.FRAME is set. The bit must read set in the first two trials and
 clear in the third, and the pin must stay high through the collision.
 
 ``make coverage`` runs the tests under Verilator, lists each cover point with
-its hit count over the passing tests and the first tests that hit it, and
+its hit count over the merged tests and the first tests that hit it, and
 fails when a point of the table below is never hit or is missing from the
 data. Section 4 says which tests it runs. A covergroup bin is reported as
 ``group.coverpoint.bin`` and a cover property by its label. The table below
