@@ -82,9 +82,9 @@
 #  - The tasks are proved in the order free and release, then link, copy
 #    and forest, then word, then flat, then root, and none assumes a
 #    property of a later task, so the assumptions form no cycle. With
-#    bitwuzla the copy, forest, word, flat and root tasks took 205, 128,
-#    193, 228 and 392 processor-seconds, so they are left out of the
-#    default tasks and run by make formal-slow.
+#    bitwuzla, side by side in make formal-slow, the copy, forest, word,
+#    flat and root tasks took 471, 317, 385, 438 and 539 processor-seconds,
+#    so they are left out of the default tasks.
 #  - The table task cuts the free list's outputs as the release task does
 #    and is bounded. With the bmc task it checks every property of the
 #    table, the root lookups' included, on the whole table without helper
