@@ -709,10 +709,10 @@ without it, gray_min, gray_max and gray_sum read 0 in every component record.
 
 The border flag is set when the bounding box touches column 0, column W - 1,
 row 0 or row H - 1. The poisoned flag marks a record that an uncorrectable
-memory error may have changed. The overflowed flag marks every component
-record of a frame that ran out of labels, from the point where the labeler
-found no free label on. Records completed before that point carry no flag,
-and the frame-end record reports the overflow in its status bit 1.
+memory error may have changed. In a frame that ran out of labels, the
+overflowed flag is set in every component record whose bottom row lies below
+the row of the first unlabeled run. A record that ends earlier can carry it
+or not. The frame-end record reports the overflow in its status bit 1.
 
 6.2 Incomplete Components
 -------------------------
@@ -860,7 +860,8 @@ responses may return in any order allowed by AXI4 for their IDs.
 
 A response that matches no outstanding write is ignored and logged as
 STRAY_RESP with camera ID[1:0], sequence number 0 and the ID as detail. Up to
-16 bursts are outstanding. Frames are published, and their slots released, in
+16 record, label-image and remap bursts are outstanding, and up to eight
+final-image bursts (section 7.5) besides. Frames are published, and their slots released, in
 the order their frame-end records reached the DMA, so a slow response on one
 camera can delay another camera's publication.
 
@@ -877,8 +878,9 @@ releases its slot before a restart, and the next frame-end record written to
 the ring has status bit 8 set.
 
 Writing CAM_CTRL.RESTART clears HALTED. A restart of a ring that is not
-halted is ignored. Writing starts again at RING_HEAD with the first frame of
-the camera committed after the restart. A frame of the camera that still
+halted is ignored. Writing starts again with the first frame of the camera
+committed after the restart. Its records follow the camera's last frame that
+will still be published, or start at RING_HEAD when there is none. A frame of the camera that still
 holds its slot at the restart, the one whose write met the error included, is
 dropped whole, counted in CAM_DROPS, sets CAM_IRQ.DROP and is logged as
 RESTART_DROP. A frame that will still be published is not dropped, and one
@@ -917,46 +919,30 @@ frame's last component has completed, in 64-byte blocks from REMAP_BASE, and
 entries past the last ID in the last block hold 0xFFFF. A frame with no ID
 writes no table.
 
-The registers below set the two areas. Each address is 64-byte aligned, and
+LIMG_BASE, LIMG_STRIDE and REMAP_BASE (section 5.3) set the two areas. Each
+address is 64-byte aligned, and
 LIMG_STRIDE must be at least 2W. Rows 0 to last_row of the frame-end record
 are written, each from its
 first byte as INCR bursts of 16-byte beats that never cross a 4 KB
 boundary, with the strobes of the bytes at and past 2W clear. Bytes between
 2W and the stride are never written.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Bits
-     - Meaning
-   * - LIMG_BASE_LO, LIMG_BASE_HI
-     - [31:6], [7:0]
-     - Label image address bits 31:6 and 39:32
-   * - LIMG_STRIDE
-     - [23:6]
-     - Row stride in bytes, bits 23:6
-   * - REMAP_BASE_LO, REMAP_BASE_HI
-     - [31:6], [7:0]
-     - Remap table address bits 31:6 and 39:32
-
 Rows are written in order. The labeler passes the label image, in order
 with the labeled runs, a mark of how far it has scanned each row and a mark
 at every row end, so a beat is sent once the sweep has passed it, blank rows
 included, and never waits for a later run. The writer sends one beat per
-clock, whatever runs the beat holds. A row needs W/8 beats, less than half
-of its line time, so the writer holds back the labeler only while the bus
-holds back the writer.
+clock, whatever runs the beat holds (section 12).
 
-Label image and remap writes use AWID equal to the camera number, AWCACHE
-0011 and AWPROT 000, like the records, and may be interleaved with them in
+Label image and remap writes use the AWID, AWCACHE and AWPROT of the records
+(section 7.2), and may be interleaved with them in
 any order. Record writes take priority. When the bus cannot keep up, the
 label image and the remap table hold back the labeler, and in the end the
 input, rather than drop data. The frame is published only after every write
 of the frame, its label image and remap table included, has returned OKAY.
 An error response on any of them halts the ring as in section 7.3, and a
 halted camera writes no further label image or remap data, apart from
-bursts already queued at the bus interface when the response arrived. A frame dropped
+bursts that were queued at the bus interface when the response arrived or
+reached it in the three cycles after. A frame dropped
 for a full ring still writes its label image and remap table, because they
 lie outside the ring, but it is never published.
 
@@ -1008,8 +994,8 @@ camera increments and RELABEL_DROP is logged. The frame's records and its
 publication are not affected by the drop. Jobs of every camera run one at a
 time in the order they were queued.
 
-A job whose frame has status bit 7 clear makes no bus access and ends with
-outcome INVALID when it reaches the head of the queue. Every other job first
+A job whose frame has status bit 7 clear makes no bus access and, unless it
+was aborted, ends with outcome INVALID when it reaches the head of the queue. Every other job first
 loads the remap table and then makes the image pass.
 
 The remap load reads ceil(ids / 8) beats from REMAP_BASE into the relabel
@@ -1058,10 +1044,12 @@ ready in the cycle a final-image address is taken follows that address.
 Their responses carry BID 4 and touch no ring. A response with BID 4 while
 no final-image burst is outstanding is a stray response (section 7.2).
 
-With the bus otherwise idle and read latency below 100 cycles, the remap load
-takes one beat of eight entries per cycle and the image pass at least four
-pixels per cycle, as long as no beat of eight pixels holds more than four
-runs of foreground, which every label image written by the block satisfies.
+With the bus otherwise idle and a read latency of up to 12 cycles, the remap
+load takes about one beat of eight entries per cycle and the image pass at
+least four pixels per cycle (``top_relabel_bank``, ``make test``), as long
+as no beat of eight pixels holds more than four runs of foreground, which
+every label image written by the block satisfies. The engine reads at most
+64 beats ahead, so a longer read latency lowers both rates.
 A beat with more runs takes one extra cycle per two runs beyond four. When
 the labeling path uses most of the bus the engine falls behind, and the queue
 and the drop rule bound how far.
@@ -1089,8 +1077,7 @@ the label image and entry e(p) of the remap table, as listed below.
    * - p < ids and e(p) other
      - e(p), the ring index of the component's record within the frame
 
-A frame gives at most 65,534 IDs (section 7.4), so its records are numbered
-0 to 65,533 and the codes 0xFFFE and 0xFFFF never name a record. The final
+The final
 image area must not overlap a ring, a label image or a remap area that is
 still in use, or the image areas of the job itself. Otherwise the content
 of both is not defined.
@@ -1104,12 +1091,13 @@ REMAP_BASE + 64 ceil(ids / 32). A frame with the label image on writes its
 image area, from LIMG_BASE to LIMG_BASE + H LIMG_STRIDE with H from its
 context set, and its remap area, from REMAP_BASE to REMAP_BASE + 128 KB.
 Each area ends just below its end address, which is computed without wrap.
-Two areas overlap when each starts below the end of the other.
+Two areas overlap when each starts below the end of the other. An empty area
+overlaps nothing.
 
 A job is protected against later frames by these rules:
 
-- When any frame issues its first label-image or remap burst (the AW
-  handshake), every queued or running job whose image or remap area overlaps
+- When any frame's first label-image or remap burst is granted the write
+  channel, at or before its AW handshake, every queued or running job whose image or remap area overlaps
   that frame's image or remap area is aborted.
 - When a job is queued while another frame has issued its first label-image
   or remap burst and has not yet released its slot, and an area of that frame
@@ -1180,8 +1168,7 @@ of ERR_IRQ_EN one cycle after that register takes it, and ``irq_cam`` follows
 CAM_IRQ_EN at once. CAM_IRQ.TRUNC is set when a
 truncated frame of the camera is published, while CAM_TRUNCS counts every
 truncated frame when the ingress cuts it, so a truncated frame that is later
-dropped is counted without an interrupt. CAM_IRQ.RELABEL is set when a relabel
-job of the camera ends with any outcome (section 7.7).
+dropped is counted without an interrupt.
 
 9 Errors
 ========
@@ -1281,10 +1268,10 @@ bring up to 30 such errors (8 in each codeword of the equivalence table, 8 in
 the merge log, 2 in the free lists, 2 in the rightmost-run table and 2 full
 watch lists).
 
-ECC_UNCORR and the ecc_uncorrected count of the frame-end record take at
-most one error per cycle from the labeling core and one from the feature
-store, so they can count fewer errors than the log holds when two arrive in
-one cycle.
+ECC_CORR, ECC_UNCORR and the ecc_corrected and ecc_uncorrected counts of the
+frame-end record take at most one error per cycle from the labeling core and
+one from the feature store, so they can count fewer errors than occurred, and
+fewer double-bit errors than the log holds, when two arrive in one cycle.
 
 9.1 Error Injection
 -------------------
