@@ -47,7 +47,7 @@ The table below lists every finding.
        completes about three lines after its last pixel.
      - Raster sweep with a fast newest-first flatten and a bounded wait.
      - Record latency in ``top_throughput`` and ``top_default_throughput``
-     - Passes on every pattern whose records fit the bus (at most 2,296
+     - Passes on every pattern whose records fit the bus (at most 2,219
        cycles against 4,416)
    * - R1
      - Serious
@@ -93,7 +93,7 @@ The table below lists every finding.
      - Histogram copies double-buffered by frame and held until the
        frame-end record.
      - Histogram unit test ``hist`` with back-to-back frames
-     - Passes in the unit test; no top-level histogram test yet
+     - Passes, in the unit test and at the top level (``top_stats_hist``)
    * - R6
      - Minor
      - A row of V pairs whose right arm is older waits for the whole
@@ -123,7 +123,7 @@ The table below lists every finding.
      - ``core_tp_stair`` and ``core_lab_stair`` (1,023-merge chain),
        ``top_stair_chain`` and ``top_stair_split`` (4,095-merge chain and
        eight dense rows) with stalls reported
-     - Zero input stalls. The lag behind the input peaks at 1,583 cycles,
+     - Zero input stalls. The lag behind the input peaks at 1,529 cycles,
        inside the elastic buffer (flatten slower than planned, known issue)
    * - R9
      - Serious
@@ -170,7 +170,7 @@ The table below lists every finding.
      - Injection on the next read of the chosen memory.
      - Label unit tests ``label_inject1`` and ``label_inject2``, feature store
        unit test, ``top_inject``
-     - Unit tests pass; ``top_inject`` fails (known issue)
+     - Passes
    * - R14
      - Serious
      - A double-bit error in a root's rightmost-run index or a table parent
@@ -239,9 +239,8 @@ The table below lists every finding.
        ``core_lab_comb2``, the two-sided comb of ``top_throughput``, and the
        two-sided comb repeated over 384 rows in ``top_rate_comb2`` and
        ``top_default_rate_comb2``
-     - Zero input stalls on the short frames and on 384 rows in the minimal
-       build. With the label image on, the 384-row frame stalls the input
-       (known issue)
+     - Zero input stalls on the short frames and on 384 rows in both
+       builds
    * - S6
      - Serious
      - Label image on: a comb of scattered IDs joined by one bar needs 4,095
@@ -296,12 +295,10 @@ The table below lists every finding.
        ``top_stair_split``, flatten cycles and stalls reported. Repeated
        chains over 268 rows in ``top_rate_chain`` and
        ``top_default_rate_chain``
-     - A single 4,095-merge chain flattens in 2,065 cycles and the staircase
-       followed by dense rows runs with zero input stalls. Chains of 63
-       merges repeated every 67 rows stall the input 11,936 cycles (known
-       issue). The flatten waits for the feature store's merges for about a
-       third of a chain row, and the rows between chains recover about 14
-       cycles each, so a wider flatten alone would need five entries per
+     - The 4,095-merge staircase followed by dense rows runs with zero input
+       stalls. Chains of 63 merges repeated every 67 rows stall the input
+       5,791 cycles in the minimal build and 6,607 in the default build
+       (known issue). A wider flatten alone would need four entries per
        clock for such chains and more for shorter ones (interface
        specification, section 12.2)
    * - F6
@@ -328,7 +325,7 @@ The table below lists every finding.
        ``top_rate_three_hop`` and ``top_default_rate_three_hop`` (nests of
        three levels repeated every 16 rows), ``core_three_hop`` and
        ``core_unwritten``
-     - Not built. The table still flattens merge-log entries newest first.
+     - Not built. The table flattens merge-log entries newest first.
        The comb passes. The three-hop nests stall the input (known issue on
        the merge-set rate tests)
    * - M2
@@ -408,11 +405,10 @@ The table below lists every finding.
      - ``top_relabel_rate`` and ``top_relabel_rate_idle`` (zero input
        stalls and record latency at width 8,192), ``top_relabel_reuse`` (no
        stall behind an aborted job)
-     - No input stall with relabeling on or off. On three frames every
-       record meets the latency bound. On four, the records of the spiral's
-       last row exceed the bus beside the next frame's label image and miss
-       it in both passes, 9,300 cycles with relabeling on and 7,938 with it
-       off, so that test fails (known issue)
+     - No input stall with relabeling on or off. Both tests miss the
+       latency bound of 4,416 cycles, on three frames by up to 4,967 cycles
+       with relabeling off and 5,549 with it on, and on four frames by up to
+       9,218 and 10,431 (known issues)
    * - E5
      - Serious
      - DECERR on a final-image write halted the camera's ring or was logged

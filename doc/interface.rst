@@ -935,7 +935,9 @@ clock, whatever runs the beat holds (section 12).
 
 Label image and remap writes use the AWID, AWCACHE and AWPROT of the records
 (section 7.2), and may be interleaved with them in
-any order. Record writes take priority. When the bus cannot keep up, the
+any order. Record addresses take priority on the write address channel, and
+the data of every burst follows the order of the addresses, as AXI4
+requires. When the bus cannot keep up, the
 label image and the remap table hold back the labeler, and in the end the
 input, rather than drop data. The frame is published only after every write
 of the frame, its label image and remap table included, has returned OKAY.
