@@ -10,7 +10,7 @@
 #
 # Task bmc, the one that CI runs, is bounded at depth 18, which ends before
 # the first merge. Its cover task reaches the first log swap at step 16, the
-# first frame end with foreground at step 23 and the first merge at step 30.
+# first frame end with foreground at step 21 and the first merge at step 28.
 # The frame tasks fix every frame to 4 x 2 pixels with a beat offered in
 # every cycle and any foreground. Their cover task reaches the first log
 # swap at step 16, the first merge at step 30, the first frame end with
