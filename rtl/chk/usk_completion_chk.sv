@@ -321,6 +321,54 @@ module usk_completion_chk
   end
 
   // ===========================================================================
+  // Poisoned frames
+  // ===========================================================================
+  // A frame with any poisoned record, kept or dropped, marks its remap frame
+  // end and never reports its label image valid
+  logic              [SLOTS-1:0] poison_seen;
+  logic              [SLOTS-1:0] poison_at_end;
+  // Only the label image bit is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  usk_frame_status_t             end_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign end_status = end_rec.status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison_seen   <= '0;
+      poison_at_end <= '0;
+    end else if (end_take) begin
+      poison_seen[done_data[0].slot]   <= 1'b0;
+      poison_at_end[done_data[0].slot] <= poison_seen[done_data[0].slot];
+    end else begin
+      for (int l = 0; l < DONE_LANES; l++) begin
+        if (done_take[l] && done_data[l].poison) poison_seen[done_data[l].slot] <= 1'b1;
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_limg_poisoned :
+  assert property (@(posedge clk)
+      limg_take[0] && limg_data[0].frame_end |->
+      limg_data[0].poisoned == poison_at_end[limg_data[0].entry.slot])
+  else $error("slot %0d remap frame end poisoned %0b, its frame had poisoned records %0b",
+              $sampled(limg_data[0].entry.slot), $sampled(limg_data[0].poisoned),
+              $sampled(poison_at_end[limg_data[0].entry.slot]));
+
+  a_poisoned_limg_invalid :
+  assert property (@(posedge clk)
+      push_take && push_entry.kind == ENTRY_FRAME_END && poison_at_end[push_entry.slot] |->
+      !end_status.label_image_valid)
+  else $error("slot %0d frame with a poisoned record reports its label image valid",
+              $sampled(push_entry.slot));
+  // verilog_format: on
+
+  c_poisoned_limg_end :
+  cover property (@(posedge clk) limg_take[0] && limg_data[0].frame_end && limg_data[0].poisoned);
+
+  // ===========================================================================
   // Area sum at every frame end
   // ===========================================================================
   // Record areas, filtered areas and unlabeled pixels must add up to fg_pixels

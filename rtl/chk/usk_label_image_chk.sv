@@ -18,7 +18,7 @@ module usk_label_image_chk
     input logic             link_ready,
 
     input logic            [DONE_LANES-1:0] done_valid,
-    // The pid count of a frame end is not watched
+    // Only the slot and kind of a root are watched
     /* verilator lint_off UNUSEDSIGNAL */
     input usk_remap_done_t [DONE_LANES-1:0] done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,6 +40,14 @@ module usk_label_image_chk
     input logic                pass_active,
     input logic [BUFFER_W-1:0] pass_buffer,
     input logic [ BUFFERS-1:0] buffer_idle,
+    input logic [BUFFER_W-1:0] end_buffer,
+
+    input logic                              pass_we,
+    input logic             [     BANKS-1:0] pass_en,
+    input usk_remap_entry_t [     BANKS-1:0] pass_wdata,
+    input logic             [AXI_DATA_W-1:0] table_data,
+    input logic                              table_last,
+    input logic                              table_empty,
 
     input logic [BANKS-1:0][$clog2(WRITE_QUEUE+1)-1:0] bank_level,
 
@@ -59,6 +67,10 @@ module usk_label_image_chk
   // verilog_format: on
 
   localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned TABLE_PORT = 1;
+  localparam int unsigned BLOCK_ENTRIES = 32;
+  localparam int unsigned BLOCK_BEATS = BLOCK_ENTRIES / BANKS;
+  localparam logic [PID_COUNT_W-1:0] MAX_IDS = PID_COUNT_W'(PID_MAX_IDS);
 
   // ===========================================================================
   // Reset
@@ -234,6 +246,74 @@ module usk_label_image_chk
     c_queue_full :
     cover property (@(posedge clk) int'(bank_level[q]) > WRITE_QUEUE - ENTRY_LANES);
   end
+
+  // ===========================================================================
+  // Remap tables
+  // ===========================================================================
+  // A frame end fixes its buffer's table length and whether the table is
+  // poisoned. A poisoned table is sent and written back blank.
+  logic                                        end_take;
+  logic [  PID_COUNT_W-1:0]                    end_ids;
+  logic [      BUFFERS-1:0]                    table_poisoned;
+  logic [      BUFFERS-1:0][GROUP_COUNT_W-1:0] table_beats;
+  logic [GROUP_COUNT_W-1:0]                    beats_sent;
+  logic                                        table_beat;
+  logic                                        writes_blank;
+  logic                                        writes_records;
+
+  assign end_take   = done_valid[0] && done_ready && done[0].frame_end;
+  assign end_ids    = done[0].pid_count > MAX_IDS ? MAX_IDS : done[0].pid_count;
+  assign table_beat = beat_valid[TABLE_PORT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_poisoned <= '0;
+      table_beats    <= '0;
+    end else if (end_take) begin
+      table_poisoned[end_buffer] <= done[0].poisoned;
+      table_beats[end_buffer] <= GROUP_COUNT_W'((end_ids + PID_COUNT_W'(BLOCK_ENTRIES - 1)) /
+          PID_COUNT_W'(BLOCK_ENTRIES) * PID_COUNT_W'(BLOCK_BEATS));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_sent <= '0;
+    end else if (table_beat && desc_valid[TABLE_PORT] && table_last) begin
+      beats_sent <= '0;
+    end else if (table_beat) begin
+      beats_sent <= beats_sent + 1'b1;
+    end
+  end
+
+  always_comb begin
+    writes_blank   = 1'b1;
+    writes_records = 1'b1;
+    for (int q = 0; q < BANKS; q++) begin
+      if (pass_wdata[q].kind != REMAP_RECORD) writes_records = 1'b0;
+      if (pass_wdata[q].kind != REMAP_RECORD || pass_wdata[q].value != PID_NONE)
+        writes_blank = 1'b0;
+    end
+  end
+
+  a_table_length :
+  assert property (@(posedge clk) desc_valid[TABLE_PORT] && table_last |->
+      (table_empty ? table_beats[pass_buffer] == '0 && !table_beat :
+      table_beat && beats_sent + 1'b1 == table_beats[pass_buffer]));
+
+  a_pass_writes_records :
+  assert property (@(posedge clk) pass_active && pass_we && pass_en != '0 |-> writes_records);
+
+  a_poisoned_table_blank :
+  assert property (@(posedge clk) table_beat && table_poisoned[pass_buffer] |-> table_data == '1);
+
+  a_poisoned_buffer_blank :
+  assert property (@(posedge clk) pass_active && pass_we && pass_en != '0 &&
+      table_poisoned[pass_buffer] |-> writes_blank);
+
+  c_poisoned_table :
+  cover property (@(posedge clk) table_beat && desc_valid[TABLE_PORT] && table_last &&
+      table_poisoned[pass_buffer]);
 
   // ===========================================================================
   // Image rows

@@ -477,7 +477,9 @@ module usk_completion
   // ===========================================================================
   // Every root of a label-image frame that got an ID names its record index,
   // or PID_NONE when the filter drops it. The frame end goes alone in lane 0
-  // after the frame's last root and carries the frame's ID count.
+  // after the frame's last root and carries the frame's ID count. It also
+  // carries the poisoned flag, because a poisoned record may have lost its ID
+  // and left entries of the table unwritten.
   usk_remap_done_t [DONE_LANES-1:0] limg_entry;
   logic                             full_logged;
 
@@ -499,6 +501,7 @@ module usk_completion
       limg_entry[0].entry.kind  = REMAP_ID;
       limg_entry[0].entry.value = '0;
       limg_entry[0].pid_count   = c2_pid_count;
+      limg_entry[0].poisoned    = poisoned[c2_slot[0]];
     end
   end
 

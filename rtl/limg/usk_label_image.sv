@@ -154,11 +154,12 @@ module usk_label_image
   assign pass_push       = limg.done_valid[0] && limg.done_ready && limg.done[0].frame_end;
 
   always_comb begin
-    pass_in.buffer = slot_buffer[limg.done[0].entry.slot];
-    pass_in.slot   = limg.done[0].entry.slot;
-    pass_in.cam    = slots.info[limg.done[0].entry.slot].tag.cam;
-    pass_in.count  = limg.done[0].pid_count;
-    pass_in.base   = slots.info[limg.done[0].entry.slot].remap_base;
+    pass_in.buffer   = slot_buffer[limg.done[0].entry.slot];
+    pass_in.slot     = limg.done[0].entry.slot;
+    pass_in.cam      = slots.info[limg.done[0].entry.slot].tag.cam;
+    pass_in.count    = limg.done[0].pid_count;
+    pass_in.base     = slots.info[limg.done[0].entry.slot].remap_base;
+    pass_in.poisoned = limg.done[0].poisoned;
   end
 
   usk_limg_banks u_banks (

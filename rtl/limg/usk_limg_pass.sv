@@ -221,13 +221,16 @@ module usk_limg_pass
     end
   end
 
-  // Frame parameters, entries and addresses are data
+  // Frame parameters, entries and addresses are data. A poisoned frame's
+  // table can hold entries that were never written, so every ID of its pass
+  // is taken as past the count. The whole table is then written blank, in
+  // the same bursts, and nothing read from the buffer steers the pass.
   always_ff @(posedge clk) begin
     if (state == P_IDLE && req_valid) begin
       frame_buffer <= req.buffer;
       frame_slot   <= req.slot;
       frame_cam    <= req.cam;
-      ids          <= req_ids;
+      ids          <= req.poisoned ? '0 : req_ids;
       groups       <= req_groups;
       beat_addr    <= req.base;
     end

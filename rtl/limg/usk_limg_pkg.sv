@@ -72,13 +72,14 @@ package usk_limg_pkg;
     logic                   empty;
   } usk_limg_desc_t;
 
-  // Remap pass of one frame
+  // Remap pass of one frame. A poisoned frame's table is written blank.
   typedef struct packed {
     logic [BUFFER_W-1:0]    buffer;
     logic [SLOT_W-1:0]      slot;
     logic [CAM_W-1:0]       cam;
     logic [PID_COUNT_W-1:0] count;
     logic [AXI_ADDR_W-1:0]  base;
+    logic                   poisoned;
   } usk_remap_pass_t;
 
   // ===========================================================================

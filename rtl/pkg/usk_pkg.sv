@@ -405,12 +405,14 @@ package usk_pkg;
   } usk_remap_t;
 
   // Completed root, or the frame end that starts the frame's remap pass once
-  // its last record has been formed. On a frame end only entry.slot and
-  // pid_count are used.
+  // its last record has been formed. On a frame end only entry.slot,
+  // pid_count and poisoned are used. poisoned is set when any record of the
+  // frame was poisoned, and the pass then writes the whole table as PID_NONE.
   typedef struct packed {
     logic                   frame_end;
     usk_remap_t             entry;
     logic [PID_COUNT_W-1:0] pid_count;
+    logic                   poisoned;
   } usk_remap_done_t;
 
   // ===========================================================================

@@ -515,7 +515,7 @@ module tb_feat;
             end_rec.status[7] = want.pid_count <= int'(PID_MAX_IDS) && !end_rec.status[1] &&
                 !frame_poisoned[want.slot];
             exp_limg_done.push_back('{1'b1, '{SLOT_W'(want.slot), '0, REMAP_ID, '0},
-                                    PID_COUNT_W'(want.pid_count)});
+                                    PID_COUNT_W'(want.pid_count), frame_poisoned[want.slot]});
           end
           if (corr_tally == 65535 || uncorr_tally == 65535) cover_hits[COVER_ECC_SATURATED]++;
           rec_push_time.push_back(cycle);
@@ -570,7 +570,8 @@ module tb_feat;
                                         frame_count[want.slot] - frame_filtered[want.slot]
                                         )
                                     },
-                                    '0});
+                                    '0,
+                                    1'b0});
           end
           frame_count[want.slot]++;
           frame_filtered[want.slot] += drop;

@@ -168,6 +168,11 @@ module usk_label_image_tb;
   int                     f_pid_count        [MAX_FRAMES];
   int                     f_links            [MAX_FRAMES];
   int                     f_links_shown      [MAX_FRAMES];
+  bit                     f_poisoned         [MAX_FRAMES];
+  int                     f_table_beats      [MAX_FRAMES];
+  int                     f_table_bursts     [MAX_FRAMES];
+  int                     f_holes            [MAX_FRAMES];
+  int                     f_buffer           [MAX_FRAMES];
   bit                     f_committed        [MAX_FRAMES];
   bit                     f_end_taken        [MAX_FRAMES];
   longint                 f_end_cycle        [MAX_FRAMES];
@@ -207,6 +212,14 @@ module usk_label_image_tb;
   function automatic int frame_of(input longint unsigned addr);
     if (addr < IMAGE_REGION) return -1;
     return int'((addr - IMAGE_REGION) / FRAME_SPAN);
+  endfunction
+
+  // Poisoned frames and holes are drawn from a generator of their own, so
+  // the stimulus of the other draws does not change with them
+  int side_seed = 1;
+
+  function automatic int side_draw(input int range);
+    return int'({$random(side_seed)} % range);
   endfunction
 
   function automatic int table_blocks(input int ids);
@@ -280,10 +293,12 @@ module usk_label_image_tb;
   // reaches, and the image holds the ID of the run over each pixel.
   task automatic make_frame(input int cam, input int width, input int height, input int ids,
                             input int link_pct, input int drop_pct, input int density,
-                            input bit with_limg, output int f, input int pid_count = -1);
+                            input bit with_limg, output int f, input int pid_count = -1,
+                            input bit poisoned = 1'b0, input int hole_pct = 0);
     logic       [15:0] kind_id         [];
     logic       [15:0] value           [];
     logic       [15:0] resolved        [];
+    bit                hole            [];
     int                records;
     int                slack;
     bit                after_first_row;
@@ -304,6 +319,10 @@ module usk_label_image_tb;
     f_pid_count[f]      = (pid_count >= 0) ? pid_count : f_ids[f];
     f_links[f]          = 0;
     f_links_shown[f]    = 0;
+    f_poisoned[f]       = with_limg && poisoned;
+    f_table_beats[f]    = 0;
+    f_table_bursts[f]   = 0;
+    f_holes[f]          = 0;
     f_committed[f]      = 1'b0;
     f_end_taken[f]      = 1'b0;
     f_published[f]      = 1'b0;
@@ -318,10 +337,14 @@ module usk_label_image_tb;
     if (!after_first_row) send_late_ends();
     if (!with_limg) return;
 
-    // Remap entries
+    // Remap entries. A hole is an ID that gets no entry, as a root whose
+    // record lost its ID. It holds what the buffer's last pass left there,
+    // which is the all-ones code after a poisoned pass. Holes are drawn
+    // apart, so the other draws stay those of a frame without holes.
     kind_id  = new[ids];
     value    = new[ids];
     resolved = new[ids];
+    hole     = new[ids];
     records  = 0;
     for (int i = 0; i < ids; i++) begin
       if (i > 0 && $urandom_range(99) < link_pct) begin
@@ -338,9 +361,16 @@ module usk_label_image_tb;
         else value[i] = 16'(records++);
         resolved[i] = value[i];
       end
+      hole[i] = hole_pct > 0 && side_draw(100) < hole_pct;
+      if (hole[i]) begin
+        resolved[i] = PID_NONE;
+        f_holes[f]++;
+      end
     end
     f_table[f] = new[table_blocks(ids) * BLOCK_ENTRIES];
-    for (int i = 0; i < f_table[f].size(); i++) f_table[f][i] = (i < ids) ? resolved[i] : PID_NONE;
+    for (int i = 0; i < f_table[f].size(); i++) begin
+      f_table[f][i] = (i < ids && !f_poisoned[f]) ? resolved[i] : PID_NONE;
+    end
 
     for (int i = 0; i < ids; i++) begin
       if (kind_id[i] == 1) begin
@@ -360,11 +390,14 @@ module usk_label_image_tb;
         item.done.entry.kind  = REMAP_RECORD;
         item.done.entry.value = value[i];
         item.done.pid_count   = '0;
+        item.done.poisoned    = 1'b0;
         dones.push_back(item);
       end
     end
     links.shuffle();
     dones.shuffle();
+    links      = links.find(x) with (!hole[x.entry.pid]);
+    dones      = dones.find(x) with (!hole[x.done.entry.pid]);
     f_links[f] = links.size();
     foreach (links[i]) link_q.push_back(links[i]);
     foreach (dones[i]) done_q.push_back(dones[i]);
@@ -374,6 +407,7 @@ module usk_label_image_tb;
       item.done           = '0;
       item.done.frame_end = 1'b1;
       item.done.pid_count = PID_COUNT_W'(f_pid_count[f]);
+      item.done.poisoned  = f_poisoned[f];
       done_q.push_back(item);
     end
 
@@ -657,6 +691,33 @@ module usk_label_image_tb;
   longint limg_first_beat = -1;
   longint limg_last_beat = -1;
 
+  // A frame's table bursts follow each other from REMAP_BASE, and each ends at
+  // a 256-byte boundary or at the end of the table. Bursts of a halted camera
+  // are dropped, so its frames are not followed.
+  function automatic void check_table_burst(input int f, input aw_t aw);
+    longint unsigned next;
+    int              left;
+    int              room;
+    int              want;
+    if (halt_seen[f_cam[f]] >= 0) return;
+    next = f_remap[f] + 16 * f_table_beats[f];
+    left = f_table[f].size() / BANKS - f_table_beats[f];
+    room = 16 - int'((aw.addr % 256) / 16);
+    want = (left < room) ? left : room;
+    if (aw.addr != next || aw.len + 1 != want) begin
+      fail($sformatf(
+           "frame %0d table burst at %h of %0d beats, expected at %h of %0d beats",
+           f,
+           aw.addr,
+           aw.len + 1,
+           next,
+           want
+           ));
+    end
+    f_table_beats[f] += aw.len + 1;
+    f_table_bursts[f]++;
+  endfunction
+
   // Checks one burst against the frame it falls in and records its bytes
   task automatic take_burst();
     aw_t   aw;
@@ -675,6 +736,7 @@ module usk_label_image_tb;
         f = -1;
       end else begin
         image = (aw.addr - IMAGE_REGION - FRAME_SPAN * f) < TABLE_OFFSET;
+        if (!image) check_table_burst(f, aw);
         if (aw.id != f_cam[f]) fail($sformatf("frame %0d burst with AWID %0d", f, aw.id));
         if (f_released[f]) fail($sformatf("frame %0d written after its slot release", f));
       end
@@ -707,14 +769,14 @@ module usk_label_image_tb;
           y        = int'(offset / f_stride[f]);
           x        = int'((offset % f_stride[f]) / 2);
           in_image = a >= f_base[f] && y < f_height[f] && x < f_width[f];
-          if (b.strb[j] != in_image) begin
+          if (b.strb[j] !== in_image) begin
             fail($sformatf(
                  "frame %0d image byte %h strobe %0b, in the image %0b", f, a, b.strb[j], in_image
                  ));
           end else if (in_image) begin
             logic [15:0] pixel;
             pixel = f_image[f][y*f_width[f]+x];
-            if (byte_value != pixel[8*(offset%2)+:8]) begin
+            if (byte_value !== pixel[8*(offset%2)+:8]) begin
               fail($sformatf(
                    "frame %0d pixel (%0d, %0d) byte %0d is %h, expected %h",
                    f,
@@ -737,7 +799,7 @@ module usk_label_image_tb;
           end else if (!b.strb[j]) begin
             fail($sformatf("frame %0d table byte %h with strobe clear", f, a));
           end else begin
-            if (byte_value != f_table[f][i][8*(offset%2)+:8]) begin
+            if (byte_value !== f_table[f][i][8*(offset%2)+:8]) begin
               fail($sformatf(
                    "frame %0d table entry %0d is %h, expected %h",
                    f,
@@ -1035,6 +1097,10 @@ module usk_label_image_tb;
       int width;
       int height;
       int ids;
+      bit poisoned;
+
+      // A poisoned frame also leaves IDs without an entry
+      poisoned = side_draw(10) == 0;
       case ($urandom_range(
           5
       ))
@@ -1046,7 +1112,8 @@ module usk_label_image_tb;
       height = 1 + $urandom_range(($urandom_range(3) == 0) ? 30 : 6);
       ids    = ($urandom_range(9) == 0) ? 0 : $urandom_range(($urandom_range(3) == 0) ? 600 : 70);
       make_frame($urandom_range(CAMERAS - 1), width, height, ids, $urandom_range(70),
-                 $urandom_range(30), $urandom_range(100), $urandom_range(5) != 0, f);
+                 $urandom_range(30), $urandom_range(100), $urandom_range(5) != 0, f, -1, poisoned,
+                 poisoned ? 15 : 0);
       commit(f);
     end
     send_late_ends();
@@ -1057,6 +1124,13 @@ module usk_label_image_tb;
     $display("random: %0d end entries behind the next frame's first row", late_count);
     $display("random: %0d completed-root pairs and %0d lone entries in lane 1 taken", pairs_taken,
              upper_alone_taken);
+    begin
+      int poisoned_frames;
+      poisoned_frames = 0;
+      for (int f = first; f < f_count; f++) poisoned_frames += int'(f_poisoned[f]);
+      $display("random: %0d poisoned frames", poisoned_frames);
+      if (poisoned_frames == 0) fail("random: no poisoned frame");
+    end
     if (late_count == 0) fail("random: no end entry came behind the next frame");
     if (pairs_taken == 0 || upper_alone_taken == 0)
       fail("random: completed roots never came in both lanes, or never in lane 1 alone");
@@ -1093,6 +1167,10 @@ module usk_label_image_tb;
     f_pid_count[f]      = 4;
     f_links[f]          = 1;
     f_links_shown[f]    = 0;
+    f_poisoned[f]       = 1'b0;
+    f_table_beats[f]    = 0;
+    f_table_bursts[f]   = 0;
+    f_holes[f]          = 0;
     f_committed[f]      = 1'b0;
     f_end_taken[f]      = 1'b0;
     f_published[f]      = 1'b0;
@@ -1419,6 +1497,110 @@ module usk_label_image_tb;
              f_publish_cycle[f] - f_end_cycle[f]);
   endtask
 
+  // Poisoned frames. The test runs first after power-up, so that the holes
+  // of the first frame on each buffer are entries never written.
+`ifndef USK_ASAP7_MACROS
+  int                            probe_row = 0;
+  logic [BUFFERS-1:0][BANKS-1:0] probe_unknown;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_probe
+    for (genvar q = 0; q < BANKS; q++) begin : g_bank
+      assign probe_unknown[b][q] = $isunknown(
+          dut.u_banks.g_buffer[b].g_bank[q].u_ram.g_array.mem[probe_row]
+      );
+    end
+  end
+`endif
+
+  task automatic poisoned_frame(input int cam, input int ids, input int offset, input bit poisoned,
+                                input int hole_pct, output int f);
+    make_frame(cam, 24 + 8 * cam, 3, ids, 40, 10, 70, 1'b1, f, -1, poisoned, hole_pct);
+    f_remap[f] = IMAGE_REGION + FRAME_SPAN * f + TABLE_OFFSET + offset;
+    commit(f);
+    f_buffer[f] = int'(dut.slot_buffer[f_slot[f]]);
+  endtask
+
+  task automatic expect_bursts(input int f, input int bursts);
+    if (f_table_bursts[f] != bursts || f_table_beats[f] != f_table[f].size() / BANKS) begin
+      fail($sformatf(
+           "poisoned: frame %0d table in %0d bursts of %0d beats, expected %0d bursts of %0d beats",
+           f,
+           f_table_bursts[f],
+           f_table_beats[f],
+           bursts,
+           f_table[f].size() / BANKS
+           ));
+    end
+  endtask
+
+  task automatic test_poisoned();
+    int first;
+    int a;
+    int b;
+    int c;
+    int d;
+    int e;
+    $display("test poisoned: the whole table of a poisoned frame is written blank");
+    aw_stall = 10;
+    w_stall  = 10;
+    b_stall  = 10;
+    lat_min  = 1;
+    lat_max  = 20;
+    run_gap  = 0;
+    link_gap = 0;
+    done_gap = 0;
+    late_pct = 0;
+    reset_all();
+    first = f_count;
+`ifndef USK_ASAP7_MACROS
+    for (int row = 0; row < 40; row++) begin
+      probe_row = row;
+      @(negedge clk);
+      if (probe_unknown != '1) begin
+        fail($sformatf("poisoned: remap buffer row %0d written before the test", row));
+        break;
+      end
+    end
+`endif
+
+    // 100 IDs from 192 bytes past a 256-byte boundary: 4 blocks, sent as
+    // bursts of 4 and 12 beats
+    poisoned_frame(1, 100, 192, 1'b1, 20, a);
+    wait_idle();
+    expect_bursts(a, 2);
+
+    // The next frame on that buffer reads what the poisoned pass left at its
+    // own holes. A poisoned frame on the other buffer, never written, runs
+    // beside it.
+    poisoned_frame(2, 90, 0, 1'b0, 10, b);
+    poisoned_frame(3, 300, 192, 1'b1, 20, c);
+    wait_idle();
+    expect_bursts(b, 1);
+    expect_bursts(c, 4);
+
+    // Both buffers again, the second one with holes after the poisoned pass
+    poisoned_frame(0, 50, 192, 1'b0, 0, d);
+    poisoned_frame(1, 280, 128, 1'b0, 10, e);
+    wait_idle();
+    expect_bursts(d, 2);
+    expect_bursts(e, 3);
+
+    if (f_buffer[b] != f_buffer[a] || f_buffer[c] == f_buffer[a] ||
+        f_buffer[e] != f_buffer[c]) begin
+      fail($sformatf(
+           "poisoned: frames took buffers %0d %0d %0d %0d %0d",
+           f_buffer[a],
+           f_buffer[b],
+           f_buffer[c],
+           f_buffer[d],
+           f_buffer[e]
+           ));
+    end
+    if (f_holes[a] == 0 || f_holes[b] == 0 || f_holes[c] == 0 || f_holes[e] == 0)
+      fail("poisoned: a frame meant to have holes has none");
+    expect_all("poisoned", first);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1429,6 +1611,14 @@ module usk_label_image_tb;
     if (!$value$plusargs("test=%s", name)) name = "all";
     if (!$value$plusargs("frames=%d", frames)) frames = 120;
     verbose = $test$plusargs("verbose");
+    // The poisoned test needs remap buffers never written, so it runs first,
+    // and the others then draw as if it had not run
+    if (name == "all" || name == "poisoned") begin
+      string state;
+      state = process::self().get_randstate();
+      test_poisoned();
+      process::self().set_randstate(state);
+    end
     if (name == "all" || name == "chains") test_chains();
     if (name == "all" || name == "late_end") test_late_end();
     if (name == "all" || name == "empty_end") test_empty_end();
