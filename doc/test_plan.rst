@@ -144,7 +144,10 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        each pattern whose records fit the bus. A staircase whose row of
        4,095 chained merges is followed by stems that look up the whole
        chain, or by one pixel that looks up its oldest label and then stripes
-       of their own, with zero input stalls (review R8 and F5). Sustained
+       of their own, with zero input stalls (review R8 and F5) and the same
+       latency bound on every row whose records fit the bus. The 4,096
+       stripes of the second form all end on the last row, beyond the bus
+       bandwidth, so their latency is printed and not held. Sustained
        rate on frames of 64 to 512 rows at width 8,192 with 32 cycles of
        blanking and the memory under random backpressure, in the minimal
        build and in the default build with the label image on: a comb, a
@@ -158,14 +161,15 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        rows above and below a comb closed by a full row, whose label image and remap table are checked
        pixel by pixel against the reference model. The default-build tests
        run with the label image on and AW, W and B under random
-       backpressure. Each fails on any input stall
-       and on any record later than two line times plus 256 cycles. It prints
-       the peak lag of the run encoder input behind the block input, the peak
-       count of beats between the two, the cycles the run encoder input
-       was held, which shows the run FIFO full, the lag on the first and
-       last rows, the most lag recovered from one row to the next, the peak
-       fill of the label-image writer's run queue, and the overhead of the
-       frame's densest rows (section 12.3 of the interface specification)
+       backpressure. Each fails on any input stall, on any record later
+       than two line times plus 256 cycles, and on a frame whose worst
+       densest row has more than 16 cycles of overhead (section 12.3 of the
+       interface specification). It prints the peak lag of the run encoder
+       input behind the block input, the peak count of beats between the
+       two, the cycles the run encoder input was held, which shows the run
+       FIFO full, the lag on the first and last rows, the most lag recovered
+       from one row to the next, the peak fill of the label-image writer's
+       run queue, and the worst and mean overhead of the frame's densest rows
      - ``top_throughput``, ``top_default_throughput``,
        ``top_stages_throughput``, ``top_stair_chain``, ``top_stair_split``,
        ``top_rate_*``, ``top_default_rate_*``, ``core_tp_*``,
@@ -267,9 +271,9 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        innermost set is forwarded into a strictly taller set at every level,
        so its lone label is three hops from its root whichever set a union of
        equal heights keeps, beside a balanced comb of 8 sets
-       (``top_rate_three_hop``). Each is held to zero input stalls and to
-       the record latency bound, and prints the peak lag as the other rate
-       tests do. In the labeling core, with every record checked against
+       (``top_rate_three_hop``). Each is held to zero input stalls, the
+       latency bound and the row overhead, and prints the peak lag as the other
+       rate tests do. In the labeling core, with every record checked against
        the core's reference labeling, the merges at the table port are
        replayed into the four owner cases, set heights and forward pointers,
        and each lookup of the next row is given the forward hops of its

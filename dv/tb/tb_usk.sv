@@ -347,6 +347,7 @@ module tb_usk;
   longint unsigned         frame_latency_max[int];
   longint unsigned         frame_latency_pixel[int];
   int unsigned             frame_latency_count[int];
+  longint unsigned         row_latency_max[int];
 
   // 3x3 stages built, each of which looks one row and one column ahead
   localparam int WINDOW_STAGES = `USK_GRAY_STAGE + 2 * `USK_MORPH;
@@ -671,6 +672,10 @@ module tb_usk;
     end
     if (frame_latency_count.exists(key)) frame_latency_count[key]++;
     else frame_latency_count[key] = 1;
+
+    // Worst record by the row of its last pixel
+    key = pixel / job.width;
+    if (!row_latency_max.exists(key) || latency > row_latency_max[key]) row_latency_max[key] = latency;
 
     if (encoder == null) return;
     key = encoder_key(pixel / job.width, (pixel % job.width) / 4);

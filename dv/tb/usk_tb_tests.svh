@@ -1562,13 +1562,19 @@ endtask
 // input falling behind the block input, and it must never reach the input as
 // a stall. With +stair_split the dense rows are stripes of their own, so the
 // wait is seen apart from the cost of adding every run to one component.
+// Records are held to the latency bound on every row whose records fit the
+// bus. The split form's stripes all end on the last row, beyond it.
 task automatic test_stair_chain();
   int                  steps;
   int                  dense;
   int                  bus;
   int                  bpl;
   int                  first_dense;
+  int unsigned         line_time;
+  int unsigned         bound;
+  int                  ending       [int];
   bit                  split;
+  bit                  fits;
   usk_ref_ctx          ctx;
   usk_tb_frame         job;
   usk_tb_encoder_frame encoder;
@@ -1580,6 +1586,9 @@ task automatic test_stair_chain();
   longint unsigned     stair_held;
   longint unsigned     lookup_held;
   longint unsigned     dense_held;
+  longint unsigned     fit_latency;
+  longint unsigned     burst_latency;
+  int                  fit_row;
 
   steps = 4096;
   dense = 8;
@@ -1601,9 +1610,18 @@ task automatic test_stair_chain();
   job.hblank_max = 32;
   job.vblank = 64;
   job.name = $sformatf("staircase of %0d chained merges%s", steps - 1, split ? ", split" : "");
+  measure_latency    = 1;
+  encoder_beat_times = 1;
+  line_time          = (MAX_WIDTH + 3) / 4 + 32;
+  bound              = 2 * line_time + 256;
+  row_latency_max.delete();
   stalls = cam_stalls(0);
   encoder_frames.delete();
   send(job);
+
+  // The scoreboard takes the probe's frame at frame end, so keep it here
+  while (encoder_probed && encoder_frames.size() == 0 && cycle < max_cycles) @(posedge clk);
+  encoder = encoder_frames.size() > 0 ? encoder_frames[0] : null;
   wait_done(longint'(job.height) * (job.beats_per_line() + 64) + 200_000, job.name);
   stalls      = cam_stalls(0) - stalls;
 
@@ -1616,10 +1634,9 @@ task automatic test_stair_chain();
   lookup_held = 0;
   dense_held  = 0;
   bpl         = job.beats_per_line();
-  if (!encoder_probed || encoder_frames.size() == 0)
+  if (encoder == null)
     fail("stair_chain: the run encoder input was not seen, so the wait cannot be measured");
   else begin
-    encoder = encoder_frames[0];
     for (int y = 0; y < int'(job.height); y++) begin
       if (!encoder.row_end.exists(y)) begin
         fail($sformatf("stair_chain: row %0d never reached the run encoder", y));
@@ -1636,16 +1653,63 @@ task automatic test_stair_chain();
       end
     end
   end
+
+  // Worst latency on rows whose records fit the bus and on the others
+  foreach (job.model.kept[i]) begin
+    int row;
+    row = job.model.kept[i].y_max;
+    if (ending.exists(row)) ending[row]++;
+    else ending[row] = 1;
+  end
+  fit_latency   = 0;
+  burst_latency = 0;
+  fit_row       = -1;
+  foreach (row_latency_max[row]) begin
+    fits = 100 * (4 * longint'(ending.exists(row) ? ending[row] : 0) +
+                  (job.limg_on ? (2 * MAX_WIDTH + 15) / 16 : 0)) <= longint'(line_time) * bus;
+    if (!fits) begin
+      if (row_latency_max[row] > burst_latency) burst_latency = row_latency_max[row];
+    end else if (row_latency_max[row] > fit_latency) begin
+      fit_latency = row_latency_max[row];
+      fit_row     = row;
+    end
+  end
+
   $display(
       "[%0d] stair_chain %0dx%0d%s: %0d input stall cycles, run encoder input held %0d cycles up to the chain row, %0d on the lookup row and %0d on the rows after, lag behind the block input at most %0d up to the chain row, %0d up to the first dense row and %0d on all later rows",
       cycle, job.width, job.height, split ? " split" : "", stalls, stair_held, lookup_held,
       dense_held, chain_lag, lookup_lag, dense_lag);
+  $display(
+      "[%0d] stair_chain%s: %0d records, latency max %0d mean %0d against %0d (%0d from the run encoder input), at most %0d on rows within the bus bandwidth (row %0d) and %0d on rows beyond it",
+      cycle, split ? " split" : "", job.model.kept.size(), latency_max,
+      latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max, fit_latency,
+      fit_row, burst_latency);
   if (stalls != 0)
     miss("stall", $sformatf(
          "stair_chain: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
          stalls,
          job.width
          ));
+  if (latency_count != job.model.kept.size())
+    fail($sformatf(
+         "stair_chain: latency measured for %0d of %0d records",
+         latency_count,
+         job.model.kept.size()
+         ));
+  if (fit_latency > bound)
+    miss("latency", $sformatf(
+         "stair_chain: a record ending on row %0d is written %0d cycles after the input beat that completes its last pixel's windows, beyond two line times plus 256 cycles (%0d)",
+         fit_row,
+         fit_latency,
+         bound
+         ));
+  measure_latency     = 0;
+  encoder_beat_times  = 0;
+  latency_max         = 0;
+  latency_sum         = 0;
+  latency_count       = 0;
+  encoder_latency_max = 0;
+  row_latency_max.delete();
   check_error_log("stair_chain");
 endtask
 

@@ -433,8 +433,9 @@ endfunction
 // ===========================================================================
 // The densest rows are those with the most cycles that took input events.
 // Their overhead is every other cycle of the row that did not wait for the
-// input. It is printed against the 32 cycles of blanking and is not checked
-// here, because the stall and latency checks already hold the rate.
+// input. The worst of them must leave at least 16 of the 32 blanking cycles.
+localparam int RATE_OVERHEAD_MAX = 16;
+
 function automatic void rate_row_overhead(string name);
   longint unsigned densest;
   longint unsigned overhead;
@@ -464,6 +465,13 @@ function automatic void rate_row_overhead(string name);
   $display(
       "[%0d] rate %s: per-row overhead of the %0d densest rows (%0d event cycles) max %0d mean %0d cycles, %0d of 32 blanking cycles left",
       cycle, name, rows, densest, worst, total / rows, worst > 32 ? 0 : 32 - worst);
+  if (worst > RATE_OVERHEAD_MAX)
+    miss("overhead", $sformatf(
+         "rate %s: a densest row has %0d cycles of overhead, beyond %0d of its 32 blanking cycles",
+         name,
+         worst,
+         RATE_OVERHEAD_MAX
+         ));
 endfunction
 
 // ===========================================================================
