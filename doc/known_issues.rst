@@ -8,9 +8,10 @@ Ustka-CCL Known Issues
 This list holds every failing test, missed target and feature not yet built
 in this release, one line each with its reason. A failing test is named here
 as test ``NAME`` (misses ``FIGURE``), where the figure is ``stall`` for input
-stall cycles or ``latency`` for record latency, and two figures are joined by
-"and". Such a test does not fail ``make test`` or ``make coverage`` when every
-error it reports is a miss of a figure named for it, and it is then reported
+stall cycles, ``latency`` for record latency or ``overhead`` for the worst
+overhead of a frame's densest rows, and figures are joined by "and". Such a
+test does not fail ``make test`` or ``make coverage`` when every error it
+reports is a miss of a figure named for it, and it is then reported
 on a line of its own. Any other error, a failed assertion or a watchdog stop
 fails the run as it does for any other test. A test that a design fault not
 yet mended makes fail is named as test ``NAME`` (fails). Any run of it that
@@ -50,17 +51,18 @@ failure and does not fail the run.
        width 8,192. They stall on the present table, which flattens
        merge-log entries newest first, and the stalls were not traced to
        their cause.
-       test ``top_rate_stairs`` (misses ``stall`` and ``latency``), with bands of staircases of 3, 7 and 15
+       test ``top_rate_stairs`` (misses ``stall`` and ``latency`` and ``overhead``), with bands of staircases of 3, 7 and 15
        merges over 268 rows, stalls the input 98,398 cycles, with the lag
-       peaking at 7,146 cycles and the latency at most 7,315 cycles.
-       test ``top_default_rate_stairs`` (misses ``stall`` and ``latency``) stalls 113,222 cycles, with the lag
-       peaking 7,882 cycles above its least row and the latency at most
-       7,325 cycles. That frame uses more than
+       peaking at 7,146 cycles, the latency at most 7,315 cycles and the
+       worst densest row at 19 cycles (mean 13).
+       test ``top_default_rate_stairs`` (misses ``stall`` and ``latency`` and ``overhead``) stalls 113,222 cycles, with the lag
+       peaking 7,882 cycles above its least row, the latency at most
+       7,325 cycles and the worst densest row at 26 cycles (mean 13). That frame uses more than
        65,534 IDs, so its label image is marked invalid and LIMG_FULL is
        logged, as the testbench expects. test ``top_rate_three_hop`` (misses ``stall`` and ``latency``), with
        three-level nests every 16 rows over 270 rows, stalls the input 581
        cycles, with the lag peaking at 2,780 cycles and the latency at most
-       5,003 cycles. test ``top_default_rate_three_hop`` (misses ``stall`` and ``latency``) stalls 14,701
+       5,003 cycles. test ``top_default_rate_three_hop`` (misses ``stall`` and ``latency`` and ``overhead``) stalls 14,701
        cycles, with the lag peaking 3,700 cycles above its least row and the
        latency at most 5,823 cycles. Its densest rows, the stripes under
        each lookup row, lose 127 cycles on average and 254 at most with the
@@ -76,11 +78,14 @@ failure and does not fail the run.
      - The densest row must leave 16 of its 32 blanking cycles (interface
        specification, section 12.3). The comb meets it in both builds, at 14
        cycles on its worst row in the default build with the label image on.
-       Three rate tests that run with no input stall print a worst densest row
-       above 16 cycles, with a mean well below: the checkerboard in the default
-       build with the label image on (``top_default_rate_checker``) 25 cycles
-       against a mean of 9, and the two-sided comb (``top_rate_comb2``,
-       ``top_default_rate_comb2``) 23 and 25 against 8 (``make test``). Those
+       Three rate tests that run with no input stall and meet the latency
+       bound have a worst densest row above 16 cycles, with a mean well
+       below: test ``top_default_rate_checker`` (misses ``overhead``), the
+       checkerboard in the default build with the label image on, 25 cycles
+       against a mean of 9, and test ``top_rate_comb2`` (misses ``overhead``)
+       and test ``top_default_rate_comb2`` (misses ``overhead``), the
+       two-sided comb, 23 and 25 against 8 (``make test``). The rate tests
+       check only the rows with the frame's highest event count. Those
        rows were not traced, so which part of the row sequence they lose is not
        known.
    * - Label image after an uncorrectable feature-store error
