@@ -48,6 +48,7 @@ module usk_limg_banks
   usk_queued_t [      BANKS-1:0]              head;
   logic        [      BANKS-1:0][LEVEL_W-1:0] level;
   logic        [      BANKS-1:0][LEVEL_W-1:0] level_next;
+  logic        [      BANKS-1:0]              full_next;
   logic        [ENTRY_LANES-1:0]              take;
 
   for (genvar k = 0; k < ENTRY_LANES; k++) begin : g_take
@@ -60,6 +61,7 @@ module usk_limg_banks
     logic        [      PTR_W-1:0] read_ptr;
     logic        [ENTRY_LANES-1:0] hit;
     logic        [     PUSH_W-1:0] push_count;
+    logic        [  ENTRY_LANES:0] over;
 
     for (genvar k = 0; k < ENTRY_LANES; k++) begin : g_hit
       assign hit[k] = take[k] && write[k].bank == BANK_W'(q);
@@ -88,6 +90,18 @@ module usk_limg_banks
 
     assign level_next[q] = level[q] + LEVEL_W'(push_count) - LEVEL_W'(pop[q]);
 
+    // The level is compared for every push count before the count is known,
+    // so the lanes' valids reach write_ready through the count and a select.
+    // The valids come from an input port with half the period.
+    always_comb begin
+      for (int n = 0; n <= ENTRY_LANES; n++) begin
+        over[n] = {1'b0, level[q]} + (LEVEL_W + 1)'(n) - (LEVEL_W + 1)'(pop[q]) >
+            (LEVEL_W + 1)'(QUEUE_DEPTH - ENTRY_LANES);
+      end
+    end
+
+    assign full_next[q] = over[push_count];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         write_ptr <= '0;
@@ -111,10 +125,7 @@ module usk_limg_banks
     if (!rst_n) begin
       write_ready <= 1'b0;
     end else begin
-      write_ready <= 1'b1;
-      for (int q = 0; q < BANKS; q++) begin
-        if (level_next[q] > LEVEL_W'(QUEUE_DEPTH - ENTRY_LANES)) write_ready <= 1'b0;
-      end
+      write_ready <= full_next == '0;
     end
   end
 
