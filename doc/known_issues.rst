@@ -246,26 +246,27 @@ failure and does not fail the run.
      - In the synthesis estimate of this release, under the even port budgets,
        the minimal build meets 575 MHz by 5.3 ps (``make synth``), on a path in
        a lane of the feature store's apply stage from its source register
-       (``u_apply.source``) to its carry register (``u_apply.mid_carry``). The
-       default build misses by 42.1 ps (``make synth SYN_BUILD=default``) on
-       the path from ``rst_n`` to ``m_axi_rready``, which the relabel engine's
-       read channel drives from the reset alone and which has the reset's
-       budget of 20% of the period. The relabel engine meets setup in its own
-       layout. Note that the estimate of a build can move by 30 to 45 ps after
-       a change far from its worst path. The default build met by 4.1 ps, with
-       its worst path from ``rst_n`` to ``irq_err``, on an RTL that differed
-       only in the feature store's done queue, so the margin of either build
-       rests on one run.
+       (``u_apply.source``) to its carry register (``u_apply.mid_carry``), and
+       the default build meets it by 9.5 ps (``make synth SYN_BUILD=default``),
+       on the path from ``rst_n`` to ``irq_cam[3]``, which has the reset's
+       budget of 20% of the period. Note that the estimate of the default build
+       moves by up to 120 ps after changes far from its worst path, so each
+       margin rests on one run. A run on the RTL one change earlier, which
+       differed only in how the label image's write queues compare their
+       levels, missed by 109.1 ps on a path of depth 36 in the free lists, from
+       the release queue's head (``u_free.rel_head``) through the choice of the
+       roots that go back to a list macro's write data. That path was not
+       changed.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``). The
        labeling core, the feature store, the completion and the label image
        were laid out on the RTL of this release, and the other eleven blocks on
        an earlier RTL of this release, which differs for them only in a package
-       constant that none of them uses. All use the port budgets of
-       ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with no DRC
-       violation and no unrouted net, meet hold at both corners and pass both
-       equivalence proofs, and 14 meet setup at both corners.
+       constant and a package type that none of them uses. All use the port
+       budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with
+       no DRC violation and no unrouted net, meet hold at both corners and pass
+       both equivalence proofs, and 14 meet setup at both corners.
 
        The feature store misses setup at the slow corner by 19.2 ps, with a
        total of -392.3 ps, and meets it at the fast one (``make pnr-block
