@@ -109,6 +109,22 @@ failure and does not fail the run.
        for a poisoned frame and neither the model nor section 7.4 of the
        interface specification does. The label-image check of the top-level
        testbench skips every frame with an injection.
+   * - Label image after a lost record
+     - When a root that would join a full watch list ends on that row, its
+       record is lost (interface specification, section 9.1). With the label
+       image on, no remap entry is written for that component's IDs, so the
+       frame's remap pass reads entries that were never written, and the
+       frame is not marked as a poisoned frame is. In silicon those entries
+       hold stale values under status bit 7 set, and in the simulator they
+       are unknown on a buffer's first use after reset and stop the pass.
+       This was found by reading the design. It needs nine double-bit errors
+       in the rightmost-run table within one row sweep, which one INJECT
+       write at a time cannot give, so no test reaches it.
+   * - Relabel drop beside a job end
+     - A job end is reported a cycle after a drop of the same cycle, and
+       RELABEL_STATUS then shows the job that ended (interface
+       specification, section 11). This row was written from the design,
+       and no test drops a job in the cycle another job of its camera ends.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the
