@@ -1552,7 +1552,10 @@ module usk_label_image_tb;
     late_pct = 0;
     reset_all();
     first = f_count;
+    // A two-state simulator starts the buffers at known values, so the
+    // unwritten entries are checked as unknown only in a four-state one
 `ifndef USK_ASAP7_MACROS
+`ifndef VERILATOR
     for (int row = 0; row < 40; row++) begin
       probe_row = row;
       @(negedge clk);
@@ -1561,6 +1564,7 @@ module usk_label_image_tb;
         break;
       end
     end
+`endif
 `endif
 
     // 100 IDs from 192 bytes past a 256-byte boundary: 4 blocks, sent as
