@@ -342,6 +342,22 @@ minimal build (``top_*``), in the default build (``top_default_*`` and
        in ID order, in random order and all in one bank, with and without
        link entries beside them, and the remap table checked
      - ``limg*``, ``dma_limg_random``, ``top_limg_*``, ``top_default_*``
+   * - Label image of a poisoned frame
+     - Camera 0 sends frames of 512 x 32 with mixed blobs, all components
+       kept, with the label image and relabeling on. A double-bit
+       feature-store injection is armed in the middle of a frame, in three
+       cases: the second of three spaced frames, the second of four
+       back-to-back frames (so the next frame commits while the struck one
+       holds its remap buffer) and the second and third of four back-to-back
+       frames. Each struck frame must be published in order with one
+       poisoned record and status bit 7 clear. Its ceil(ids/32) remap blocks
+       must hold only 0xFFFF, each foreground pixel of its label image an ID
+       below ids, and its relabel job must end INVALID without bus access.
+       The other frames keep the full label-image, remap and final-image
+       checks, with their jobs DONE. One ECC_DOUBLE entry with memory 3 is
+       logged for each struck frame. The scoreboard applies the same rule to
+       any frame in which a poisoned record is seen
+     - ``top_default_limg_poison``
    * - Relabel engine
      - Every final image checked pixel by pixel against the reference model,
        which maps each provisional ID to the ring index of its component's

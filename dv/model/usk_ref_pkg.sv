@@ -947,6 +947,21 @@ package usk_ref_pkg;
       poison_limit = 1;
     endfunction
 
+    // Frame-end record of the frame once one of its component records is
+    // poisoned. Its IDs are not trusted, so the label image is not valid.
+    function usk_ref_end_t poisoned_end();
+      usk_ref_end_t e;
+      e                        = frame_end;
+      e.status[ST_LABEL_IMAGE] = 0;
+      return e;
+    endfunction
+
+    // Remap entries written for ids IDs, in whole 64-byte blocks. In a
+    // poisoned frame every one of them holds 0xFFFF.
+    static function longint unsigned remap_entries(longint unsigned ids);
+      return (ids + 31) / 32 * 32;
+    endfunction
+
   endclass
 
   // Bins 16 k to 16 k + 15 of histogram record k, 32 bits each

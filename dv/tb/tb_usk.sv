@@ -720,7 +720,8 @@ module tb_usk;
     if (job.must_drop)
       fail($sformatf(
            "camera %0d seq %0d %s: published although it had to be dropped", c, job.seq, job.name));
-    want                    = job.model.frame_end;
+    job.limg_poisoned       = limg_poisoned(job, recs, seen);
+    want                    = job.limg_poisoned ? job.model.poisoned_end() : job.model.frame_end;
     want.status[ST_DROPPED] = (skipped > 0);
     // Under injection the ECC counts are summed by the test
     if (job.ecc_tolerant) begin
@@ -894,6 +895,8 @@ module tb_usk;
           fail($sformatf("%s: record not in the script: %s", job.name, comp_str(recs[i])));
       end
     end
+    job.end_seen    = seen;
+    job.end_checked = 1;
     limg_check(c, job, recs, seen);
     u_cover.frame_checked(job, seen, skipped);
     frames_checked[c]++;
@@ -1265,6 +1268,7 @@ module tb_usk;
   task automatic run_limg_late_end();   /*verilator no_inline_task*/ test_limg_late_end();  endtask
   task automatic run_limg_regs();       /*verilator no_inline_task*/ test_limg_regs();      endtask
   task automatic run_limg_drop();       /*verilator no_inline_task*/ test_limg_drop();      endtask
+  task automatic run_limg_poison();     /*verilator no_inline_task*/ test_limg_poison();    endtask
   task automatic run_relabel_alternate(); /*verilator no_inline_task*/ test_relabel_alternate(); endtask
   task automatic run_relabel_cams();    /*verilator no_inline_task*/ test_relabel_cams();   endtask
   task automatic run_relabel_queue();   /*verilator no_inline_task*/ test_relabel_queue();  endtask
@@ -1362,6 +1366,7 @@ module tb_usk;
       "limg_late_end":  run_limg_late_end();
       "limg_regs":      run_limg_regs();
       "limg_drop":      run_limg_drop();
+      "limg_poison":    run_limg_poison();
       "relabel_alternate": run_relabel_alternate();
       "relabel_cams":   run_relabel_cams();
       "relabel_queue":  run_relabel_queue();

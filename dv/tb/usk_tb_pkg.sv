@@ -113,7 +113,13 @@ package usk_tb_pkg;
     int                     inject_memory                    = -1;
     bit                     inject_double                    = 0;
     int                     poisoned                         = 0;
+    // A poisoned record makes the frame's IDs untrusted, with the label image
+    // not valid and the remap table all 0xFFFF
+    bit                     limg_poisoned                    = 0;
     usk_ref_frame           model;
+    // Frame-end record as the scoreboard found it
+    bit                     end_checked                      = 0;
+    usk_ref_end_t           end_seen;
     bit                     have_scipy                       = 0;
     string                  name                             = "";
     longint                 scipy                 [$ ] [20];

@@ -339,12 +339,28 @@ function automatic void limg_close(usk_tb_frame job, string what);
   end
 endfunction
 
-// Label image and remap table of a published frame against the model
+// A poisoned record in the ring makes the frame a poisoned one. The filter
+// may drop the struck record unseen, so a frame that may be struck and has
+// records dropped is taken as poisoned when its status bit 7 is clear.
+function automatic bit limg_poisoned(usk_tb_frame job, input usk_ref_comp_t recs[$],
+                                     input usk_ref_end_t seen);
+  if (!job.limg_on) return 0;
+  foreach (recs[i]) if (recs[i].flags[4]) return 1;
+  if (job.model.poison_limit == 0 || job.model.frame_end.filtered == 0) return 0;
+  if (seen.status[ST_LABEL_IMAGE]) return 0;
+  $display("[%0d] camera %0d seq %0d %s: no poisoned record seen, status bit 7 clear, %0d dropped",
+           cycle, job.camera, job.seq, job.name, job.model.frame_end.filtered);
+  return 1;
+endfunction
+
+// Label image and remap table of a published frame against the model. In a
+// poisoned frame the IDs are only bounded by ids and the table is all 0xFFFF.
 function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t recs[$],
                                    input usk_ref_end_t seen);
   usk_ref_frame           m;
   string                  what;
   bit                     full;
+  bit                     poisoned;
   int                     w;
   int                     rows;
   int                     shown;
@@ -369,14 +385,14 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
     return;
   end
   limg_close(job, what);
-  if (m.poison_limit > 0) return;
   if (job.limg_overwritten) begin
     if (job.relabel_on) relabel_published(job, recs, seen);
     return;
   end
-  full  = m.min_ids > LIMG_MAX_IDS;
-  shown = 0;
-  wrong = 0;
+  full     = m.min_ids > LIMG_MAX_IDS;
+  poisoned = job.limg_poisoned;
+  shown    = 0;
+  wrong    = 0;
 
   // The ids field
   if (full) begin
@@ -426,7 +442,9 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
           if (!full) problem = "foreground without an ID";
         end else if (value >= seen.ids)
           problem = $sformatf("ID %0d not below ids %0d", value, seen.ids);
-        else if (value < m.id_floor[m.comp_map[p]] || value >= m.ids_through[y])
+        else if (poisoned) begin
+          // Raster order and ownership go with the trust in the IDs
+        end else if (value < m.id_floor[m.comp_map[p]] || value >= m.ids_through[y])
           problem = $sformatf(
               "ID %0d out of raster order, its component allows %0d and up, its row below %0d",
               value,
@@ -458,7 +476,7 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
   if (full && no_id == 0) fail($sformatf("%s: every pixel has an ID in a full frame", what));
 
   // Remap table in whole 64-byte blocks
-  blocks = (longint'(seen.ids) * 2 + 63) / 64;
+  blocks = longint'(usk_ref_frame::remap_entries(seen.ids)) / 32;
   if (mem.areas[job.remap_area].max_offset >= blocks * 64)
     fail($sformatf(
          "%s: remap table written at byte %0d, past its %0d blocks for %0d IDs",
@@ -469,7 +487,7 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
          ));
   for (int i = 0; i < blocks * 32; i++) begin
     value = mem.read_half(job.remap_base + 2 * i, written);
-    if (!written || (i >= int'(seen.ids) && value != LIMG_NONE)) begin
+    if (!written || ((poisoned || i >= int'(seen.ids)) && value != LIMG_NONE)) begin
       wrong++;
       if (shown++ < LIMG_SHOWN)
         fail($sformatf(
@@ -494,67 +512,72 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
     end
   end
 
-  // One record per component, found through every ID its pixels hold
-  foreach (owner[id]) begin
-    int i;
-    if (!entries.exists(id)) continue;
-    i = owner[id];
-    if (!comp_record.exists(i)) begin
-      comp_record[i] = entries[id];
-      comp_id[i]     = id;
-    end else if (comp_record[i] != entries[id]) begin
-      wrong++;
-      if (shown++ < LIMG_SHOWN)
-        fail($sformatf(
-             "%s: IDs %0d and %0d of the component at (%0d, %0d) remap to %h and %h",
-             what,
-             comp_id[i],
-             id,
-             m.all_comps[i].x_min,
-             m.all_comps[i].y_min,
-             comp_record[i],
-             entries[id]
-             ));
-      else errors++;
+  // One record per component, found through every ID its pixels hold. The
+  // table of a poisoned frame names none.
+  if (!poisoned) begin
+    foreach (owner[id]) begin
+      int i;
+      if (!entries.exists(id)) continue;
+      i = owner[id];
+      if (!comp_record.exists(i)) begin
+        comp_record[i] = entries[id];
+        comp_id[i]     = id;
+      end else if (comp_record[i] != entries[id]) begin
+        wrong++;
+        if (shown++ < LIMG_SHOWN)
+          fail($sformatf(
+               "%s: IDs %0d and %0d of the component at (%0d, %0d) remap to %h and %h",
+               what,
+               comp_id[i],
+               id,
+               m.all_comps[i].x_min,
+               m.all_comps[i].y_min,
+               comp_record[i],
+               entries[id]
+               ));
+        else errors++;
+      end
     end
+    foreach (comp_record[i]) begin
+      int    r;
+      string problem;
+      r       = comp_record[i];
+      problem = "";
+      if (m.kept_index[i] < 0) begin
+        if (r != LIMG_NONE) problem = $sformatf("was dropped by the filter but remaps to %0d", r);
+      end else if (r == LIMG_NONE) problem = "was kept but remaps to ffff";
+      else if (r >= recs.size())
+        problem = $sformatf("remaps to %0d past %0d records", r, recs.size());
+      else if (record_comp.exists(r)) problem = $sformatf("shares record %0d with another", r);
+      else begin
+        record_comp[r] = i;
+        if (comp_key(recs[r]) != comp_key(m.kept[m.kept_index[i]]))
+          problem = $sformatf("remaps to record %0d, which is %s", r, comp_str(recs[r]));
+      end
+      if (problem != "") begin
+        wrong++;
+        if (shown++ < LIMG_SHOWN)
+          fail($sformatf(
+               "%s: component at x=%0d..%0d y=%0d..%0d (ID %0d) %s",
+               what,
+               m.all_comps[i].x_min,
+               m.all_comps[i].x_max,
+               m.all_comps[i].y_min,
+               m.all_comps[i].y_max,
+               comp_id[i],
+               problem
+               ));
+        else errors++;
+      end
+    end
+    if (!full && record_comp.size() != recs.size())
+      fail($sformatf(
+           "%s: %0d of %0d records are named by the remap table",
+           what,
+           record_comp.size(),
+           recs.size()
+           ));
   end
-  foreach (comp_record[i]) begin
-    int    r;
-    string problem;
-    r       = comp_record[i];
-    problem = "";
-    if (m.kept_index[i] < 0) begin
-      if (r != LIMG_NONE) problem = $sformatf("was dropped by the filter but remaps to %0d", r);
-    end else if (r == LIMG_NONE) problem = "was kept but remaps to ffff";
-    else if (r >= recs.size())
-      problem = $sformatf("remaps to %0d past %0d records", r, recs.size());
-    else if (record_comp.exists(r)) problem = $sformatf("shares record %0d with another", r);
-    else begin
-      record_comp[r] = i;
-      if (comp_key(recs[r]) != comp_key(m.kept[m.kept_index[i]]))
-        problem = $sformatf("remaps to record %0d, which is %s", r, comp_str(recs[r]));
-    end
-    if (problem != "") begin
-      wrong++;
-      if (shown++ < LIMG_SHOWN)
-        fail($sformatf(
-             "%s: component at x=%0d..%0d y=%0d..%0d (ID %0d) %s",
-             what,
-             m.all_comps[i].x_min,
-             m.all_comps[i].x_max,
-             m.all_comps[i].y_min,
-             m.all_comps[i].y_max,
-             comp_id[i],
-             problem
-             ));
-      else errors++;
-    end
-  end
-  if (!full && record_comp.size() != recs.size())
-    fail(
-        $sformatf(
-        "%s: %0d of %0d records are named by the remap table", what, record_comp.size(), recs.size()
-        ));
   if (wrong > 0) $display("[%0d] %s: %0d label-image faults", cycle, what, wrong);
 
   limg_frames++;
@@ -2506,6 +2529,7 @@ task automatic test_limg(string name);
     "limg_regs":   test_limg_regs();
     "limg_drop":   test_limg_drop();
     "limg_late_end": test_limg_late_end();
+    "limg_poison": test_limg_poison();
     default:       fail($sformatf("no test named %s", name));
   endcase
 endtask

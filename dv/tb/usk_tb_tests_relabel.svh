@@ -342,8 +342,12 @@ function automatic void relabel_published(usk_tb_frame job, input usk_ref_comp_t
   job.published         = recs;
   job.ids_seen          = seen.ids;
   job.relabel_published = 1;
-  // The frame-end record decides between a final image and a report
-  if (seen.status[ST_LABEL_IMAGE]) job.relabel_allowed[RL_INVALID] = 0;
+  // The frame-end record decides between a final image and a report, except
+  // in a poisoned frame, whose job must report the label image invalid
+  if (job.limg_poisoned) begin
+    job.relabel_allowed[RL_DONE]    = 0;
+    job.relabel_allowed[RL_INVALID] = 1;
+  end else if (seen.status[ST_LABEL_IMAGE]) job.relabel_allowed[RL_INVALID] = 0;
   else if (job.relabel_allowed[RL_DONE]) begin
     job.relabel_allowed[RL_DONE]    = 0;
     job.relabel_allowed[RL_INVALID] = 1;
@@ -1320,4 +1324,191 @@ task automatic test_relabel_reset();
   ctx = relabel_ctx(200, 20, 1);
   relabel_send(1, 2, ctx, 1, "after reset", job);
   relabel_end("relabel_reset");
+endtask
+
+// ===========================================================================
+// 11 label image of a poisoned frame
+// ===========================================================================
+// A double-bit error in a feature-store read poisons one record of the
+// struck frame. That frame keeps its label image but reports it invalid,
+// writes its remap table as 0xFFFF and its relabel job ends INVALID, while
+// the frames around it keep their tables and final images. Spaced frames
+// find both remap buffers free at commit. Back to back, the next frame
+// commits while the struck one still holds its buffer, and a later frame
+// takes that buffer again.
+localparam int POISON_WIDTH = 512;
+localparam int POISON_HEIGHT = 32;
+
+// Arm a double-bit feature-store injection once the frame's input reaches
+// a row in its middle, after any earlier one has been applied
+task automatic limg_poison_arm(usk_tb_frame job, string what);
+  int                     bit_a;
+  int                     row;
+  int                     bpl;
+  logic            [31:0] data;
+  longint unsigned        start;
+
+  start = cycle;
+  forever begin
+    apb.rd(REG_INJECT, data);
+    if (!data[0]) break;
+    if (cycle - start > 50_000) begin
+      fail($sformatf("%s: ARM of the injection before %s still set", what, job.name));
+      break;
+    end
+    repeat (20) @(posedge clk);
+  end
+  bit_a = $urandom_range(CODEWORD_BITS[MEM_FEATURES] - 1, 0);
+  apb.wr(REG_INJECT_BITS, {
+         6'b0,
+         10'((bit_a + $urandom_range(CODEWORD_BITS[MEM_FEATURES] - 1, 1)) %
+             CODEWORD_BITS[MEM_FEATURES]),
+         6'b0,
+         10'(bit_a)
+         });
+  row = $urandom_range(POISON_HEIGHT * 5 / 8, POISON_HEIGHT / 4);
+  bpl = job.beats_per_line();
+  while (!job.started) @(posedge clk);
+  while (job.beat_time.size() == 0 || job.beat_time[row*bpl] == 0) @(posedge clk);
+  apb.wr(REG_INJECT, {27'b0, 1'b1, 3'(MEM_FEATURES), 1'b1});
+  expect_error(ERR_ECC_DOUBLE, job.camera, job.seq, MEM_FEATURES);
+  $display("[%0d] %s: injection armed on row %0d of %s", cycle, what, row, job.name);
+endtask
+
+task automatic limg_poison_case(string what, int frames, bit [7:0] struck, bit back_to_back,
+                                output bit stuck);
+  int                 injections;
+  int                 checked;
+  int                 images;
+  int                 done;
+  int                 finals;
+  usk_ref_ctx         ctx;
+  usk_tb_frame        jobs      [$];
+
+  stuck = 0;
+  ctx   = relabel_ctx(POISON_WIDTH, POISON_HEIGHT, 1);
+  program_set(0, 1, ctx);
+  select_set(0, 1);
+  apb.wr(REG_ECC_CORR, 0);
+  apb.wr(REG_ECC_UNCORR, 0);
+  ecc_corrected_seen   = 0;
+  ecc_uncorrected_seen = 0;
+  poisoned_seen        = 0;
+  injections           = 0;
+  done                 = 0;
+  checked              = frames_checked[0];
+  images               = limg_frames;
+  finals               = relabel_images;
+
+  // Frames of mixed blobs, every component kept so the poisoned record is seen
+  for (int k = 0; k < frames; k++) begin
+    usk_tb_frame job;
+    job = new_frame(0, 1);
+    job.fill_blobs(1 + POISON_WIDTH * POISON_HEIGHT / 80);
+    job.hblank_min   = 32;
+    job.hblank_max   = 32;
+    job.vblank       = back_to_back ? 8 : 40;
+    job.ecc_tolerant = 1;
+    job.name         = $sformatf("%s frame %0d%s", what, k + 1, struck[k] ? " struck" : "");
+    if (struck[k]) begin
+      job.inject_memory   = MEM_FEATURES;
+      job.inject_double   = 1;
+      job.relabel_allowed = 1 << RL_INVALID;
+      injections++;
+    end else done++;
+    send(job);
+    jobs.push_back(job);
+    if (struck[k]) limg_poison_arm(job, what);
+    if (!back_to_back) wait_done(100_000, what);
+  end
+  wait_done(100_000, what);
+  if (!all_done()) begin
+    fail($sformatf("%s: frames left on the wire or unpublished, later cases skipped", what));
+    stuck = 1;
+    return;
+  end
+  relabel_end(what);
+
+  // One poisoned record in each struck frame, counted once
+  expect_reg(REG_INJECT, 32'h1, 0, {what, ": INJECT.ARM"});
+  expect_reg(REG_ECC_CORR, '1, 0, {what, ": ECC_CORR"});
+  expect_reg(REG_ECC_UNCORR, '1, injections, {what, ": ECC_UNCORR"});
+  if (ecc_corrected_seen != 0 || ecc_uncorrected_seen != injections)
+    fail($sformatf(
+         "%s: frame-end records count %0d corrected and %0d uncorrected errors, expected 0 and %0d",
+         what,
+         ecc_corrected_seen,
+         ecc_uncorrected_seen,
+         injections
+         ));
+  if (poisoned_seen != injections)
+    fail($sformatf("%s: %0d poisoned records, expected %0d", what, poisoned_seen, injections));
+
+  // Each frame published, in order, with the outcome its poisoning calls for
+  foreach (jobs[k]) begin
+    string outcome;
+    outcome = relabel_outcome_str(jobs[k].relabel_outcome);
+    if (!jobs[k].end_checked) begin
+      fail($sformatf("%s: %s never published", what, jobs[k].name));
+      continue;
+    end
+    $display("[%0d] %s: %s, %0d poisoned, status %04h, ids %0d, relabel %s", cycle, what,
+             jobs[k].name, jobs[k].poisoned, jobs[k].end_seen.status, jobs[k].end_seen.ids,
+             outcome);
+    if (struck[k]) begin
+      if (jobs[k].poisoned != 1 || !jobs[k].limg_poisoned)
+        fail($sformatf("%s: %s holds %0d poisoned records", what, jobs[k].name, jobs[k].poisoned));
+      if (jobs[k].end_seen.status[ST_LABEL_IMAGE])
+        fail($sformatf("%s: %s has status bit 7 set", what, jobs[k].name));
+      if (jobs[k].relabel_outcome != RL_INVALID)
+        fail($sformatf("%s: relabel of %s ended %s, expected invalid", what, jobs[k].name, outcome));
+    end else begin
+      if (!jobs[k].end_seen.status[ST_LABEL_IMAGE])
+        fail($sformatf("%s: %s has status bit 7 clear", what, jobs[k].name));
+      if (jobs[k].relabel_outcome != RL_DONE)
+        fail($sformatf("%s: relabel of %s ended %s, expected done", what, jobs[k].name, outcome));
+    end
+  end
+  // Back to back, each frame is committed once its ninth beat is taken,
+  // which must come before the last remap response of the frame ahead
+  if (back_to_back)
+    for (int k = 1; k < frames; k++)
+    if (jobs[k].beat_time.size() < 9 ||
+        jobs[k].beat_time[8] >= mem.areas[jobs[k-1].remap_area].last_resp)
+      fail($sformatf("%s: %s committed after %s released its remap buffer, test too weak", what,
+                     jobs[k].name, jobs[k-1].name));
+  if (frames_checked[0] - checked != frames)
+    fail($sformatf("%s: %0d frames checked of %0d", what, frames_checked[0] - checked, frames));
+  if (limg_frames - images != frames)
+    fail($sformatf("%s: %0d label images checked of %0d", what, limg_frames - images, frames));
+  if (relabel_images - finals != done)
+    fail($sformatf("%s: %0d final images checked of %0d", what, relabel_images - finals, done));
+  $display("[%0d] %s: %0d frames, %0d struck, %0d final images checked", cycle, what, frames,
+           injections, relabel_images - finals);
+endtask
+
+task automatic test_limg_poison();
+  string which;
+  bit    stuck;
+  which = "all";
+  void'($value$plusargs("poison_case=%s", which));
+  if (!RELABEL_BUILT) begin
+    fail("limg_poison: needs a build with the label image and relabeling");
+    return;
+  end
+  relabel_start();
+  limg_watch_stop = 0;
+  fork
+    limg_watch(0);
+  join_none
+  apb.wr(REG_ERR_IRQ, 3);
+  stuck = 0;
+  if (which != "all" && which != "spaced" && which != "back" && which != "twice")
+    fail($sformatf("limg_poison: no case %s", which));
+  if (which == "all" || which == "spaced") limg_poison_case("poison spaced", 3, 8'b010, 0, stuck);
+  if (!stuck && (which == "all" || which == "back"))
+    limg_poison_case("poison back to back", 4, 8'b0010, 1, stuck);
+  if (!stuck && (which == "all" || which == "twice"))
+    limg_poison_case("poison twice", 4, 8'b0110, 1, stuck);
+  limg_watch_stop = 1;
 endtask
