@@ -961,9 +961,10 @@ bit 7 clear.
 
 A poisoned record may carry a damaged ID, so the block does not trust the
 IDs of a frame with a poisoned component, whether the filter keeps its record
-or drops it. Such a frame writes its label image as usual and writes every
-entry of its remap table as 0xFFFF, ids counts the IDs given, and status bit
-7 is clear.
+or drops it. Such a frame writes its label image as usual, except that
+pixels of the poisoned component can hold 0xFFFF, and writes every entry of
+its remap table as 0xFFFF. Its ids field counts the IDs given, and status
+bit 7 is clear.
 
 The remap table is collected on chip in two buffers of 65,536 entries. A
 frame whose context set has the label image on takes one at commit and

@@ -88,27 +88,6 @@ failure and does not fail the run.
        check only the rows with the frame's highest event count. Those
        rows were not traced, so which part of the row sequence they lose is not
        known.
-   * - Label image after an uncorrectable feature-store error
-     - A double-bit error in a feature-store read clears the record's
-       provisional ID, so that a damaged ID never reaches the label image.
-       The completion then sends no remap entry for that root, and the store
-       sends no link for a loser merged into it later. The remap pass reads
-       every ID below the frame's count and so reads entries that were never
-       written. In the simulator such an entry is unknown on a buffer's first
-       use after reset, and the pass stops in mid-table: the frame is never
-       published, the next frame is dropped for a full ring, and the beats
-       already queued of the cut burst join the next frame's first remap
-       burst (25 beats for AWLEN 15). In silicon the pass would finish and
-       publish the frame with stale entries for those IDs and status bit 7
-       clear. test ``top_default_pair_inject`` (fails) shows it, and
-       ``top_default_pair_inject_limg_off`` passes the same injections with
-       the label image off. A mend that marks such a frame at its frame end
-       and writes its whole table as 0xFFFF ended every round when tried on
-       a copy outside the tree, and is not built. That test then still
-       differs from the reference model in status bit 7, which the RTL clears
-       for a poisoned frame and neither the model nor section 7.4 of the
-       interface specification does. The label-image check of the top-level
-       testbench skips every frame with an injection.
    * - Label image after a lost record
      - When a root that would join a full watch list ends on that row, its
        record is lost (interface specification, section 9.1). With the label

@@ -361,12 +361,17 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        frames. Each struck frame must be published in order with one
        poisoned record and status bit 7 clear. Its ceil(ids/32) remap blocks
        must hold only 0xFFFF, each foreground pixel of its label image an ID
-       below ids, and its relabel job must end INVALID without bus access.
+       below ids or 0xFFFF, and its relabel job must end INVALID without bus
+       access.
        The other frames keep the full label-image, remap and final-image
        checks, with their jobs DONE. One ECC_DOUBLE entry with memory 3 is
        logged for each struck frame. The scoreboard applies the same rule to
-       any frame in which a poisoned record is seen
-     - ``top_default_limg_poison``
+       any frame in which a poisoned record is seen. In the label-image unit
+       test, poisoned frame ends on both buffers while they still hold
+       unwritten entries, with the burst splits and the next frame on each
+       buffer checked
+     - ``top_default_limg_poison``, ``top_default_pair_inject``, ``limg``,
+       ``limg_random``
    * - Relabel engine
      - Every final image checked pixel by pixel against the reference model,
        which maps each provisional ID to the ring index of its component's

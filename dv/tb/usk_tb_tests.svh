@@ -354,7 +354,8 @@ function automatic bit limg_poisoned(usk_tb_frame job, input usk_ref_comp_t recs
 endfunction
 
 // Label image and remap table of a published frame against the model. In a
-// poisoned frame the IDs are only bounded by ids and the table is all 0xFFFF.
+// poisoned frame the IDs are only bounded by ids, a foreground pixel may hold
+// no ID, and the table is all 0xFFFF.
 function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t recs[$],
                                    input usk_ref_end_t seen);
   usk_ref_frame           m;
@@ -439,7 +440,7 @@ function automatic void limg_check(int c, usk_tb_frame job, input usk_ref_comp_t
         fg_index++;
         if (value == LIMG_NONE) begin
           no_id++;
-          if (!full) problem = "foreground without an ID";
+          if (!full && !poisoned) problem = "foreground without an ID";
         end else if (value >= seen.ids)
           problem = $sformatf("ID %0d not below ids %0d", value, seen.ids);
         else if (poisoned) begin
