@@ -221,13 +221,13 @@ ingress.
 
 Each camera has eight context sets (section 5.4) and a selector
 (``CAM_SELECT``). When the arbiter grants a frame, before the frame's first
-beat leaves the camera's input buffer, the selected set is copied into one of four
-in-flight slots, together with the camera number,
-the set number and the camera's 16-bit sequence number, which is 0 after
-reset and then increments by one per committed frame. The copy is the commit. Because a camera's
-first beats can wait in its input buffer, the commit can come after TREADY
-accepted them. CAM_SEQ shows when the commit has happened. A register write
-in the same cycle as a commit does not reach the copy. Firmware rewrites a set that the selector
+beat leaves the camera's input buffer, the selected set is copied into one of
+four in-flight slots, together with the camera number, the set number and the
+camera's 16-bit sequence number, which is 0 after reset and then increments by
+one per committed frame. The copy is the commit. Because a camera's first beats
+can wait in its input buffer, the commit can come after TREADY accepted them.
+CAM_SEQ shows when the commit has happened. A register write in the same cycle
+as a commit does not reach the copy. Firmware rewrites a set that the selector
 does not name and then switches with one selector write.
 
 A slot stays in use until the record DMA has written or discarded the frame's
@@ -583,12 +583,12 @@ ROI is enabled, a pixel stays foreground only inside the union of the enabled
 rectangles, with x0 <= x <= x1 and y0 <= y <= y1. Pixels past the width are
 background.
 
-A LUT write takes effect between two beats. A write that needs a LUT word
-the classifier does not hold yet (the first write after reset or after a
-LUT_ADDR write, or one that crosses a 64-entry boundary) holds the pixel input for a few cycles. Pixels of an in-flight frame
-classified after the write see the new bit, so the boundary inside a frame is
-not defined. Firmware writes the page that no in-flight frame uses and
-switches pages through a context set.
+A LUT write takes effect between two beats. A write that needs a LUT word the
+classifier does not hold yet (the first write after reset or after a LUT_ADDR
+write, or one that crosses a 64-entry boundary) holds the pixel input for a few
+cycles. Pixels of an in-flight frame classified after the write see the new
+bit, so the boundary inside a frame is not defined. Firmware writes the page
+that no in-flight frame uses and switches pages through a context set.
 
 5.6 Gray Stage
 --------------
@@ -861,9 +861,9 @@ responses may return in any order allowed by AXI4 for their IDs.
 A response that matches no outstanding write is ignored and logged as
 STRAY_RESP with camera ID[1:0], sequence number 0 and the ID as detail. Up to
 16 record, label-image and remap bursts are outstanding, and up to eight
-final-image bursts (section 7.5) besides. Frames are published, and their slots released, in
-the order their frame-end records reached the DMA, so a slow response on one
-camera can delay another camera's publication.
+final-image bursts (section 7.5) besides. Frames are published, and their slots
+released, in the order their frame-end records reached the DMA, so a slow
+response on one camera can delay another camera's publication.
 
 7.3 Bus Errors
 --------------
@@ -877,14 +877,14 @@ A frame discarded while the ring is halted is not counted in CAM_DROPS if it
 releases its slot before a restart, and the next frame-end record written to
 the ring has status bit 8 set.
 
-Writing CAM_CTRL.RESTART clears HALTED. A restart of a ring that is not
-halted is ignored. Writing starts again with the first frame of the camera
-committed after the restart. Its records follow the camera's last frame that
-will still be published, or start at RING_HEAD when there is none. A frame of the camera that still
-holds its slot at the restart, the one whose write met the error included, is
-dropped whole, counted in CAM_DROPS, sets CAM_IRQ.DROP and is logged as
-RESTART_DROP. A frame that will still be published is not dropped, and one
-already dropped for a full ring is counted once and not logged again.
+Writing CAM_CTRL.RESTART clears HALTED. A restart of a ring that is not halted
+is ignored. Writing starts again with the first frame of the camera committed
+after the restart. Its records follow the camera's last frame that will still
+be published, or start at RING_HEAD when there is none. A frame of the camera
+that still holds its slot at the restart, the one whose write met the error
+included, is dropped whole, counted in CAM_DROPS, sets CAM_IRQ.DROP and is
+logged as RESTART_DROP. A frame that will still be published is not dropped,
+and one already dropped for a full ring is counted once and not logged again.
 
 7.4 Label Image
 ---------------
@@ -998,9 +998,9 @@ camera increments and RELABEL_DROP is logged. The frame's records and its
 publication are not affected by the drop. Jobs of every camera run one at a
 time in the order they were queued.
 
-A job whose frame has status bit 7 clear makes no bus access and, unless it
-was aborted, ends with outcome INVALID when it reaches the head of the queue. Every other job first
-loads the remap table and then makes the image pass.
+A job whose frame has status bit 7 clear makes no bus access and, unless it was
+aborted, ends with outcome INVALID when it reaches the head of the queue. Every
+other job first loads the remap table and then makes the image pass.
 
 The remap load reads ceil(ids / 8) beats from REMAP_BASE into the relabel
 table. A job with ids 0 reads no table. Entries past ids in the last beat are
@@ -1101,8 +1101,8 @@ overlaps nothing.
 A job is protected against later frames by these rules:
 
 - When any frame's first label-image or remap burst is granted the write
-  channel, at or before its AW handshake, every queued or running job whose image or remap area overlaps
-  that frame's image or remap area is aborted.
+  channel, at or before its AW handshake, every queued or running job whose
+  image or remap area overlaps that frame's image or remap area is aborted.
 - When a job is queued while another frame has issued its first label-image
   or remap burst and has not yet released its slot, and an area of that frame
   overlaps an area of the job, the job is queued as aborted. It makes no bus
@@ -1362,22 +1362,21 @@ until the next INJECT write.
 10 Reset
 ========
 
-``rst_n`` resets the whole block and all of its interfaces. The stream
-sources, the APB host and the AXI4 subordinate are reset with it, as AXI4
-requires. The reset is synchronous, so s_axis_tready, pready, awvalid,
-wvalid, arvalid and the interrupts are low from the first clock edge at which
-``rst_n`` is sampled low until it is sampled high, and bready and rready are
-low while ``rst_n`` is low. Reset discards every frame in
-flight and every buffered beat, record and error entry, and sets every
-register to its reset value. The context sets keep their fields, except the
-label image and relabel options (section 5.4). A stream beat or an APB access offered in
-the first cycle after the edge that samples ``rst_n`` high is taken as usual.
-When GRAY_STATS is built, both
-histogram buffers are empty from the first cycle after reset, so the commit
-of a frame that starts at once does not wait for them. Reset empties the
-relabel queue and ends a running job without a status, an interrupt or a log
-entry. Its outstanding bursts are forgotten, because the subordinate is reset
-with the block. The relabel table keeps no state that a later job uses.
+``rst_n`` resets the whole block and all of its interfaces. The stream sources,
+the APB host and the AXI4 subordinate are reset with it, as AXI4 requires. The
+reset is synchronous, so s_axis_tready, pready, awvalid, wvalid, arvalid and
+the interrupts are low from the first clock edge at which ``rst_n`` is sampled
+low until it is sampled high, and bready and rready are low while ``rst_n`` is
+low. Reset discards every frame in flight and every buffered beat, record and
+error entry, and sets every register to its reset value. The context sets keep
+their fields, except the label image and relabel options (section 5.4). A
+stream beat or an APB access offered in the first cycle after the edge that
+samples ``rst_n`` high is taken as usual. When GRAY_STATS is built, both
+histogram buffers are empty from the first cycle after reset, so the commit of
+a frame that starts at once does not wait for them. Reset empties the relabel
+queue and ends a running job without a status, an interrupt or a log entry. Its
+outstanding bursts are forgotten, because the subordinate is reset with the
+block. The relabel table keeps no state that a later job uses.
 
 11 Requests That Meet
 =====================
@@ -1575,12 +1574,12 @@ blanking. A line then takes 2,080 cycles, of which 2,048 carry beats.
 
 The labeler sweeps two runs and two upper runs per clock. The densest row, a
 one-pixel run on every other column, holds 4,096 runs and is swept in 2,048
-cycles, so every row leaves its 32 cycles of blanking, less the row overhead
-of section 12.3, to recover lag. After each row the flatten resolves that row's merge-log
-entries at two per clock, and a row that looks up a label merged on the row
-above waits for it. A row that carries a chain of M merges therefore holds
-the next row for about M/2 + 17 cycles. While the sweep waits, the run FIFO
-fills first. Its 1,024 runs are 512 beats of the densest input, and the
+cycles, so every row leaves its 32 cycles of blanking, less the row overhead of
+section 12.3, to recover lag. After each row the flatten resolves that row's
+merge-log entries at two per clock, and a row that looks up a label merged on
+the row above waits for it. A row that carries a chain of M merges therefore
+holds the next row for about M/2 + 17 cycles. While the sweep waits, the run
+FIFO fills first. Its 1,024 runs are 512 beats of the densest input, and the
 elastic buffer, which holds at least 2,560 beats, takes the rest of the lag.
 
 A chain of k merges links k + 1 components whose ranks fall strictly in
