@@ -410,7 +410,9 @@ function automatic void relabel_ended(int c, int seq, int outcome);
   relabel_mark_ended(job, outcome);
 endfunction
 
-// Poll RELABEL_STATUS of one camera, clearing the relabel interrupt cause
+// Poll RELABEL_STATUS of one camera, clearing the relabel interrupt cause.
+// The cause is cleared only after it was read set and before the status is
+// read, so a job that ends between two polls always leaves it set.
 task automatic relabel_watch(int c);
   logic [31:0] data;
   logic [31:0] last;
@@ -420,14 +422,20 @@ task automatic relabel_watch(int c);
   while (!relabel_watch_stop) begin
     repeat (4) @(posedge clk);
     if (!rst_n) continue;
+    apb.rd(cam_reg(c, CAM_IRQ), irq);
+    if (irq[IRQ_RELABEL]) apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
     apb.rd(cam_reg(c, RELABEL_STATUS), data);
     if (data == last) continue;
     if (data[31:19] != 0 || data[18:16] == 0 || data[18:16] > 6)
       fail($sformatf("camera %0d: RELABEL_STATUS reads %h", c, data));
-    apb.rd(cam_reg(c, CAM_IRQ), irq);
-    if (!irq[IRQ_RELABEL])
-      fail($sformatf("camera %0d: RELABEL_STATUS %h without CAM_IRQ.RELABEL", c, data));
-    apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
+
+    // A job that ended after the cause was read leaves it set
+    if (!irq[IRQ_RELABEL]) begin
+      apb.rd(cam_reg(c, CAM_IRQ), irq);
+      if (!irq[IRQ_RELABEL])
+        fail($sformatf("camera %0d: RELABEL_STATUS %h without CAM_IRQ.RELABEL", c, data));
+      apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
+    end
     relabel_ended(c, int'(data[15:0]), int'(data[18:16]));
     last = data;
     progress();
