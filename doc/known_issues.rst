@@ -104,6 +104,19 @@ failure and does not fail the run.
        RELABEL_STATUS then shows the job that ended (interface
        specification, section 11). This row was written from the design,
        and no test drops a job in the cycle another job of its camera ends.
+   * - Testbench limits
+     - When an injection poisons a record that the filter drops, the
+       top-level scoreboard sees no poisoned record in the frame and takes
+       a clear status bit 7 as the sign of a poisoned frame, so it picks
+       that frame's expectation from the design's own status
+       (``top_default_pair_inject``). The AXI4 memory model flags a burst
+       whose beat count differs from AWLEN + 1 when its WLAST comes, but
+       not a burst whose WLAST never comes before the test ends. The
+       stripes of ``top_stair_split`` end 4,096 records on one row, beyond
+       the bus bandwidth, so their latency is printed and not checked. The
+       label-image unit test draws its poisoned frames from a fixed seed,
+       and its random test reaches a frame end behind the next frame's
+       first row only two to six times a run.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the
