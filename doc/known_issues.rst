@@ -225,31 +225,29 @@ failure and does not fail the run.
        relabel engine among them, and the record DMA proof is bounded at depth
        14.
    * - Coverage of short forms and failing tests
-     - ``dv/coverage_skip.txt`` was chosen by ``make coverage-survey`` from
-       the per-test data of a coverage run of the whole list on this
-       release's RTL, in which the rate tests of the comb, two-sided comb,
-       checkerboard, nested U shapes and chains ran on 140 rows and the
-       staircases on 512 steps beside their full forms. Each short form
-       reached what its full form reached, and the selection keeps none of
-       them. One branch of that run's union is spared, reached by a test
-       whose build serves no other kept test: ``usk_classifier.sv`` line 234
-       (``classifier``). The short forms of the chain tests missed their
-       stall and latency figures as their full forms do, and
-       ``top_limg_late_end`` failed in that run, so these have no data in
-       it. It reaches its case in both simulators and runs under
-       coverage. A listed test that runs
-       under coverage and fails by its listed misses alone merges its data,
-       so the selection counts such data too. It keeps
+     - ``dv/coverage_skip.txt`` was chosen by ``make coverage-survey`` from the
+       per-test data of a coverage run of the whole list on this release's RTL,
+       in which the rate tests of the comb, two-sided comb, checkerboard,
+       nested U shapes and chains ran on 140 rows and the staircases on 512
+       steps beside their full forms. The short forms that passed each reached
+       what their full forms reached and took their places, and the selection
+       keeps none of them. The short forms of the chain tests, of the two-sided
+       comb in both builds and of the checkerboard in the default build missed
+       their figures as their full forms do, so they have no data in it. One
+       branch of that run's union is spared, reached only by a test whose build
+       serves no other kept test and costs 135 processor seconds:
+       ``usk_label_errq.sv`` line 112 (``core_ecc_queue``). A listed test that
+       runs under coverage and fails by its listed misses alone merges its
+       data, so the selection counts such data too. It keeps
        ``top_relabel_rate_idle`` for a cover point of the plan that only the
        two full-rate relabel tests reach, and leaves the other listed tests
-       out. Lines
-       341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
+       out. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
        (``usk_context.sv`` 5, ``usk_ingress_frame.sv`` 5,
        ``usk_eqt_flatten.sv`` 5, one each in ``usk_feat_burst.sv``,
-       ``usk_limg_pass.sv`` and ``usk_regs.sv``) are hit by no test of the
-       list and have no exclusion. Which branches they are was not looked
-       up. The survey's union held 99.9% of lines (3,437 of 3,439) and 99.2%
-       of branches (2,118 of 2,136), and all 72 cover points of the plan.
+       ``usk_limg_pass.sv`` and ``usk_regs.sv``) are hit by no test of the list
+       and have no exclusion. Which branches they are was not looked up. The
+       survey's union held 99.9% of lines (3,442 of 3,444) and 99.2% of
+       branches (2,118 of 2,136), and all 72 cover points of the plan.
    * - Timing of full-size synthesis
      - In the synthesis estimate of this release, under the even port budgets,
        the minimal build meets 575 MHz by 5.3 ps (``make synth``), on a path in
