@@ -345,12 +345,17 @@ failure and does not fail the run.
        the run encoder input, but misses the bound from the block input (next
        item). Record writes take priority on the address channel only, so a
        record's data waits behind the label-image bursts granted before it
-       (interface specification, section 7.4). The record DMA takes the label-image
-       writers' addresses and data, and the final-image data, through bypass
-       buffers whose readies are registers, and a final-image address granted
-       from registered state goes ahead of a label-image address of the same
-       cycle. Whether this adds to the latency with relabeling on was not
-       traced. Whether the pattern or the bound of this test changes is open.
+       (interface specification, section 7.4). The record DMA takes the
+       label-image writers' addresses and data, and the final-image data,
+       through bypass buffers whose readies are registers, and a final-image
+       address granted from registered state goes ahead of a label-image
+       address of the same cycle. Whether this adds to the latency with
+       relabeling on was not traced. Whether the pattern or the bound of this
+       test changes is open. The pass with relabeling on depends on the
+       testbench's register traffic. With a relabel watcher that made three
+       APB accesses a poll instead of one, it stalled the input 45 cycles and its
+       worst record came 11,517 cycles after its reference beat. The cause was
+       not traced.
    * - Record latency from the block input
      - Section 12 of the interface specification counts a record's latency
        from the block input beat that completes the 3x3 windows of its

@@ -677,7 +677,7 @@ module tb_usk;
     key = pixel / job.width;
     if (!row_latency_max.exists(key) || latency > row_latency_max[key]) row_latency_max[key] = latency;
 
-    if (encoder == null) return;
+    if (encoder == null || !encoder_beat_times) return;
     key = encoder_key(pixel / job.width, (pixel % job.width) / 4);
     if (!encoder.beat_time.exists(key)) begin
       fail($sformatf("latency: no run encoder time for pixel %0d of %s", pixel, job.name));

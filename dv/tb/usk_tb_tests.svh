@@ -1634,8 +1634,9 @@ task automatic test_stair_chain();
   job.hblank_max = 32;
   job.vblank = 64;
   job.name = $sformatf("staircase of %0d chained merges%s", steps - 1, split ? ", split" : "");
+  // The run encoder's beat times are left out, because this frame has 8
+  // million beats and the bound counts from the block input
   measure_latency    = 1;
-  encoder_beat_times = 1;
   line_time          = (MAX_WIDTH + 3) / 4 + 32;
   bound              = 2 * line_time + 256;
   row_latency_max.delete();
@@ -1704,10 +1705,9 @@ task automatic test_stair_chain();
       cycle, job.width, job.height, split ? " split" : "", stalls, stair_held, lookup_held,
       dense_held, chain_lag, lookup_lag, dense_lag);
   $display(
-      "[%0d] stair_chain%s: %0d records, latency max %0d mean %0d against %0d (%0d from the run encoder input), at most %0d on rows within the bus bandwidth (row %0d) and %0d on rows beyond it",
+      "[%0d] stair_chain%s: %0d records, latency max %0d mean %0d against %0d, at most %0d on rows within the bus bandwidth (row %0d) and %0d on rows beyond it",
       cycle, split ? " split" : "", job.model.kept.size(), latency_max,
-      latency_count ? latency_sum / latency_count : 0, bound, encoder_latency_max, fit_latency,
-      fit_row, burst_latency);
+      latency_count ? latency_sum / latency_count : 0, bound, fit_latency, fit_row, burst_latency);
   if (stalls != 0)
     miss("stall", $sformatf(
          "stair_chain: %0d input stall cycles at width %0d with 32 cycles of blanking, none allowed",
@@ -1728,7 +1728,6 @@ task automatic test_stair_chain();
          bound
          ));
   measure_latency     = 0;
-  encoder_beat_times  = 0;
   latency_max         = 0;
   latency_sum         = 0;
   latency_count       = 0;

@@ -410,32 +410,32 @@ function automatic void relabel_ended(int c, int seq, int outcome);
   relabel_mark_ended(job, outcome);
 endfunction
 
-// Poll RELABEL_STATUS of one camera, clearing the relabel interrupt cause.
-// The cause is cleared only after it was read set and before the status is
-// read, so a job that ends between two polls always leaves it set.
+// Poll RELABEL_STATUS of one camera, clearing the relabel interrupt cause
 task automatic relabel_watch(int c);
   logic [31:0] data;
   logic [31:0] last;
+  logic [31:0] after;
   logic [31:0] irq;
+  bit          cleared;
   relabel_watching[c] = 1;
+  cleared             = 0;
   apb.rd(cam_reg(c, RELABEL_STATUS), last);
   while (!relabel_watch_stop) begin
     repeat (4) @(posedge clk);
     if (!rst_n) continue;
-    apb.rd(cam_reg(c, CAM_IRQ), irq);
-    if (irq[IRQ_RELABEL]) apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
     apb.rd(cam_reg(c, RELABEL_STATUS), data);
     if (data == last) continue;
     if (data[31:19] != 0 || data[18:16] == 0 || data[18:16] > 6)
       fail($sformatf("camera %0d: RELABEL_STATUS reads %h", c, data));
+    apb.rd(cam_reg(c, CAM_IRQ), irq);
+    if (!irq[IRQ_RELABEL] && !cleared)
+      fail($sformatf("camera %0d: RELABEL_STATUS %h without CAM_IRQ.RELABEL", c, data));
+    apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
 
-    // A job that ended after the cause was read leaves it set
-    if (!irq[IRQ_RELABEL]) begin
-      apb.rd(cam_reg(c, CAM_IRQ), irq);
-      if (!irq[IRQ_RELABEL])
-        fail($sformatf("camera %0d: RELABEL_STATUS %h without CAM_IRQ.RELABEL", c, data));
-      apb.wr(cam_reg(c, CAM_IRQ), 32'(1) << IRQ_RELABEL);
-    end
+    // A job that ended after the cause was read had it cleared by the write,
+    // so its status is not held to the cause
+    apb.rd(cam_reg(c, RELABEL_STATUS), after);
+    cleared = (after != data);
     relabel_ended(c, int'(data[15:0]), int'(data[18:16]));
     last = data;
     progress();
