@@ -6,10 +6,6 @@ include tools/tools.mk
 
 BUILD_DIR   ?= build
 JOBS        ?= $(shell nproc)
-# Each simulator run keeps a build thread beside its own, so make test runs
-# half as many tests as JOBS. On eight cores 54 top-level tests took the same
-# wall time and 6% less processor time at four jobs as at eight.
-TEST_JOBS   ?= $(shell expr \( $(JOBS) + 1 \) / 2)
 TOP         := usk_top
 
 # Shipped builds and their options
@@ -50,7 +46,7 @@ lint-%:
 test:
 	@mkdir -p $(BUILD_DIR)/test
 	$(SIM_ENV) TEST_TIMES=dv/tests.times KNOWN_ISSUES=doc/known_issues.rst \
-	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(TEST_JOBS)
+	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
 
 test-times:
 	dv/scripts/test_times.sh $(BUILD_DIR)/test/times.txt >dv/tests.times.new
