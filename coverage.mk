@@ -46,8 +46,8 @@ COVERAGE_FOLD       ?= dv/tests.f:+define+USK_LABEL_IMAGE=0:+limg=0 \
 # where leaving out the only tests that reach them saves COVERAGE_SPARE_RATE
 # processor seconds a point. Each such point is named in the list.
 COVERAGE_SKIP_FILE  ?= dv/coverage_skip.txt
-COVERAGE_SPARE      ?= 10
-COVERAGE_SPARE_RATE ?= 120
+COVERAGE_SPARE      ?= 12
+COVERAGE_SPARE_RATE ?= 15
 
 # Tests left out, as a regular expression over their names, with the reason
 # that the report gives. The twins tests repeat top-level tests of the same

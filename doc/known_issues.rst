@@ -233,12 +233,15 @@ failure and does not fail the run.
        what their full forms reached and took their places, and the selection
        keeps none of them. The short forms of the chain tests, of the two-sided
        comb in both builds and of the checkerboard in the default build missed
-       their figures as their full forms do, so they have no data in it. One
-       branch of that run's union is spared, reached only by a test whose build
-       serves no other kept test and costs 135 processor seconds:
-       ``usk_label_errq.sv`` line 112 (``core_ecc_queue``). A listed test that
-       runs under coverage and fails by its listed misses alone merges its
-       data, so the selection counts such data too. It keeps
+       their figures as their full forms do, so they have no data in it. Seven
+       points of that run's union are spared, each reached only by tests that
+       cost at least 15 processor seconds a point (``COVERAGE_SPARE_RATE``):
+       two lines and three branches of ``usk_feat_burst.sv`` and
+       ``usk_completion.sv`` (``feat``), ``usk_label_errq.sv`` line 112
+       (``core_ecc_queue``) and ``usk_classifier.sv`` line 234
+       (``classifier_random``). These tests still run in ``make test``. A
+       listed test that runs under coverage and fails by its listed misses
+       alone merges its data, so the selection counts such data too. It keeps
        ``top_relabel_rate_idle`` for a cover point of the plan that only the
        two full-rate relabel tests reach, and leaves the other listed tests
        out. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
