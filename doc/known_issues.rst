@@ -117,6 +117,20 @@ failure and does not fail the run.
        label-image unit test draws its poisoned frames from a fixed seed,
        and its random test reaches a frame end behind the next frame's
        first row only two to six times a run.
+   * - CI processor time
+     - ``.ci/run`` takes more than its budget of 100 processor-minutes on
+       this machine. On a clean clone of this release with an empty HOME on
+       eight cores it took 107.6 processor-minutes, 73.0 of them in ``make
+       test`` (README, section 4). Two runs of the same tests with the
+       coverage list before the last selection took 100.3 and 101.4, with
+       ``make test`` at 67.3 and 65.2. The processor time of one test moves
+       by up to a third between runs, with the run order and the simulator's
+       build cache. A list of 54 top-level tests took 1,668 and 1,718
+       processor seconds on the testbench and RTL of the release before and
+       1,777 and 1,540 on this release, one run after the other, so the
+       tests of this release cost about what those of the release before
+       did, plus about a minute of new tests. Running half as many tests side
+       by side gave 72.7 for ``make test`` and was not kept.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the
