@@ -646,8 +646,8 @@ that the whole suite reaches. A short form takes the place of its full form
 only where each point of the full form is reached by the short form or by
 another test. A build or test is then left out where it alone reaches at
 most ``COVERAGE_SPARE`` line or branch points (12 in all) and saves at least
-``COVERAGE_SPARE_RATE`` processor seconds (15) for each of them, so that
-``make coverage`` keeps within the CI budget. A cover
+``COVERAGE_SPARE_RATE`` processor seconds (15) for each of them, to save
+processor time in CI. A cover
 point is never spared, and the list names every spared point. A listed test
 that fails by its listed misses alone runs to its end and merges its data,
 and the selection weighs its data as it weighs a passing test's. Every other
