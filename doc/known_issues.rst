@@ -123,9 +123,11 @@ failure and does not fail the run.
        eight cores it took 107.6 processor-minutes, 73.0 of them in ``make
        test`` (README, section 4). Two runs of the same tests with the
        coverage list before the last selection took 100.3 and 101.4, with
-       ``make test`` at 67.3 and 65.2. The processor time of one test moves
-       by up to a third between runs, with the run order and the simulator's
-       build cache. A list of 54 top-level tests took 1,668 and 1,718
+       ``make test`` at 67.3 and 65.2, and a run of the final tree, whose
+       change from that clone is in documents alone, took 104.7. The
+       processor time of one test moved by up to four fifths between runs
+       (``top_default_rate_comb``, 59 and 107 seconds), with the run order
+       and the simulator's build cache. A list of 54 top-level tests took 1,668 and 1,718
        processor seconds on the testbench and RTL of the release before and
        1,777 and 1,540 on this release, one run after the other, so the
        tests of this release cost about what those of the release before
