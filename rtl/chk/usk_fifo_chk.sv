@@ -3,8 +3,9 @@
 // =============================================================================
 
 module usk_fifo_chk #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned WIDTH    = 32,
+    parameter int unsigned DEPTH    = 16,
+    parameter bit          CREDITED = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -69,9 +70,17 @@ module usk_fifo_chk #(
   assert property (settled && count < COUNT_W'(DEPTH) |-> in_ready)
   else fail("usk_fifo: not ready with space left");
 
-  a_full_push_pop :
-  assert property (count == COUNT_W'(DEPTH) && pop |-> in_ready)
-  else fail("usk_fifo: full FIFO refused a push beside a pop");
+  // A credited writer never meets a full FIFO, and an uncredited one may push
+  // beside a pop when full
+  if (CREDITED) begin : g_credited
+    a_credited_room :
+    assert property (in_valid |-> in_ready)
+    else fail("usk_fifo: credited writer pushed into a full FIFO");
+  end else begin : g_uncredited
+    a_full_push_pop :
+    assert property (count == COUNT_W'(DEPTH) && pop |-> in_ready)
+    else fail("usk_fifo: full FIFO refused a push beside a pop");
+  end
 
   a_no_underflow :
   assert property (out_valid |-> count != '0)

@@ -3,8 +3,9 @@
 // =============================================================================
 
 bind usk_fifo usk_fifo_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH   (WIDTH),
+    .DEPTH   (DEPTH),
+    .CREDITED(CREDITED)
 ) u_fifo_chk (
     .clk      (clk),
     .rst_n    (rst_n),

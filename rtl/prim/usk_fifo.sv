@@ -3,8 +3,9 @@
 // =============================================================================
 
 module usk_fifo #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned WIDTH    = 32,
+    parameter int unsigned DEPTH    = 16,
+    parameter bit          CREDITED = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -23,8 +24,9 @@ module usk_fifo #(
   if (!USE_RAM) begin : g_flop
 
     usk_fifo_flop #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (DEPTH),
+        .CREDITED(CREDITED)
     ) u_store (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -70,7 +72,7 @@ module usk_fifo #(
 
     assign pop = out_valid && out_ready;
     assign push = in_valid && in_ready;
-    assign in_ready = space || pop;
+    assign in_ready = CREDITED ? space : space || pop;
 
     assign bypass    = push && ram_count == '0 && !read_pending
                      && queue_count < OUT_COUNT_W'(OUT_DEPTH);
@@ -115,8 +117,9 @@ module usk_fifo #(
     );
 
     usk_fifo_flop #(
-        .WIDTH(WIDTH),
-        .DEPTH(OUT_DEPTH)
+        .WIDTH   (WIDTH),
+        .DEPTH   (OUT_DEPTH),
+        .CREDITED(1'b1)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -129,7 +132,8 @@ module usk_fifo #(
         .count    (queue_count)
     );
 
-    // queue_ready is implied by the read and bypass conditions
+    // The read and bypass conditions leave room in the output queue, so it
+    // is credited and queue_ready is never read
     logic unused_queue_ready;
     assign unused_queue_ready = queue_ready;
 

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module usk_fifo_flop #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH    = 32,
+    parameter int unsigned DEPTH    = 4,
+    parameter bit          CREDITED = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -30,7 +31,7 @@ module usk_fifo_flop #(
 
   assign pop       = out_valid && out_ready;
   assign push      = in_valid && in_ready;
-  assign in_ready  = space || pop;
+  assign in_ready  = CREDITED ? space : space || pop;
   assign out_valid = count != '0;
   assign out_data  = mem[read_ptr];
 
@@ -38,7 +39,9 @@ module usk_fifo_flop #(
   // Pointers and count
   // ===========================================================================
   // space is a register so that in_ready depends on out_ready only when full,
-  // and it stays low in reset.
+  // and it stays low in reset. A CREDITED writer holds a credit for every
+  // entry and never pushes into a full FIFO, so there in_ready is space alone
+  // and out_ready stays off the write enables.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
