@@ -42,9 +42,11 @@ lint-%:
 # =============================================================================
 # The longest tests start first, weighed by the previous run in the build
 # folder or else by dv/tests.times, which make test-times writes from the
-# last run.
+# last run. The known-failure reader is checked first, because a wrong verdict
+# would pass a failing test.
 test:
 	@mkdir -p $(BUILD_DIR)/test
+	dv/scripts/known_failures_check.py
 	$(SIM_ENV) TEST_TIMES=dv/tests.times KNOWN_ISSUES=doc/known_issues.rst \
 	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
 

@@ -13,10 +13,7 @@ overhead of a frame's densest rows, and figures are joined by "and". Such a
 test does not fail ``make test`` or ``make coverage`` when every error it
 reports is a miss of a figure named for it, and it is then reported
 on a line of its own. Any other error, a failed assertion or a watchdog stop
-fails the run as it does for any other test. A test that a design fault not
-yet mended makes fail is named as test ``NAME`` (fails). Any run of it that
-ends without a simulator crash is reported on a line of its own as a known
-failure and does not fail the run.
+fails the run as it does for any other test.
 
 .. list-table::
    :header-rows: 1

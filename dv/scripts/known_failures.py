@@ -7,21 +7,17 @@
 A list entry reads test ``NAME`` (misses ``FIGURE``), with more figures joined
 by "and". A listed run is a known failure only when its result line is the
 testbench's misses-only form with listed figures, and every error line of the
-simulator is one of those misses. An entry test ``NAME`` (fails) names a test
-that a design fault not yet mended makes fail, and any run of it that ends
-with exit status 0 or 1 is a known failure. The command prints the verdict and
-exits 0 for a known failure and 1 otherwise.
+simulator is one of those misses. The command prints the verdict and exits 0
+for a known failure and 1 otherwise.
 """
 
 import argparse
 import re
 import sys
 
-ENTRY = re.compile(r"test\s+``(\w+)``(\s+\((?:misses\s+``\w+``(?:(?:\s*,\s*|\s+and\s+)``\w+``)*|fails)\))?")
+ENTRY = re.compile(r"test\s+``(\w+)``(\s+\((?:misses\s+``\w+``(?:(?:\s*,\s*|\s+and\s+)``\w+``)*)\))?")
 RESULT = re.compile(r"FAIL \S+: (\d+) errors, misses only: ([\w ]+)$")
 MISS = re.compile(r"tb: miss (\w+): ")
-# Figure of a test listed as failing, never a figure name of the testbench
-FAILS = "(fails)"
 
 
 def listed(path):
@@ -32,7 +28,7 @@ def listed(path):
     for match in ENTRY.finditer(text):
         if not match.group(2):
             raise ValueError(f"{path}: test ``{match.group(1)}`` names no figure it misses")
-        figures = set(re.findall(r"``(\w+)``", match.group(2))) or {FAILS}
+        figures = set(re.findall(r"``(\w+)``", match.group(2)))
         tests.setdefault(match.group(1), set()).update(figures)
     return tests
 
@@ -45,8 +41,6 @@ def judge(log, exit_code, figures, error_pattern):
         return False, "no error pattern of the simulator given"
     if exit_code not in (0, 1):
         return False, f"exit {exit_code}"
-    if FAILS in figures:
-        return True, "fails, listed"
     lines = log.splitlines()
     if any("watchdog" in line for line in lines if line.startswith("FAIL")):
         return False, "watchdog stop"
