@@ -85,17 +85,6 @@ fails the run as it does for any other test.
        check only the rows with the frame's highest event count. Those
        rows were not traced, so which part of the row sequence they lose is not
        known.
-   * - Label image after a lost record
-     - When a root that would join a full watch list ends on that row, its
-       record is lost (interface specification, section 9.1). With the label
-       image on, no remap entry is written for that component's IDs, so the
-       frame's remap pass reads entries that were never written, and the
-       frame is not marked as a poisoned frame is. In silicon those entries
-       hold stale values under status bit 7 set, and in the simulator they
-       are unknown on a buffer's first use after reset and stop the pass.
-       This was found by reading the design. It needs nine double-bit errors
-       in the rightmost-run table within one row sweep, which one INJECT
-       write at a time cannot give, so no test reaches it.
    * - Relabel drop beside a job end
      - A job end is reported a cycle after a drop of the same cycle, and
        RELABEL_STATUS then shows the job that ended (interface
