@@ -323,8 +323,8 @@ module tb_feat_retire;
       lanes = exp_done.size();
     end
     if (lanes > 0 && exp_done[lanes-1].link_mark > links_taken) begin
-      $error("done offered before link %0d is taken (%0d taken)", exp_done[lanes-1].link_mark - 1,
-             links_taken);
+      $error("done offered with %0d of the %0d links pushed before it taken", links_taken,
+             exp_done[lanes-1].link_mark);
       count_error();
     end
     if (exp_done.size() > 0 && exp_done[$].link_mark > links_taken) behind_link++;
