@@ -6,57 +6,63 @@ module usk_feature_store_chk
   import usk_pkg::*;
   import usk_feat_pkg::*;
 (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               featop_valid,
-    input logic                                               featop_ready,
-    input usk_featop_t                                        featop_data,
-    input logic          [ DONE_LANES-1:0]                    done_valid,
-    input logic                                               done_ready,
-    input usk_done_t     [ DONE_LANES-1:0]                    done_data,
-    input logic          [            1:0]                    run_valid,
-    input logic                                               run_ready,
-    input usk_limg_run_t [            1:0]                    run_data,
-    input logic          [            1:0]                    link_valid,
-    input logic                                               link_ready,
-    input usk_remap_t    [            1:0]                    link_data,
-    input logic          [      BANKS-1:0]                    bank_rd_en,
-    input logic          [      BANKS-1:0]                    bank_write,
-    input logic          [  LANES_UPD-1:0]                    lane_read,
-    input logic          [  LANES_UPD-1:0][      LABEL_W-1:0] issue_label,
-    input logic          [  LANES_UPD-1:0]                    p1_valid,
-    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p1_ctl,
-    input logic          [  LANES_UPD-1:0]                    p2_valid,
-    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p2_ctl,
-    input logic          [  LANES_UPD-1:0]                    p3_valid,
-    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    p3_ctl,
-    input logic          [  LANES_UPD-1:0][  SOURCES_FWD-1:0] p3_select,
-    input logic          [  LANES_UPD-1:0]                    mid_valid,
-    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    mid_ctl,
-    input logic          [  LANES_UPD-1:0]                    out_valid,
-    input usk_fop_ctl_t  [  LANES_UPD-1:0]                    out_ctl,
-    input logic          [  LANES_UPD-1:0]                    wr_en,
-    input logic                                               end_valid,
-    input logic          [ DONE_LANES-1:0]                    done_push,
-    input logic                                               done_push_ready,
-    input logic                                               link_push,
-    input logic                                               link_push_ready,
-    input logic          [        ROB_W:0]                    rob_free,
-    input logic          [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
-    input logic          [      BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
-    input usk_fop_t      [      BANKS-1:0][  QUEUE_DEPTH-1:0] entries,
-    input usk_fop_ctl_t  [      BANKS-1:0]                    head_ctl,
-    input logic          [      BANKS-1:0][    WRITE_DELAY:1] head_match,
-    input logic          [      BANKS-1:0]                    head_ready,
-    input logic          [     VALUES-1:0]                    value_ready,
-    input usk_fop_t      [  LANES_UPD-1:0]                    p1_op,
-    input logic                                               hot_valid,
-    input logic                                               sum_valid,
-    input logic          [    VALUE_W-1:0]                    sum_value,
-    input logic          [  LANES_UPD-1:0]                    acc_valid,
-    input logic          [ACC_COUNT_W-1:0]                    acc_outstanding,
-    input logic                                               open_load,
-    input logic                                               acc_busy
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 featop_valid,
+    input logic                                                 featop_ready,
+    input usk_featop_t                                          featop_data,
+    input logic            [ DONE_LANES-1:0]                    done_valid,
+    input logic                                                 done_ready,
+    input usk_done_t       [ DONE_LANES-1:0]                    done_data,
+    input logic            [            1:0]                    run_valid,
+    input logic                                                 run_ready,
+    input usk_limg_run_t   [            1:0]                    run_data,
+    input logic            [            1:0]                    link_valid,
+    input logic                                                 link_ready,
+    input usk_remap_t      [            1:0]                    link_data,
+    input logic            [      BANKS-1:0]                    bank_rd_en,
+    input logic            [      BANKS-1:0]                    bank_write,
+    input logic            [  LANES_UPD-1:0]                    lane_read,
+    input logic            [  LANES_UPD-1:0][      LABEL_W-1:0] issue_label,
+    input logic            [  LANES_UPD-1:0]                    p1_valid,
+    input usk_fop_ctl_t    [  LANES_UPD-1:0]                    p1_ctl,
+    input logic            [  LANES_UPD-1:0]                    p2_valid,
+    input usk_fop_ctl_t    [  LANES_UPD-1:0]                    p2_ctl,
+    input logic            [  LANES_UPD-1:0]                    p3_valid,
+    input usk_fop_ctl_t    [  LANES_UPD-1:0]                    p3_ctl,
+    input logic            [  LANES_UPD-1:0][  SOURCES_FWD-1:0] p3_select,
+    input logic            [  LANES_UPD-1:0]                    mid_valid,
+    input usk_fop_ctl_t    [  LANES_UPD-1:0]                    mid_ctl,
+    input logic            [  LANES_UPD-1:0]                    out_valid,
+    input usk_fop_ctl_t    [  LANES_UPD-1:0]                    out_ctl,
+    input logic            [  LANES_UPD-1:0]                    wr_en,
+    input usk_done_store_t [            1:0][   DONE_LANES-1:0] done_pair,
+    input logic            [            1:0][   DONE_LANES-1:0] done_pair_full,
+    input logic                                                 done_pair_read,
+    input usk_limg_run_t   [            1:0][              1:0] run_pair,
+    input logic            [            1:0][              1:0] run_pair_full,
+    input logic                                                 run_pair_read,
+    input logic                                                 end_valid,
+    input logic            [ DONE_LANES-1:0]                    done_push,
+    input logic                                                 done_push_ready,
+    input logic                                                 link_push,
+    input logic                                                 link_push_ready,
+    input logic            [        ROB_W:0]                    rob_free,
+    input logic            [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic            [      BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
+    input usk_fop_t        [      BANKS-1:0][  QUEUE_DEPTH-1:0] entries,
+    input usk_fop_ctl_t    [      BANKS-1:0]                    head_ctl,
+    input logic            [      BANKS-1:0][    WRITE_DELAY:1] head_match,
+    input logic            [      BANKS-1:0]                    head_ready,
+    input logic            [     VALUES-1:0]                    value_ready,
+    input usk_fop_t        [  LANES_UPD-1:0]                    p1_op,
+    input logic                                                 hot_valid,
+    input logic                                                 sum_valid,
+    input logic            [    VALUE_W-1:0]                    sum_value,
+    input logic            [  LANES_UPD-1:0]                    acc_valid,
+    input logic            [ACC_COUNT_W-1:0]                    acc_outstanding,
+    input logic                                                 open_load,
+    input logic                                                 acc_busy
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -130,6 +136,141 @@ module usk_feature_store_chk
   a_rob_bound :
   assert property (@(posedge clk) rob_free <= (ROB_W + 1)'(ROB_DEPTH))
   else $error("run retirement buffer overflow");
+
+  // ===========================================================================
+  // Output pair queues
+  // ===========================================================================
+  // The done and run ports each show the pair register at a read pointer. A
+  // full register is never loaded and only its transfer empties it, the
+  // pointer moves exactly on a transfer, and pairs leave in the order they
+  // were formed. Each pair is numbered as its lane 0 fills.
+  localparam int unsigned ORDER_W = 4;
+
+  logic                            done_move;
+  logic [        1:0]              done_was_full;
+  logic [        1:0]              done_fresh;
+  logic [        1:0][ORDER_W-1:0] done_order;
+  logic [        1:0][ORDER_W-1:0] done_number;
+  logic [ORDER_W-1:0]              done_formed;
+  logic [ORDER_W-1:0]              done_left;
+  logic                            run_move;
+  logic [        1:0]              run_was_full;
+  logic [        1:0]              run_fresh;
+  logic [        1:0]              run_open;
+  logic [        1:0][ORDER_W-1:0] run_order;
+  logic [        1:0][ORDER_W-1:0] run_number;
+  logic [ORDER_W-1:0]              run_formed;
+  logic [ORDER_W-1:0]              run_left;
+
+  assign done_move = done_valid[0] && done_ready;
+  assign run_move  = run_valid[0] && run_ready;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      done_fresh[p]  = done_pair_full[p][0] && !done_was_full[p];
+      done_number[p] = done_fresh[p] ? done_formed : done_order[p];
+      run_fresh[p]   = run_pair_full[p][0] && !run_was_full[p];
+      run_number[p]  = run_fresh[p] ? run_formed : run_order[p];
+      run_open[p]    = run_pair_read != 1'(p) && run_pair_full[p] == 2'b01;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_was_full <= '0;
+      done_formed   <= '0;
+      done_left     <= '0;
+      run_was_full  <= '0;
+      run_formed    <= '0;
+      run_left      <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        done_was_full[p] <= done_pair_full[p][0];
+        run_was_full[p]  <= run_pair_full[p][0];
+      end
+      done_formed <= done_formed + ORDER_W'(done_fresh != '0);
+      done_left   <= done_left + ORDER_W'(done_move);
+      run_formed  <= run_formed + ORDER_W'(run_fresh != '0);
+      run_left    <= run_left + ORDER_W'(run_move);
+    end
+    done_order <= done_number;
+    run_order  <= run_number;
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_pair
+    a_done_pair_load :
+    assert property (@(posedge clk) done_pair_full[p][0] |=> $stable(done_pair[p]))
+    else $error("done pair register %0d loaded while full", p);
+
+    a_done_pair_empty :
+    assert property (@(posedge clk) done_pair_full[p][0] |=> done_pair_full[p] == ($past(
+        done_move && done_pair_read == 1'(p)
+    ) ? '0 : $past(
+        done_pair_full[p]
+    )))
+    else $error("done pair register %0d changed without its transfer", p);
+
+    // A half-full pair behind the read pointer may still fill its lane 1
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      a_run_pair_load :
+      assert property (@(posedge clk) run_pair_full[p][l] |=> $stable(run_pair[p][l]))
+      else $error("run pair register %0d lane %0d loaded while full", p, l);
+    end
+
+    a_run_pair_empty :
+    assert property (@(posedge clk) run_pair_full[p][0] |=> (run_pair_full[p] == '0) == $past(
+        run_move && run_pair_read == 1'(p)
+    ))
+    else $error("run pair register %0d emptied without its transfer, or kept on it", p);
+
+    a_run_pair_held :
+    assert property (@(posedge clk) run_pair_full[p][0] && !run_open[p] |=> $stable(
+        run_pair_full[p]
+    ) || run_pair_full[p] == '0)
+    else $error("run pair register %0d changed its lanes while held", p);
+  end
+
+  a_done_pair_lanes :
+  assert property (@(posedge clk) done_valid != '0 |-> done_valid == done_pair_full[done_pair_read])
+  else $error("done port differs from the pair at the read pointer");
+
+  a_done_pair_head :
+  assert property (@(posedge clk) done_pair_full[!done_pair_read][0] |->
+      done_pair_full[done_pair_read][0])
+  else $error("done pair waits behind an empty read pointer");
+
+  a_done_pair_read :
+  assert property (@(posedge clk) ##1 $changed(done_pair_read) == $past(done_move))
+  else $error("done read pointer moved without a transfer, or stayed on one");
+
+  a_done_pair_fresh :
+  assert property (@(posedge clk) $onehot0(done_fresh))
+  else $error("two done pairs formed in one cycle");
+
+  a_done_pair_order :
+  assert property (@(posedge clk) done_move |-> done_number[done_pair_read] == done_left)
+  else $error("done pair left out of its formation order");
+
+  a_run_pair_lanes :
+  assert property (@(posedge clk) run_valid == run_pair_full[run_pair_read])
+  else $error("run port differs from the pair at the read pointer");
+
+  a_run_pair_head :
+  assert property (@(posedge clk) run_pair_full[!run_pair_read][0] |->
+      run_pair_full[run_pair_read][0])
+  else $error("run pair waits behind an empty read pointer");
+
+  a_run_pair_read :
+  assert property (@(posedge clk) ##1 $changed(run_pair_read) == $past(run_move))
+  else $error("run read pointer moved without a transfer, or stayed on one");
+
+  a_run_pair_fresh :
+  assert property (@(posedge clk) $onehot0(run_fresh))
+  else $error("two run pairs formed in one cycle");
+
+  a_run_pair_order :
+  assert property (@(posedge clk) run_move |-> run_number[run_pair_read] == run_left)
+  else $error("run pair left out of its formation order");
 
   // ===========================================================================
   // RAM ports and hazards

@@ -41,29 +41,33 @@ module usk_feat_retire
   localparam int unsigned HALF_DEPTH = DONE_DEPTH / 2;
   localparam int unsigned BANK_COUNT_W = $clog2(HALF_DEPTH + 1);
   localparam int unsigned LINK_COUNT_W = $clog2(LINK_DEPTH + 1);
+  localparam int unsigned LINK_PTR_W = $clog2(LINK_DEPTH);
+  localparam int unsigned PAIRS = 2;
 
   // The two done banks hold every credit between them
   if (DONE_DEPTH % 2 != 0 || DONE_LANES != 2) begin : g_done_check
     $error("the done queue needs an even DONE_DEPTH and two lanes");
   end
 
+  // The link pointers wrap
+  if (LINK_DEPTH < 2 || (LINK_DEPTH & (LINK_DEPTH - 1)) != 0) begin : g_link_check
+    $error("LINK_DEPTH must be a power of two");
+  end
+
   // ===========================================================================
   // Run retirement
   // ===========================================================================
   // Runs leave in operation order, two a cycle, once their ID is known. A
-  // progress mark or frame end is known when it is placed. The pair offered on the port is
-  // held in registers until taken, and the next pair moves into them as it
-  // is taken. A run folded into a burst takes the winner's ID, at once if
-  // the burst has it, or else when the burst's capture brings it back.
+  // progress mark or frame end is known when it is placed. A run folded into
+  // a burst takes the winner's ID, at once if the burst has it, or else when
+  // the burst's capture brings it back.
   usk_limg_run_t [ROB_DEPTH-1:0] rob;
   logic          [ROB_DEPTH-1:0] filled;
   logic          [ROB_DEPTH-1:0] wait_hot;
   logic          [    ROB_W-1:0] rob_head;
   logic          [      ROB_W:0] rob_used;
   logic          [LANES_UPD-1:0] ready_pair;
-  logic          [LANES_UPD-1:0] offer_valid;
-  usk_limg_run_t [LANES_UPD-1:0] offer;
-  logic                          offer_load;
+  logic          [LANES_UPD-1:0] run_leave;
   logic          [      ROB_W:0] allocated;
   logic          [      ROB_W:0] retired;
   logic                          hot_now;
@@ -74,10 +78,8 @@ module usk_feat_retire
     ready_pair[1] = ready_pair[0] && rob_used > (ROB_W + 1)'(1) && filled[rob_head+ROB_W'(1)];
   end
 
-  assign offer_load  = offer_valid == '0 || limg.run_ready;
   assign allocated   = (ROB_W + 1)'(rob_alloc);
-  assign retired     = offer_load ? (ROB_W + 1)'(ready_pair[0]) + (ROB_W + 1)'(ready_pair[1]) : '0;
-  assign rob_free    = (ROB_W + 1)'(ROB_DEPTH) - rob_used;
+  assign retired     = (ROB_W + 1)'(run_leave[0]) + (ROB_W + 1)'(run_leave[1]);
   assign hot_now     = capture_valid || (hot_valid && !rob_open);
   assign hot_now_pid = capture_valid ? capture_pid : hot_pid;
 
@@ -92,7 +94,7 @@ module usk_feat_retire
       wait_hot_next = '0;
     end
     for (int l = 0; l < LANES_UPD; l++) begin
-      if (offer_load && ready_pair[l]) filled_next[rob_head+ROB_W'(l)] = 1'b0;
+      if (run_leave[l]) filled_next[rob_head+ROB_W'(l)] = 1'b0;
     end
     for (int l = 0; l < LANES_UPD; l++) begin
       if (rob_fill[l]) filled_next[rob_fill_index[l]] = 1'b1;
@@ -109,17 +111,15 @@ module usk_feat_retire
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rob_head    <= '0;
-      rob_tail    <= '0;
-      rob_used    <= '0;
-      offer_valid <= '0;
-      filled      <= '0;
-      wait_hot    <= '0;
+      rob_head <= '0;
+      rob_tail <= '0;
+      rob_used <= '0;
+      filled   <= '0;
+      wait_hot <= '0;
     end else begin
       rob_head <= rob_head + ROB_W'(retired);
       rob_tail <= rob_tail + ROB_W'(allocated);
       rob_used <= rob_used + allocated - retired;
-      if (offer_load) offer_valid <= ready_pair;
       filled   <= filled_next;
       wait_hot <= wait_hot_next;
     end
@@ -143,43 +143,108 @@ module usk_feat_retire
     end
   end
 
+  // ===========================================================================
+  // Run output pairs
+  // ===========================================================================
+  // Two pair registers form a queue of two, and the port shows the one at the
+  // read pointer. Runs leave the buffer into an empty pair register, or into
+  // lane 1 of a half-full pair behind the read pointer, so a waiting pair
+  // fills up as runs become known. run_ready moves just the read pointer and
+  // the full flags, because it is an input with half the period and cannot
+  // also reach the load enables of the pairs and the buffer's head.
+  usk_limg_run_t [PAIRS-1:0][LANES_UPD-1:0] run_pair;
+  logic          [PAIRS-1:0][LANES_UPD-1:0] run_full;
+  logic          [PAIRS-1:0][LANES_UPD-1:0] run_full_next;
+  logic                                     run_read;
+  logic                                     run_write;
+  logic                                     run_room;
+  logic                                     run_top;
+  logic                                     run_taken;
+  logic          [      1:0]                run_behind;
+
+  assign run_write = run_read ^ run_full[run_read][0];
+  assign run_room  = !run_full[run_write][0];
+  assign run_top   = run_full[run_write][0] && !run_full[run_write][1];
+  assign run_taken = run_full[run_read][0] && limg.run_ready;
+
+  always_comb begin
+    run_leave[0]  = (run_room || run_top) && ready_pair[0];
+    run_leave[1]  = run_room && ready_pair[1];
+    run_full_next = run_full;
+    if (run_room) run_full_next[run_write] = ready_pair;
+    if (run_top && ready_pair[0]) run_full_next[run_write][1] = 1'b1;
+    if (run_taken) run_full_next[run_read] = '0;
+  end
+
   always_ff @(posedge clk) begin
-    if (offer_load) begin
-      offer[0] <= rob[rob_head];
-      offer[1] <= rob[rob_head+ROB_W'(1)];
+    if (!rst_n) begin
+      run_full <= '0;
+      run_read <= 1'b0;
+    end else begin
+      run_full <= run_full_next;
+      run_read <= run_read ^ run_taken;
     end
   end
 
-  assign limg.run_valid = offer_valid;
-  assign limg.run       = offer;
+  // Every empty lane loads each cycle, and only its flag says whether it
+  // holds a run. Lane 1 behind a full lane 0 takes the head.
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PAIRS; p++) begin
+      if (!run_full[p][0]) run_pair[p][0] <= rob[rob_head];
+      if (!run_full[p][1]) begin
+        run_pair[p][1] <= run_full[p][0] ? rob[rob_head] : rob[rob_head+ROB_W'(1)];
+      end
+    end
+  end
+
+  // Runs in the pair behind the read pointer still count as buffer entries,
+  // so the room that dispatch sees does not depend on how early that pair
+  // was filled
+  assign run_behind     = 2'(run_full[!run_read][0]) + 2'(run_full[!run_read][1]);
+  assign rob_free       = (ROB_W + 1)'(ROB_DEPTH) - rob_used - (ROB_W + 1)'(run_behind);
+
+  assign limg.run_valid = run_full[run_read];
+  assign limg.run       = run_pair[run_read];
 
   // ===========================================================================
   // Links
   // ===========================================================================
   // Dispatch holds a credit for every entry, so neither queue is ever full
-  // when pushed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              link_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // when pushed. The link queue writes every push and is not a usk_fifo,
+  // because that FIFO's in_ready counts the pop of the same cycle, and
+  // link_ready, an input with half the period, would then reach the write
+  // enables of every entry.
+  usk_link_pair_t [  LINK_DEPTH-1:0] link_queue;
+  logic           [  LINK_PTR_W-1:0] link_write;
+  logic           [  LINK_PTR_W-1:0] link_read;
   logic           [LINK_COUNT_W-1:0] link_count;
   logic                              link_out_valid;
   usk_link_pair_t                    link_out;
   logic                              link_waiting;
+  // Only the checker reads whether every push found room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              link_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  usk_fifo #(
-      .WIDTH($bits(usk_link_pair_t)),
-      .DEPTH(LINK_DEPTH)
-  ) u_link_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (link_push),
-      .in_ready (link_push_ready),
-      .in_data  (link_entry),
-      .out_valid(link_out_valid),
-      .out_ready(limg.link_ready),
-      .out_data (link_out),
-      .count    (link_count)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_write <= '0;
+      link_read  <= '0;
+      link_count <= '0;
+    end else begin
+      link_write <= link_write + LINK_PTR_W'(link_push);
+      link_read  <= link_read + LINK_PTR_W'(link_pop);
+      link_count <= link_count + LINK_COUNT_W'(link_push) - LINK_COUNT_W'(link_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_push) link_queue[link_write] <= link_entry;
+  end
+
+  assign link_out_valid  = link_count != '0;
+  assign link_out        = link_queue[link_read];
+  assign link_push_ready = link_count != LINK_COUNT_W'(LINK_DEPTH);
 
   assign limg.link_valid = link_out_valid ? link_out.valid : '0;
   assign limg.link       = link_out.entry;
@@ -229,40 +294,39 @@ module usk_feat_retire
   assign done_push_ready = (bank_in_valid & ~bank_in_ready) == '0;
 
   // ===========================================================================
-  // Done output pair
+  // Done output pairs
   // ===========================================================================
-  // done.valid and done.data come straight from the port pair. A pair is
-  // formed from the sources only while the staging pair is empty, so the
-  // banks never wait on done.ready, an input with half the period. The pair
-  // formed goes straight to the port pair when that is empty or taken in the
-  // same cycle, and waits in the staging pair otherwise. A pair is first
+  // Two pair registers form a queue of two, and the port shows the one at the
+  // read pointer. A pair is formed from the bank heads and this cycle's dones
+  // while a pair register is empty, and only an empty one is loaded.
+  // done.ready moves just the read pointer and the flags, because it is an
+  // input with half the period and cannot also reach the enables of the pair
+  // registers or the bank pops through their buffer trees. A pair is first
   // offered only with the link queue empty, because every link must reach
   // the label image before the dones behind it. A frame end takes lane 0
   // alone.
-  usk_done_store_t [DONE_LANES-1:0] pushed;
-  logic            [DONE_LANES-1:0] heads;
-  logic            [DONE_POP_W-1:0] arrivals;
-  logic            [DONE_POP_W-1:0] head_count;
-  logic                             stored_seen;
-  logic            [DONE_POP_W-1:0] source_count;
-  usk_done_store_t [DONE_LANES-1:0] source;
-  logic            [DONE_LANES-1:0] source_end;
-  logic            [DONE_LANES-1:0] form;
-  logic            [DONE_LANES-1:0] stage_full;
-  usk_done_store_t [DONE_LANES-1:0] stage;
-  logic            [DONE_LANES-1:0] out_full;
-  logic            [DONE_LANES-1:0] out_valid;
-  usk_done_store_t [DONE_LANES-1:0] out;
-  logic                             staged;
-  logic                             taken;
-  logic                             out_free;
-  logic            [DONE_POP_W-1:0] moved;
-  logic            [DONE_POP_W-1:0] heads_moved;
-  logic            [DONE_POP_W-1:0] arrivals_moved;
-  logic            [DONE_POP_W-1:0] arrivals_kept;
-  logic            [DONE_LANES-1:0] out_full_next;
-  logic            [DONE_LANES-1:0] stage_full_next;
-  logic                             offer_next;
+  usk_done_store_t [DONE_LANES-1:0]                 pushed;
+  logic            [DONE_LANES-1:0]                 heads;
+  logic            [DONE_POP_W-1:0]                 arrivals;
+  logic            [DONE_POP_W-1:0]                 head_count;
+  logic                                             stored_seen;
+  logic            [DONE_POP_W-1:0]                 source_count;
+  usk_done_store_t [DONE_LANES-1:0]                 source;
+  logic            [DONE_LANES-1:0]                 source_end;
+  logic            [DONE_LANES-1:0]                 form;
+  usk_done_store_t [     PAIRS-1:0][DONE_LANES-1:0] pair;
+  logic            [     PAIRS-1:0][DONE_LANES-1:0] pair_full;
+  logic            [     PAIRS-1:0][DONE_LANES-1:0] pair_full_next;
+  logic                                             pair_read;
+  logic                                             pair_write;
+  logic                                             pair_room;
+  logic                                             offered;
+  logic                                             offered_next;
+  logic                                             taken;
+  logic            [DONE_POP_W-1:0]                 moved;
+  logic            [DONE_POP_W-1:0]                 heads_moved;
+  logic            [DONE_POP_W-1:0]                 arrivals_moved;
+  logic            [DONE_POP_W-1:0]                 arrivals_kept;
 
   always_comb begin
     for (int l = 0; l < DONE_LANES; l++) pushed[l] = done_store(done_entry[l]);
@@ -301,11 +365,12 @@ module usk_feat_retire
   end
 
   // Pair formed this cycle
-  assign staged = stage_full != '0;
+  assign pair_write = pair_read ^ pair_full[pair_read][0];
+  assign pair_room  = !pair_full[pair_write][0];
 
   always_comb begin
     form = '0;
-    if (!staged) begin
+    if (pair_room) begin
       form[0] = source_count != '0;
       form[1] = source_count == 2'd2 && !source_end[0] && !source_end[1];
     end
@@ -315,38 +380,34 @@ module usk_feat_retire
     arrivals_kept  = arrivals - arrivals_moved;
   end
 
-  // Port pair and staging pair
-  assign taken    = out_valid[0] && done.ready;
-  assign out_free = !out_full[0] || taken;
+  // Queue of two pairs
+  assign taken = offered && done.ready;
 
   always_comb begin
-    if (out_free) begin
-      out_full_next   = staged ? stage_full : form;
-      stage_full_next = '0;
-    end else begin
-      out_full_next   = out_full;
-      stage_full_next = stage_full | form;
-    end
-    offer_next = out_full_next[0] && ((out_valid[0] && !taken) || !link_waiting);
+    pair_full_next = pair_full;
+    if (pair_room) pair_full_next[pair_write] = form;
+    if (taken) pair_full_next[pair_read] = '0;
+    offered_next = pair_full_next[pair_read^taken][0] && ((offered && !taken) || !link_waiting);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_full   <= '0;
-      out_valid  <= '0;
-      stage_full <= '0;
+      pair_full <= '0;
+      pair_read <= 1'b0;
+      offered   <= 1'b0;
     end else begin
-      out_full   <= out_full_next;
-      out_valid  <= out_full_next & {DONE_LANES{offer_next}};
-      stage_full <= stage_full_next;
+      pair_full <= pair_full_next;
+      pair_read <= pair_read ^ taken;
+      offered   <= offered_next;
     end
   end
 
-  // The staging pair loads whenever it is empty, and only its flags say
-  // whether it holds the pair
+  // An empty pair register loads every cycle, and only its flags say whether
+  // it holds a pair
   always_ff @(posedge clk) begin
-    if (out_free) out <= staged ? stage : source;
-    if (!staged) stage <= source;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (!pair_full[p][0]) pair[p] <= source;
+    end
   end
 
   // Bank heads that moved leave their banks, and dones of this cycle that
@@ -376,11 +437,11 @@ module usk_feat_retire
     end
   end
 
-  assign done.valid = out_valid;
-  assign done_pop   = taken ? 2'(out_valid[0]) + 2'(out_valid[1]) : '0;
+  assign done.valid = pair_full[pair_read] & {DONE_LANES{offered}};
+  assign done_pop   = taken ? 2'(pair_full[pair_read][0]) + 2'(pair_full[pair_read][1]) : '0;
 
   for (genvar l = 0; l < DONE_LANES; l++) begin : g_done
-    assign done.data[l] = done_load(out[l]);
+    assign done.data[l] = done_load(pair[pair_read][l]);
   end
 
 endmodule
