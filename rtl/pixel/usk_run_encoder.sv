@@ -294,9 +294,13 @@ module usk_run_encoder
   logic [QUEUE_COUNT_W-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  // A transfer holds its beat's credit until it leaves, so the queue has room
+  // for every push without the pop of the same cycle. It is credited to keep
+  // out.ready, a port with half the period, off the write enables.
   usk_fifo #(
-      .WIDTH($bits(usk_runbeat_t)),
-      .DEPTH(CREDITS)
+      .WIDTH   ($bits(usk_runbeat_t)),
+      .DEPTH   (CREDITS),
+      .CREDITED(1'b1)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
