@@ -14,7 +14,9 @@ module usk_classifier_chk
     input logic           out_ready,
     input usk_beat_t      out_data,
     input logic           csr_req,
-    input logic           csr_ack
+    input logic           csr_ack,
+    input logic           side_valid,
+    input usk_beat_t      beat_side
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -37,6 +39,12 @@ module usk_classifier_chk
 
   reset_closed :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !in_ready);
+
+  // ===========================================================================
+  // Side register
+  // ===========================================================================
+  side_held :
+  assert property (@(posedge clk) side_valid |=> !side_valid || $stable(beat_side));
 
   // ===========================================================================
   // Register access

@@ -3,16 +3,18 @@
 // =============================================================================
 
 bind usk_classifier usk_classifier_chk u_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in.valid),
-    .in_ready (in.ready),
-    .in_data  (in.data),
-    .out_valid(out.valid),
-    .out_ready(out.ready),
-    .out_data (out.data),
-    .csr_req  (lut_csr.req),
-    .csr_ack  (lut_csr.ack)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in.valid),
+    .in_ready  (in.ready),
+    .in_data   (in.data),
+    .out_valid (out.valid),
+    .out_ready (out.ready),
+    .out_data  (out.data),
+    .csr_req   (lut_csr.req),
+    .csr_ack   (lut_csr.ack),
+    .side_valid(side_valid),
+    .beat_side (beat_side)
 );
 
 bind usk_run_encoder usk_run_encoder_chk #(

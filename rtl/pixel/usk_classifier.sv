@@ -366,7 +366,10 @@ module usk_classifier
   // ===========================================================================
   // Side register
   // ===========================================================================
-  // The side beat is older than beat_out and leaves first.
+  // The side beat is older than beat_out and leaves first. beat_side follows
+  // beat_out while the side register is empty and is read only once
+  // side_valid is set, so out.ready, a port with half the period, moves
+  // side_valid alone.
   usk_beat_t beat_side;
 
   always_ff @(posedge clk) begin
@@ -380,7 +383,7 @@ module usk_classifier
   end
 
   always_ff @(posedge clk) begin
-    if (!side_valid && valid_out && !out.ready) beat_side <= beat_out;
+    if (!side_valid) beat_side <= beat_out;
   end
 
   assign out.valid = side_valid || valid_out;
