@@ -6,7 +6,9 @@ module usk_completion_chk
   import usk_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH = 256,
-    parameter int unsigned ECC_SOURCES = 2
+    parameter int unsigned ECC_SOURCES = 2,
+    parameter int unsigned C2_SLOTS    = 2,
+    parameter int unsigned C2_W        = 1
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -30,7 +32,12 @@ module usk_completion_chk
     input usk_remap_done_t [ DONE_LANES-1:0]              limg_data,
     input logic            [ DONE_LANES-1:0]              c2_drop,
     input logic            [ DONE_LANES-1:0]              c2_pushed,
-    input logic                                           c2_complete
+    input logic                                           c2_complete,
+    input logic            [   C2_SLOTS-1:0]              c2_full,
+    input logic            [   C2_SLOTS-1:0]              c2_load,
+    input logic                                           c2_read,
+    input logic            [   C2_SLOTS-1:0][   C2_W-1:0] c2_entry,
+    input logic                                           retire
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -131,6 +138,59 @@ module usk_completion_chk
       else $error("free lanes %0d and %0d carry label %0d", k, l, free_label[l]);
     end
   end
+
+  // ===========================================================================
+  // Stage slots
+  // ===========================================================================
+  for (genvar s = 0; s < C2_SLOTS; s++) begin : g_stage
+    a_stage_load_empty :
+    assert property (@(posedge clk) c2_load[s] |-> !c2_full[s])
+    else $error("stage slot %0d loaded while full", s);
+
+    // verilog_format: off
+    a_stage_held :
+    assert property (@(posedge clk)
+        c2_full[s] && !(c2_complete && c2_read == 1'(s)) |=> c2_full[s] && $stable(c2_entry[s]))
+    else $error("stage slot %0d changed while held", s);
+    // verilog_format: on
+  end
+
+  a_stage_read :
+  assert property (@(posedge clk) !c2_complete |=> $stable(c2_read))
+  else $error("stage read pointer moved without a completion");
+
+  a_retire :
+  assert property (@(posedge clk) 1'b1 |=> retire == $past(c2_complete))
+  else $error("retire flag does not follow the stage completion");
+
+  // An entry reads the frame counts while the step of the one ahead is
+  // still pending
+  c_count_pending :
+  cover property (@(posedge clk) retire && c2_full[c2_read]);
+
+  // The skid buffer and the stage hold at most three entries, and done_ready
+  // is high whenever they hold fewer
+  localparam int unsigned HELD_MAX = 3;
+
+  logic [2:0] held;
+  logic       settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + 3'(|done_take) - 3'(c2_complete);
+    end
+    settled <= rst_n;
+  end
+
+  a_held_bound :
+  assert property (@(posedge clk) held <= 3'(HELD_MAX))
+  else $error("skid buffer and stage hold %0d entries", held);
+
+  a_done_room :
+  assert property (@(posedge clk) settled && held < 3'(HELD_MAX) |-> done_ready)
+  else $error("done not ready with %0d entries held", held);
 
   // ===========================================================================
   // Record queue

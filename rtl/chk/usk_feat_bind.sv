@@ -58,7 +58,9 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
 
 bind usk_completion usk_completion_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .ECC_SOURCES(ECC_SOURCES)
+    .ECC_SOURCES(ECC_SOURCES),
+    .C2_SLOTS   (C2_SLOTS),
+    .C2_W       (C2_W)
 ) u_completion_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -80,7 +82,12 @@ bind usk_completion usk_completion_chk #(
     .limg_valid (limg.done_valid),
     .limg_ready (limg.done_ready),
     .limg_data  (limg.done),
-    .c2_drop    (c2_drop),
+    .c2_drop    (c2.drop),
     .c2_pushed  (c2_pushed),
-    .c2_complete(c2_complete)
+    .c2_complete(c2_complete),
+    .c2_full    (c2_full),
+    .c2_load    (c2_load),
+    .c2_read    (c2_read),
+    .c2_entry   (c2_entry),
+    .retire     (retire)
 );
