@@ -11,6 +11,7 @@ rtl/chk/usk_label_errq_chk.sv
 rtl/chk/usk_record_dma_chk.sv
 rtl/chk/usk_dma_skid_chk.sv
 rtl/chk/usk_label_image_chk.sv
+rtl/chk/usk_limg_port_chk.sv
 rtl/chk/usk_regs_chk.sv
 rtl/chk/usk_run_encoder_chk.sv
 rtl/chk/usk_skid_chk.sv

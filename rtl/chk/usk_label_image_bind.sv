@@ -43,3 +43,18 @@ bind usk_label_image usk_label_image_chk u_label_image_chk (
     .desc_valid    (desc_valid),
     .space         (space)
 );
+
+bind usk_limg_port usk_limg_port_chk #(
+    .ORDER_DEPTH(ORDER_DEPTH)
+) u_limg_port_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .order_room     (order_room),
+    .order_push     (order_push),
+    .order_send     (order_send),
+    .order_pop      (order_pop),
+    .order_valid    (order_valid),
+    .order_head_send(order_head_send),
+    .order_read     (order_read),
+    .order_count    (order_count)
+);

@@ -41,6 +41,8 @@ module usk_limg_port
   localparam int unsigned BEAT_LEVEL_W = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned DESC_LEVEL_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
+  localparam logic [ORDER_PTR_W-1:0] ORDER_LAST = ORDER_PTR_W'(ORDER_DEPTH - 1);
 
   // ===========================================================================
   // Beat and descriptor queues
@@ -59,7 +61,6 @@ module usk_limg_port
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              beat_in_ready;
   logic                              desc_in_ready;
-  logic                              order_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Outputs are held low by a register while reset is sampled low, so that
@@ -77,9 +78,13 @@ module usk_limg_port
   assign space = live && beat_count < BEAT_LEVEL_W'(BEAT_DEPTH) &&
       desc_count < DESC_LEVEL_W'(DESC_DEPTH);
 
+  // The writers push only while space is high, which counts no pop of the
+  // same cycle, so the beat queue is credited and w_ready stays off its RAM
+  // write enable.
   usk_fifo #(
-      .WIDTH($bits(usk_limg_beat_t)),
-      .DEPTH(BEAT_DEPTH)
+      .WIDTH   ($bits(usk_limg_beat_t)),
+      .DEPTH   (BEAT_DEPTH),
+      .CREDITED(1'b1)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -139,6 +144,9 @@ module usk_limg_port
   logic                     order_pop;
   logic                     drop;
   logic                     skip;
+  logic [  ORDER_DEPTH-1:0] order_sends;
+  logic [  ORDER_PTR_W-1:0] order_write;
+  logic [  ORDER_PTR_W-1:0] order_read;
   logic [ORDER_LEVEL_W-1:0] order_count;
 
   assign order_room = order_count < ORDER_LEVEL_W'(ORDER_DEPTH);
@@ -158,20 +166,28 @@ module usk_limg_port
   assign done_valid = head_pop && head.frame_last;
   assign done_slot  = head.slot;
 
-  usk_fifo_flop #(
-      .WIDTH(1),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (order_push),
-      .in_ready (order_in_ready),
-      .in_data  (order_send),
-      .out_valid(order_valid),
-      .out_ready(order_pop),
-      .out_data (order_head_send),
-      .count    (order_count)
-  );
+  // Sends and drops in burst order
+  // The entry at the write pointer is free while there is room, so it takes
+  // the head's flag in every such cycle. aw_ready then moves only the write
+  // pointer and the count, because it is a port with half the period.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_write <= '0;
+      order_read  <= '0;
+      order_count <= '0;
+    end else begin
+      if (order_push) order_write <= order_write == ORDER_LAST ? '0 : order_write + 1'b1;
+      if (order_pop) order_read <= order_read == ORDER_LAST ? '0 : order_read + 1'b1;
+      order_count <= order_count + ORDER_LEVEL_W'(order_push) - ORDER_LEVEL_W'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_room) order_sends[order_write] <= order_send;
+  end
+
+  assign order_valid     = order_count != '0;
+  assign order_head_send = order_sends[order_read];
 
   // ===========================================================================
   // Data beats

@@ -16,5 +16,6 @@ rtl/chk/usk_record_dma_chk.sv
 rtl/chk/usk_dma_skid_chk.sv
 rtl/chk/usk_record_dma_bind.sv
 rtl/chk/usk_label_image_chk.sv
+rtl/chk/usk_limg_port_chk.sv
 rtl/chk/usk_label_image_bind.sv
 dv/unit/limg/usk_label_image_tb.sv
