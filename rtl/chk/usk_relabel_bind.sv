@@ -30,5 +30,19 @@ bind usk_relabel usk_relabel_chk u_relabel_chk (
     .write_room       (u_write.buffer_in_ready),
     .write_outstanding(u_write.outstanding),
     .stat_drop        (drop_valid),
-    .end_now          (end_now)
+    .end_now          (end_now),
+    .ar_issue         (u_read.issue),
+    .ar_write         (u_read.ar_write),
+    .ar_read          (u_read.ar_read),
+    .ar_full          (u_read.ar_full),
+    .ar_slot          (u_read.ar_slot),
+    .ar_tag_push      (u_read.tag_push),
+    .ar_tagged        (u_read.ar_tagged),
+    .aw_take          (u_write.aw_take),
+    .burst_valid      (u_write.burst_valid),
+    .burst_length     (u_write.aw_beats),
+    .end_taken        (u_queue.end_taken),
+    .end_taken_slot   (u_queue.taken_slot),
+    .publish_valid    (publish_valid),
+    .publish_slot     (publish_slot)
 );

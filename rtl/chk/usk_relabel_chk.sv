@@ -5,7 +5,10 @@
 module usk_relabel_chk
   import usk_pkg::*;
   import usk_relabel_pkg::*;
-(
+#(
+    parameter int unsigned AR_SLOTS     = 2,
+    parameter int unsigned AR_SLOT_BITS = AXI_ADDR_W + 8 + GEN_W + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,7 +40,24 @@ module usk_relabel_chk
     input logic                             write_room,
     input logic [     $clog2(WRITES+1)-1:0] write_outstanding,
     input logic                             stat_drop,
-    input logic                             end_now
+    input logic                             end_now,
+
+    input logic                                  ar_issue,
+    input logic                                  ar_write,
+    input logic                                  ar_read,
+    input logic [AR_SLOTS-1:0]                   ar_full,
+    input logic [AR_SLOTS-1:0][AR_SLOT_BITS-1:0] ar_slot,
+    input logic                                  ar_tag_push,
+    input logic [AR_SLOTS-1:0]                   ar_tagged,
+
+    input logic               aw_take,
+    input logic               burst_valid,
+    input logic [BURST_W-1:0] burst_length,
+
+    input logic              end_taken,
+    input logic [SLOT_W-1:0] end_taken_slot,
+    input logic              publish_valid,
+    input logic [SLOT_W-1:0] publish_slot
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
@@ -77,6 +97,33 @@ module usk_relabel_chk
       int'(read_outstanding) <= READS && int'(read_reserved) <= READ_BUFFER)
   else $error("usk_relabel: read limits exceeded");
 
+  // Read address slots
+  a_ar_slot_free :
+  assert property (@(posedge clk) ar_issue |-> !ar_full[ar_write])
+  else $error("usk_relabel: read address slot loaded while full");
+
+  a_ar_read_moves :
+  assert property (@(posedge clk) ##1 ar_read == ($past(ar_read) ^ $past(arvalid && arready)))
+  else $error("usk_relabel: read address pointer moved without a transfer");
+
+  a_ar_shown :
+  assert property (@(posedge clk) arvalid == ar_full[ar_read])
+  else $error("usk_relabel: read address valid is not the shown slot");
+
+  a_ar_in_turn :
+  assert property (@(posedge clk) ar_full[!ar_read] |-> ar_full[ar_read])
+  else $error("usk_relabel: read address slot full behind an empty one");
+
+  a_ar_tag_first :
+  assert property (@(posedge clk) arvalid && arready |-> ar_tag_push || ar_tagged[ar_read])
+  else $error("usk_relabel: read address taken before its tag was queued");
+
+  for (genvar s = 0; s < AR_SLOTS; s++) begin : g_ar_slot
+    a_ar_slot_held :
+    assert property (@(posedge clk) ar_full[s] |=> $stable(ar_slot[s]))
+    else $error("usk_relabel: read address slot changed while full");
+  end
+
   // ===========================================================================
   // Final-image writes
   // ===========================================================================
@@ -99,6 +146,15 @@ module usk_relabel_chk
   assert property (@(posedge clk) b_valid |-> b_expect)
   else $error("usk_relabel: write response with nothing outstanding");
 
+  // Burst on the data channel
+  a_burst_free :
+  assert property (@(posedge clk) aw_take |-> !burst_valid)
+  else $error("usk_relabel: final-image burst taken while one has the data channel");
+
+  a_burst_held :
+  assert property (@(posedge clk) burst_valid |=> $stable(burst_length))
+  else $error("usk_relabel: burst length changed while its data was sent");
+
   // Once its burst has the channel, the data never waits on the engine
   a_w_streams :
   assert property (@(posedge clk) w_valid && w_ready && !w_last |=> w_valid)
@@ -118,6 +174,11 @@ module usk_relabel_chk
   a_end_not_with_drop :
   assert property (@(posedge clk) end_now |-> !stat_drop)
   else $error("usk_relabel: job end and drop logged in one cycle");
+
+  // A frame-end record is stored a cycle after its take
+  a_end_stored_first :
+  assert property (@(posedge clk) end_taken |-> !(publish_valid && publish_slot == end_taken_slot))
+  else $error("usk_relabel: frame published before its frame-end record was stored");
 
   // ===========================================================================
   // Cover points

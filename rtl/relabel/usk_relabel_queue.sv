@@ -40,25 +40,53 @@ module usk_relabel_queue
   // ===========================================================================
   // Only the frame size, IDs and status of the record are used here
   // verilator lint_off UNUSEDSIGNAL
-  usk_end_rec_t                              end_rec;
+  usk_end_rec_t                                    end_rec;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                      end_take;
-  logic         [SLOTS-1:0][      DIM_W-1:0] end_width;
-  logic         [SLOTS-1:0][   HEIGHT_W-1:0] end_rows;
-  logic         [SLOTS-1:0][PID_COUNT_W-1:0] end_ids;
-  logic         [SLOTS-1:0]                  end_image_valid;
+  logic                                            end_offer;
+  logic                                            end_taken;
+  logic                                            taken_image_valid;
+  logic         [     SLOT_W-1:0]                  taken_slot;
+  logic         [      DIM_W-1:0]                  taken_width;
+  logic         [   HEIGHT_W-1:0]                  taken_rows;
+  logic         [PID_COUNT_W-1:0]                  taken_ids;
+  logic         [      SLOTS-1:0][      DIM_W-1:0] end_width;
+  logic         [      SLOTS-1:0][   HEIGHT_W-1:0] end_rows;
+  logic         [      SLOTS-1:0][PID_COUNT_W-1:0] end_ids;
+  logic         [      SLOTS-1:0]                  end_image_valid;
 
-  assign end_rec  = usk_end_rec_t'(rec.data.data);
-  assign end_take = rec.valid && rec.ready && rec.data.kind == ENTRY_FRAME_END;
+  assign end_rec   = usk_end_rec_t'(rec.data.data);
+  assign end_offer = rec.valid && rec.data.kind == ENTRY_FRAME_END;
 
-  // A frame is published only after its frame-end record has passed, so these
+  // The fields of an offered frame end are held without rec.ready, which
+  // sets only end_taken, because rec.ready is a port with half the period.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_taken <= 1'b0;
+    end else begin
+      end_taken <= end_offer && rec.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_offer) begin
+      taken_slot        <= rec.data.slot;
+      taken_width       <= DIM_W'(end_rec.width);
+      taken_rows        <= HEIGHT_W'(end_rec.last_row) + 1'b1;
+      taken_ids         <= PID_COUNT_W'(end_rec.ids);
+      taken_image_valid <= end_rec.status[LABEL_IMAGE_VALID_BIT];
+    end
+  end
+
+  // The slot's fields are written a cycle after the take. The record DMA
+  // publishes a frame at the earliest three cycles after its frame-end record
+  // is taken, because the record's own write must complete first, so they
   // are always written before they are read.
   always_ff @(posedge clk) begin
-    if (end_take) begin
-      end_width[rec.data.slot]       <= DIM_W'(end_rec.width);
-      end_rows[rec.data.slot]        <= HEIGHT_W'(end_rec.last_row) + 1'b1;
-      end_ids[rec.data.slot]         <= PID_COUNT_W'(end_rec.ids);
-      end_image_valid[rec.data.slot] <= end_rec.status[LABEL_IMAGE_VALID_BIT];
+    if (end_taken) begin
+      end_width[taken_slot]       <= taken_width;
+      end_rows[taken_slot]        <= taken_rows;
+      end_ids[taken_slot]         <= taken_ids;
+      end_image_valid[taken_slot] <= taken_image_valid;
     end
   end
 

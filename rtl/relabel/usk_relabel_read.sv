@@ -44,6 +44,14 @@ module usk_relabel_read
     usk_relabel_beat_e kind;
   } usk_burst_tag_t;
 
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    usk_burst_tag_t        tag;
+  } usk_ar_slot_t;
+
+  localparam int unsigned AR_SLOTS = 2;
+
   // ===========================================================================
   // Address walk
   // ===========================================================================
@@ -59,7 +67,10 @@ module usk_relabel_read
   logic                                ar_take;
   logic            [       LEFT_W-1:0] row_beats;
   logic            [       LEFT_W-1:0] table_beats;
-  usk_burst_tag_t                      ar_tag;
+  logic            [     AR_SLOTS-1:0] ar_full;
+  logic                                ar_write;
+  logic                                ar_read;
+  logic                                withdraw;
   logic                                give_back;
   logic                                buffer_pop;
 
@@ -69,10 +80,9 @@ module usk_relabel_read
   assign ar_take = axi_rd.arvalid && axi_rd.arready;
 
   // A burst is asked for only when the buffer has room for all of it, so R
-  // is never held back.
-  assign issue = (state != READ_IDLE) && !stop && (!axi_rd.arvalid || axi_rd.arready) &&
-      (OUTSTANDING_W'(ar_take) + outstanding < OUTSTANDING_W'(READS)) &&
-      (32'(reserved) + 32'(len) <= READ_BUFFER);
+  // is never held back. outstanding counts a burst from its issue.
+  assign issue = (state != READ_IDLE) && !stop && !ar_full[ar_write] &&
+      (outstanding < OUTSTANDING_W'(READS)) && (32'(reserved) + 32'(len) <= READ_BUFFER);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,33 +122,61 @@ module usk_relabel_read
   end
 
   // ===========================================================================
-  // Read address channel
+  // Read address slots
   // ===========================================================================
-  logic arvalid_q;
+  // Issued bursts take two slots in turn, and the channel shows the slot at
+  // the read pointer. arready moves only the read pointer and the full flags,
+  // because it is a port with half the period and must not reach the address
+  // walk. When the job stops, the slot behind the shown one is withdrawn, so
+  // only the burst already shown is still asked for.
+  usk_ar_slot_t [AR_SLOTS-1:0] ar_slot;
+  logic         [AR_SLOTS-1:0] ar_tagged;
+  logic         [AR_SLOTS-1:0] ar_full_next;
+  logic                        tag_push;
+
+  assign withdraw = stop && ar_full[!ar_read];
+
+  always_comb begin
+    ar_full_next = ar_full;
+    if (issue) ar_full_next[ar_write] = 1'b1;
+    if (ar_take) ar_full_next[ar_read] = 1'b0;
+    if (withdraw) ar_full_next[!ar_read] = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arvalid_q <= 1'b0;
-    end else if (issue) begin
-      arvalid_q <= 1'b1;
-    end else if (axi_rd.arready) begin
-      arvalid_q <= 1'b0;
+      ar_full   <= '0;
+      ar_write  <= 1'b0;
+      ar_read   <= 1'b0;
+      ar_tagged <= '0;
+    end else begin
+      ar_full  <= ar_full_next;
+      ar_write <= withdraw ? !ar_read : ar_write ^ issue;
+      ar_read  <= ar_read ^ ar_take;
+      for (int s = 0; s < AR_SLOTS; s++) begin
+        if (issue && ar_write == 1'(s)) ar_tagged[s] <= 1'b0;
+      end
+      if (tag_push) ar_tagged[ar_read] <= 1'b1;
     end
   end
 
   // The tag keeps the generation of the job that asked, also when the job
   // stops before the address is taken.
   always_ff @(posedge clk) begin
-    if (issue) begin
-      axi_rd.araddr <= addr;
-      axi_rd.arlen  <= 8'(len - 1'b1);
-      ar_tag.gen    <= gen;
-      ar_tag.kind   <= (state == READ_TABLE) ? BEAT_TABLE : BEAT_IMAGE;
+    for (int s = 0; s < AR_SLOTS; s++) begin
+      if (issue && ar_write == 1'(s)) begin
+        ar_slot[s].addr     <= addr;
+        ar_slot[s].len      <= 8'(len - 1'b1);
+        ar_slot[s].tag.gen  <= gen;
+        ar_slot[s].tag.kind <= (state == READ_TABLE) ? BEAT_TABLE : BEAT_IMAGE;
+      end
     end
   end
 
-  assign axi_rd.arvalid = arvalid_q && rst_n;
-  assign offered        = arvalid_q;
+  assign axi_rd.arvalid = ar_full[ar_read] && rst_n;
+  assign axi_rd.araddr  = ar_slot[ar_read].addr;
+  assign axi_rd.arlen   = ar_slot[ar_read].len;
+  assign offered        = ar_full[ar_read];
   assign axi_rd.arid    = RELABEL_ID;
   assign axi_rd.arsize  = SIZE_16B;
   assign axi_rd.arburst = BURST_INCR;
@@ -153,7 +191,8 @@ module usk_relabel_read
   logic                                       r_keep;
   logic                                       tag_valid;
   usk_burst_tag_t                             tag_head;
-  // Room is kept by the outstanding count
+  // Room is kept by the outstanding count, which takes each burst before
+  // its tag
   // verilator lint_off UNUSEDSIGNAL
   logic                                       tag_in_ready;
   logic           [        OUTSTANDING_W-1:0] tag_count;
@@ -168,15 +207,20 @@ module usk_relabel_read
   assign r_stale       = tag_head.gen != gen;
   assign r_keep        = r_take && !r_stale && !axi_rd.rresp[1];
 
+  // A slot's tag is queued in the first cycle it is shown, at or before its
+  // take and so ahead of its data, which keeps arready off the tag queue.
+  assign tag_push      = ar_full[ar_read] && !ar_tagged[ar_read];
+
   usk_fifo #(
-      .WIDTH($bits(usk_burst_tag_t)),
-      .DEPTH(READS)
+      .WIDTH   ($bits(usk_burst_tag_t)),
+      .DEPTH   (READS),
+      .CREDITED(1'b1)
   ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_take),
+      .in_valid (tag_push),
       .in_ready (tag_in_ready),
-      .in_data  (ar_tag),
+      .in_data  (ar_slot[ar_read].tag),
       .out_valid(tag_valid),
       .out_ready(r_take && axi_rd.rlast),
       .out_data (tag_head),
@@ -187,7 +231,7 @@ module usk_relabel_read
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
-      outstanding <= outstanding + OUTSTANDING_W'(ar_take) -
+      outstanding <= outstanding + OUTSTANDING_W'(issue) - OUTSTANDING_W'(withdraw) -
           OUTSTANDING_W'(r_take && axi_rd.rlast && tag_valid);
     end
   end
@@ -233,7 +277,7 @@ module usk_relabel_read
       reserved <= '0;
     end else begin
       reserved <= reserved + (issue ? RESERVE_W'(len) : '0) - RESERVE_W'(buffer_pop) -
-          RESERVE_W'(give_back);
+          RESERVE_W'(give_back) - (withdraw ? RESERVE_W'(ar_slot[!ar_read].len) + 1'b1 : '0);
     end
   end
 

@@ -66,9 +66,13 @@ module usk_relabel_write
   assign in_beat.row_last = in_row_last;
   assign space            = SPACE_W'(WRITE_BUFFER) - count;
 
+  // The mapping stage takes a beat only with a place for it and for every
+  // beat ahead of it in its stages, counting no pop of the same cycle, so
+  // the buffer is credited and w_ready stays off its RAM write enable.
   usk_fifo #(
-      .WIDTH($bits(usk_write_beat_t)),
-      .DEPTH(WRITE_BUFFER)
+      .WIDTH   ($bits(usk_write_beat_t)),
+      .DEPTH   (WRITE_BUFFER),
+      .CREDITED(1'b1)
   ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -170,29 +174,24 @@ module usk_relabel_write
   // ===========================================================================
   // Write data
   // ===========================================================================
-  logic [      BURST_W-1:0] burst_beats_head;
-  logic [      BURST_W-1:0] beat;
-  logic [   AXI_STRB_W-1:0] last_strb;
-  // Room is kept by the outstanding count
-  // verilator lint_off UNUSEDSIGNAL
-  logic                     burst_in_ready;
-  logic [OUTSTANDING_W-1:0] burst_count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [   BURST_W-1:0] beat;
+  logic [AXI_STRB_W-1:0] last_strb;
+  logic                  burst_end;
 
-  usk_fifo #(
-      .WIDTH(BURST_W),
-      .DEPTH(WRITES)
-  ) u_bursts (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_take),
-      .in_ready (burst_in_ready),
-      .in_data  (aw_beats),
-      .out_valid(burst_valid),
-      .out_ready(w_valid && w_ready && w_last),
-      .out_data (burst_beats_head),
-      .count    (burst_count)
-  );
+  assign burst_end = w_valid && w_ready && w_last;
+
+  // Burst on the data channel
+  // The next address is loaded only after the last beat of the burst, so
+  // aw_beats still holds its length and a flag is all that aw_ready sets.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_valid <= 1'b0;
+    end else if (aw_take) begin
+      burst_valid <= 1'b1;
+    end else if (burst_end) begin
+      burst_valid <= 1'b0;
+    end
+  end
 
   // Bytes at and past 2W of the last beat of a row keep their strobes clear
   always_comb begin
@@ -205,7 +204,7 @@ module usk_relabel_write
   assign w_valid  = burst_valid && head_valid && rst_n;
   assign w_data   = head.data;
   assign w_strb   = head.row_last ? last_strb : '1;
-  assign w_last   = beat == burst_beats_head - 1'b1;
+  assign w_last   = beat == aw_beats - 1'b1;
   assign flush    = stop && !burst_valid && !aw_valid;
   assign head_pop = (w_valid && w_ready) || (flush && head_valid);
 
