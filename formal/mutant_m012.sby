@@ -25,9 +25,9 @@ ring: smtbmc yices
 cover: smtbmc yices
 
 [script]
-issue: read_slang --top usk_mutant_m012_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_fifo_flop.sv usk_fifo.sv usk_ram_1r1w.sv usk_dma_issue.sv usk_dma_arb.sv usk_dma_issue_mutant.sv usk_mutant_m012_fv.sv
-cover: read_slang --top usk_mutant_m012_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_fifo_flop.sv usk_fifo.sv usk_ram_1r1w.sv usk_dma_issue.sv usk_dma_arb.sv usk_dma_issue_mutant.sv usk_mutant_m012_fv.sv
-ring: read_slang --top usk_mutant_m012_ring_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_rec_if.sv usk_axi_wr_if.sv usk_slot_if.sv usk_err_if.sv usk_fifo_flop.sv usk_fifo.sv usk_ram_1r1w.sv usk_dma_ring.sv usk_dma_issue.sv usk_dma_skid.sv usk_dma_arb.sv usk_dma_resp.sv usk_dma_err.sv usk_record_dma.sv usk_mutant_m012_ring_fv.sv
+issue: read_slang --top usk_mutant_m012_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_ram_1r1w.sv usk_dma_issue.sv usk_dma_arb.sv usk_dma_issue_mutant.sv usk_mutant_m012_fv.sv
+cover: read_slang --top usk_mutant_m012_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_ram_1r1w.sv usk_dma_issue.sv usk_dma_arb.sv usk_dma_issue_mutant.sv usk_mutant_m012_fv.sv
+ring: read_slang --top usk_mutant_m012_ring_fv -DUSK_GRAY_STAGE=0 -DUSK_MORPH=0 -DUSK_GRAY_STATS=0 -DUSK_LABEL_IMAGE=0 usk_pkg.sv usk_rec_if.sv usk_axi_wr_if.sv usk_slot_if.sv usk_err_if.sv usk_fifo_flop.sv usk_fifo.sv usk_skid.sv usk_ram_1r1w.sv usk_dma_ring.sv usk_dma_issue.sv usk_dma_skid.sv usk_dma_arb.sv usk_dma_resp.sv usk_dma_err.sv usk_record_dma.sv usk_mutant_m012_ring_fv.sv
 issue: prep -top usk_mutant_m012_fv
 cover: prep -top usk_mutant_m012_fv
 ring: prep -top usk_mutant_m012_ring_fv
@@ -40,6 +40,7 @@ rtl/if/usk_slot_if.sv
 rtl/if/usk_err_if.sv
 rtl/prim/usk_fifo_flop.sv
 rtl/prim/usk_fifo.sv
+rtl/prim/usk_skid.sv
 rtl/prim/usk_ram_1r1w.sv
 rtl/dma/usk_dma_ring.sv
 rtl/dma/usk_dma_issue.sv

@@ -44,7 +44,19 @@ bind usk_record_dma usk_record_dma_chk #(
     .limg_start_valid(limg_start_valid),
     .retire          (u_ring.retire),
     .retire_slot     (u_ring.queue_slot),
-    .relabel_open    (u_resp.relabel_open)
+    .relabel_open    (u_resp.relabel_open),
+    .aw_stage_push   (u_arb.aw_load),
+    .aw_stage_pop    (u_arb.aw_pop),
+    .aw_stage_full   (u_arb.aw_full),
+    .aw_stage_write  (u_arb.aw_write_slot),
+    .aw_stage_read   (u_arb.aw_read_slot),
+    .aw_stage_slot   (u_arb.aw_slot),
+    .w_stage_push    (u_arb.u_w_stage.push),
+    .w_stage_pop     (u_arb.u_w_stage.pop),
+    .w_stage_full    (u_arb.u_w_stage.full),
+    .w_stage_write   (u_arb.u_w_stage.write_slot),
+    .w_stage_read    (u_arb.u_w_stage.read_slot),
+    .w_stage_slot    (u_arb.u_w_stage.slot)
 );
 
 bind usk_dma_skid usk_dma_skid_chk #(

@@ -52,7 +52,20 @@ module usk_record_dma_chk
     input logic                              retire,
     input logic [    SLOT_W-1:0]             retire_slot,
 
-    input logic [$clog2(RELABEL_OUTSTANDING+1)-1:0] relabel_open
+    input logic [$clog2(RELABEL_OUTSTANDING+1)-1:0] relabel_open,
+
+    input logic                                aw_stage_push,
+    input logic                                aw_stage_pop,
+    input logic [1:0]                          aw_stage_full,
+    input logic                                aw_stage_write,
+    input logic                                aw_stage_read,
+    input logic [1:0][AXI_ID_W+AXI_ADDR_W+7:0] aw_stage_slot,
+    input logic                                w_stage_push,
+    input logic                                w_stage_pop,
+    input logic [1:0]                          w_stage_full,
+    input logic                                w_stage_write,
+    input logic                                w_stage_read,
+    input logic [1:0][AXI_DATA_W+AXI_STRB_W:0] w_stage_slot
 );
 
   // Reset is taken as the flops sample it, because its current value
@@ -214,6 +227,45 @@ module usk_record_dma_chk
 
   a_limg_start :
   assert property (@(posedge clk) limg_start_valid |-> $past(|limg_grant));
+
+  // ===========================================================================
+  // Arbiter stages
+  // ===========================================================================
+  // The words of each channel wait in two slots used in turn. Only the slot
+  // at the write pointer is loaded, and only while empty, and the read
+  // pointer moves only when the bus takes the word.
+  a_aw_stage_load_empty :
+  assert property (@(posedge clk) aw_stage_push |-> !aw_stage_full[aw_stage_write]);
+
+  a_aw_stage_read_moves :
+  assert property (@(posedge clk) !aw_stage_pop |=> aw_stage_read == $past(aw_stage_read));
+
+  a_w_stage_load_empty :
+  assert property (@(posedge clk) w_stage_push |-> !w_stage_full[w_stage_write]);
+
+  a_w_stage_read_moves :
+  assert property (@(posedge clk) !w_stage_pop |=> w_stage_read == $past(w_stage_read));
+
+  // Only a record enters the address stage beside a waiting address, so a
+  // record offered before the bus takes that address still goes ahead of
+  // every other writer
+  a_aw_stage_second_record :
+  assert property (@(posedge clk) |limg_grant || relabel_grant |-> aw_stage_full == '0);
+
+  // A full slot keeps its word until the bus takes it
+  logic [1:0] aw_slot_kept;
+  logic [1:0] w_slot_kept;
+
+  for (genvar s = 0; s < 2; s++) begin : g_stage_slot
+    assign aw_slot_kept[s] = aw_stage_full[s] && !(aw_stage_pop && aw_stage_read == 1'(s));
+    assign w_slot_kept[s]  = w_stage_full[s] && !(w_stage_pop && w_stage_read == 1'(s));
+
+    a_aw_stage_held :
+    assert property (@(posedge clk) aw_slot_kept[s] |=> $stable(aw_stage_slot[s]));
+
+    a_w_stage_held :
+    assert property (@(posedge clk) w_slot_kept[s] |=> $stable(w_stage_slot[s]));
+  end
 
   // ===========================================================================
   // Record input and slots

@@ -23,6 +23,7 @@ module usk_dma_arb
     input  logic [WRITERS-1:0][AXI_DATA_W-1:0] w_data,
     input  logic [WRITERS-1:0][AXI_STRB_W-1:0] w_strb,
     input  logic [WRITERS-1:0]                 w_last,
+    output logic                               w_room,
 
     output logic                  awvalid,
     input  logic                  awready,
@@ -61,15 +62,28 @@ module usk_dma_arb
   // The lowest writer wins, so writer 0 (records) always does. The grant order
   // is kept so that the data bursts follow their addresses, as AXI4 has no
   // write data ID.
-  logic                awvalid_q;
-  logic                aw_load;
-  logic                aw_pick_valid;
-  logic [WRITER_W-1:0] aw_pick;
-  logic                order_in_ready;
-  logic                order_valid;
-  logic [WRITER_W-1:0] order_writer;
-  logic                order_pop;
-  logic [ LEVEL_W-1:0] order_count;
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+  } usk_arb_aw_t;
+
+  logic                       aw_load;
+  logic                       aw_pick_valid;
+  logic        [WRITER_W-1:0] aw_pick;
+  usk_arb_aw_t                aw_pick_word;
+  logic                       aw_pop;
+  logic                       aw_room;
+  logic        [         1:0] aw_full;
+  logic        [         1:0] aw_full_next;
+  logic                       aw_write_slot;
+  logic                       aw_read_slot;
+  usk_arb_aw_t [         1:0] aw_slot;
+  logic                       order_in_ready;
+  logic                       order_valid;
+  logic        [WRITER_W-1:0] order_writer;
+  logic                       order_pop;
+  logic        [ LEVEL_W-1:0] order_count;
 
   always_comb begin
     aw_pick_valid = 1'b0;
@@ -82,7 +96,11 @@ module usk_dma_arb
     end
   end
 
-  assign aw_load = (!awvalid_q || awready) && aw_pick_valid && order_in_ready;
+  // Only a record may take the second slot while an address waits on the
+  // bus, because it would be granted first when the bus takes that address
+  // anyway. Other writers wait for an empty stage, so that a record offered
+  // in the meantime still goes ahead of them.
+  assign aw_load = aw_room && aw_pick_valid && order_in_ready && (aw_pick == '0 || aw_full == '0);
 
   always_comb begin
     aw_ready = '0;
@@ -91,46 +109,68 @@ module usk_dma_arb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      awvalid_q <= 1'b0;
-    end else if (!awvalid_q || awready) begin
-      awvalid_q <= aw_pick_valid && order_in_ready;
-    end
-  end
-
   // Selects loop over the writers so that no index runs past the last one
-  logic [  AXI_ID_W-1:0] pick_id;
-  logic [AXI_ADDR_W-1:0] pick_addr;
-  logic [           7:0] pick_len;
-
   always_comb begin
-    pick_id   = '0;
-    pick_addr = '0;
-    pick_len  = '0;
+    aw_pick_word = '0;
     for (int i = 0; i < WRITERS; i++) begin
       if (aw_pick == WRITER_W'(i)) begin
-        pick_id   = aw_id[i];
-        pick_addr = aw_addr[i];
-        pick_len  = aw_len[i];
+        aw_pick_word.id   = aw_id[i];
+        aw_pick_word.addr = aw_addr[i];
+        aw_pick_word.len  = aw_len[i];
       end
     end
   end
 
+  // ===========================================================================
+  // Address stage
+  // ===========================================================================
+  // Granted addresses wait in two slots used in turn, and the bus sees the
+  // slot at the read pointer. awready comes from a port with half the
+  // period, so it moves only the read pointer, the full flags and aw_room,
+  // and never reaches the grant or the address registers. An address can
+  // then be granted while the one before it still waits on the bus. The
+  // stage is written out here, as the grant may change while both slots are
+  // full, which usk_skid does not take at its input.
+  assign aw_pop = aw_full[aw_read_slot] && awready;
+
+  always_comb begin
+    aw_full_next = aw_full;
+    if (aw_load) aw_full_next[aw_write_slot] = 1'b1;
+    if (aw_pop) aw_full_next[aw_read_slot] = 1'b0;
+  end
+
   always_ff @(posedge clk) begin
-    if (aw_load) begin
-      awid   <= pick_id;
-      awaddr <= pick_addr;
-      awlen  <= pick_len;
+    if (!rst_n) begin
+      aw_full       <= '0;
+      aw_write_slot <= 1'b0;
+      aw_read_slot  <= 1'b0;
+      aw_room       <= 1'b0;
+    end else begin
+      aw_full       <= aw_full_next;
+      aw_write_slot <= aw_write_slot ^ aw_load;
+      aw_read_slot  <= aw_read_slot ^ aw_pop;
+      aw_room       <= aw_full_next != '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (aw_load && aw_write_slot == 1'(s)) aw_slot[s] <= aw_pick_word;
     end
   end
 
   // Valids are forced low while rst_n is low, ahead of the synchronous reset
-  assign awvalid = awvalid_q && rst_n;
+  assign awvalid = aw_full[aw_read_slot] && rst_n;
+  assign awid    = aw_slot[aw_read_slot].id;
+  assign awaddr  = aw_slot[aw_read_slot].addr;
+  assign awlen   = aw_slot[aw_read_slot].len;
 
   // An address offered now is taken whatever awready and the data channel do
-  assign aw_free = !awvalid_q && order_count != LEVEL_W'(ORDER_DEPTH);
+  assign aw_free = aw_full == '0 && order_count != LEVEL_W'(ORDER_DEPTH);
 
+  // ===========================================================================
+  // Burst order
+  // ===========================================================================
   usk_fifo #(
       .WIDTH(WRITER_W),
       .DEPTH(ORDER_DEPTH)
@@ -149,30 +189,40 @@ module usk_dma_arb
   // ===========================================================================
   // Write data
   // ===========================================================================
-  logic                  wvalid_q;
-  logic                  w_load;
-  logic                  head_valid;
-  logic                  head_last;
-  logic [AXI_DATA_W-1:0] head_data;
-  logic [AXI_STRB_W-1:0] head_strb;
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } usk_arb_w_t;
+
+  logic       w_load;
+  logic       w_order_valid;
+  logic       w_stage_ready;
+  logic       w_stage_valid;
+  logic       head_valid;
+  usk_arb_w_t head_word;
+  usk_arb_w_t w_head;
 
   always_comb begin
     head_valid = 1'b0;
-    head_last  = 1'b0;
-    head_data  = '0;
-    head_strb  = '0;
+    head_word  = '0;
     for (int i = 0; i < WRITERS; i++) begin
       if (order_writer == WRITER_W'(i)) begin
-        head_valid = w_valid[i];
-        head_last  = w_last[i];
-        head_data  = w_data[i];
-        head_strb  = w_strb[i];
+        head_valid     = w_valid[i];
+        head_word.data = w_data[i];
+        head_word.strb = w_strb[i];
+        head_word.last = w_last[i];
       end
     end
   end
 
-  assign w_load    = (!wvalid_q || wready) && order_valid && head_valid;
-  assign order_pop = w_load && head_last;
+  // Data is taken only for a burst whose address is on the bus or was taken.
+  // While both address slots are full, the second holds the newest burst,
+  // which heads the order queue only as its last entry.
+  assign w_order_valid = order_valid && !(aw_full == '1 && order_count == LEVEL_W'(1));
+  assign w_load        = w_stage_ready && w_order_valid && head_valid;
+  assign order_pop     = w_load && head_word.last;
+  assign w_room        = w_stage_ready;
 
   always_comb begin
     w_ready = '0;
@@ -181,22 +231,24 @@ module usk_dma_arb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wvalid_q <= 1'b0;
-    end else if (!wvalid_q || wready) begin
-      wvalid_q <= order_valid && head_valid;
-    end
-  end
+  // Beats wait in two slots used in turn, which keeps wready off the grant
+  // and the data registers in the same way
+  usk_skid #(
+      .WIDTH($bits(usk_arb_w_t))
+  ) u_w_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_order_valid && head_valid),
+      .in_ready (w_stage_ready),
+      .in_data  (head_word),
+      .out_valid(w_stage_valid),
+      .out_ready(wready),
+      .out_data (w_head)
+  );
 
-  always_ff @(posedge clk) begin
-    if (w_load) begin
-      wdata <= head_data;
-      wstrb <= head_strb;
-      wlast <= head_last;
-    end
-  end
-
-  assign wvalid = wvalid_q && rst_n;
+  assign wvalid = w_stage_valid && rst_n;
+  assign wdata  = w_head.data;
+  assign wstrb  = w_head.strb;
+  assign wlast  = w_head.last;
 
 endmodule

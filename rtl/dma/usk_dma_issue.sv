@@ -93,7 +93,8 @@ module usk_dma_issue
   usk_dma_addr_t                addr_out;
   logic                         data_valid;
   logic          [REC_BITS-1:0] data_out;
-  // The credits keep room, so the queue levels are not read
+  // The credits keep room, so the queues are credited and their levels are
+  // not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         addr_in_ready;
   logic                         data_in_ready;
@@ -102,8 +103,9 @@ module usk_dma_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   usk_fifo #(
-      .WIDTH($bits(usk_dma_addr_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH   ($bits(usk_dma_addr_t)),
+      .DEPTH   (QUEUE_DEPTH),
+      .CREDITED(1'b1)
   ) u_addr_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -117,8 +119,9 @@ module usk_dma_issue
   );
 
   usk_fifo #(
-      .WIDTH(REC_BITS),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH   (REC_BITS),
+      .DEPTH   (QUEUE_DEPTH),
+      .CREDITED(1'b1)
   ) u_data_queue (
       .clk      (clk),
       .rst_n    (rst_n),

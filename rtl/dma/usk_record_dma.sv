@@ -190,6 +190,7 @@ module usk_record_dma
   logic [WRITERS-1:0][AXI_STRB_W-1:0] arb_w_strb;
   logic [WRITERS-1:0]                 arb_w_last;
   logic                               aw_free;
+  logic                               w_room;
   logic                               relabel_take;
 
   assign arb_aw_valid[REC_WRITER] = rec_aw_valid;
@@ -332,10 +333,10 @@ module usk_record_dma
     // The address is granted from registered state alone, so that its ready
     // is a flop. It then wins over a label image address that arrives in the
     // same cycle, which waits in its buffer for one cycle. Granting only
-    // while the data buffer is empty keeps at most one beat of the previous
-    // burst ahead of it on the bus.
+    // while the data buffer is empty and the arbiter holds at most one beat
+    // keeps at most one beat of the previous burst ahead of it on the bus.
     assign relabel_aw_ready = idle_done && aw_free && !rec_aw_valid && limg_aw_held == '0 &&
-        relabel_w_ready;
+        relabel_w_ready && w_room;
     assign relabel_take = relabel_aw_valid && relabel_aw_ready;
 
     assign w_in.data = relabel_w_data;
@@ -370,7 +371,8 @@ module usk_record_dma
     // verilator lint_off UNUSEDSIGNAL
     logic unused_relabel;
     assign unused_relabel = ^{relabel_aw_valid, relabel_aw_addr, relabel_aw_len, relabel_w_valid,
-                              relabel_w_data, relabel_w_strb, relabel_w_last, aw_free};
+                              relabel_w_data, relabel_w_strb, relabel_w_last, aw_free,
+                              w_room};
     // verilator lint_on UNUSEDSIGNAL
   end
 
@@ -428,6 +430,7 @@ module usk_record_dma
       .w_data  (arb_w_data),
       .w_strb  (arb_w_strb),
       .w_last  (arb_w_last),
+      .w_room  (w_room),
       .awvalid (axi.awvalid),
       .awready (axi.awready),
       .awid    (axi.awid),
