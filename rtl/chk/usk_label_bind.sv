@@ -14,6 +14,8 @@ bind usk_labeler usk_labeler_chk u_labeler_chk (
     .ops_push         (u_ops.fo_push),
     .ops_next         (u_ops.fo_next),
     .ops_go           (go),
+    .ops_read         (u_ops.fo_read),
+    .ops_places       (u_ops.fo_count),
     .merge_valid      ({u_sweep.decision[1].valid, u_sweep.decision[0].valid}),
     .merge_source     ({u_sweep.decision[1].source, u_sweep.decision[0].source}),
     .merge_target     ({u_sweep.decision[1].target, u_sweep.decision[0].target}),

@@ -19,6 +19,8 @@ module usk_labeler_chk
     input logic                            ops_push,
     input usk_featop_t                     ops_next,
     input logic                            ops_go,
+    input logic         [3:0]              ops_read,
+    input logic         [2:0]              ops_places,
     // Merge decisions with both ranks, two per clock
     input logic         [1:0]              merge_valid,
     input logic         [1:0][LABEL_W-1:0] merge_source,
@@ -87,7 +89,7 @@ module usk_labeler_chk
   // ===========================================================================
   // Operation queue
   // ===========================================================================
-  // The labeler holds four operations, the output register included
+  // The labeler holds four operations
   localparam int unsigned OPS_PLACES = 4;
 
   usk_featop_t ops_held  [$];
@@ -125,6 +127,27 @@ module usk_labeler_chk
   a_featop_go :
   assert property (ops_go |-> ops_count <= OPS_PLACES - 2)
   else fail("usk_labeler: go with fewer than two free places");
+
+  // The port shows the place at a one-hot read pointer
+  a_featop_places :
+  assert property (ops_places == 3'(ops_count))
+  else fail("usk_labeler: operation queue count does not match the operations held");
+
+  a_featop_place_free :
+  assert property (ops_push && ops_places == 3'(OPS_PLACES) |-> featop_valid && featop_ready)
+  else fail("usk_labeler: operation written over a place still held");
+
+  a_featop_read_onehot :
+  assert property ($onehot(ops_read))
+  else fail("usk_labeler: operation read pointer not one-hot");
+
+  a_featop_read_held :
+  assert property (!(featop_valid && featop_ready) |=> $stable(ops_read))
+  else fail("usk_labeler: operation read pointer moved without a transfer");
+
+  a_featop_read_step :
+  assert property (featop_valid && featop_ready |=> ops_read == $past({ops_read[2:0], ops_read[3]}))
+  else fail("usk_labeler: operation read pointer did not step on a transfer");
 
   // ===========================================================================
   // Allocation

@@ -313,61 +313,46 @@ module usk_label_ops
   // ===========================================================================
   // Operation queue
   // ===========================================================================
-  // The port is driven by the output register, and the queue behind it holds
-  // the other three places. fo_count counts both, so go sees all four.
-  localparam int unsigned FO_QUEUE = FO_DEPTH - 1;
-
-  usk_featop_t [FO_QUEUE-1:0] fo_mem;
-  logic        [FO_PTR_W-1:0] fo_head;
+  // The port shows the place at a registered read pointer. featop_ready is a
+  // port with half the period, so it moves only that pointer, the count and
+  // the valid flag, and never the write enables of the places.
+  usk_featop_t [FO_DEPTH-1:0] fo_mem;
+  logic        [FO_DEPTH-1:0] fo_read;
   logic        [FO_PTR_W-1:0] fo_tail;
   logic        [FO_CNT_W-1:0] fo_count;
   logic                       fo_pop;
-  logic                       fo_queue_empty;
-  logic                       fo_out_free;
-  logic                       fo_bypass;
-  logic                       fo_queue_push;
-  logic                       fo_queue_pop;
-  usk_featop_t                fo_head_data;
 
   // A cycle of pieces may still be in the stage, so two places are kept
-  assign go             = fo_count <= FO_CNT_W'(FO_DEPTH - 2);
-  assign fo_pop         = featop_valid && featop_ready;
-  assign fo_queue_empty = fo_count <= FO_CNT_W'(1);
-  assign fo_out_free    = !featop_valid || featop_ready;
-  assign fo_bypass      = fo_out_free && fo_queue_empty;
-  assign fo_queue_push  = fo_push && !fo_bypass;
-  assign fo_queue_pop   = fo_out_free && !fo_queue_empty;
+  assign go     = fo_count <= FO_CNT_W'(FO_DEPTH - 2);
+  assign fo_pop = featop_valid && featop_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fo_head      <= '0;
+      fo_read      <= FO_DEPTH'(1);
       fo_tail      <= '0;
       fo_count     <= '0;
       featop_valid <= 1'b0;
     end else begin
-      if (fo_queue_push)
-        fo_tail <= (fo_tail == FO_PTR_W'(FO_QUEUE - 1)) ? '0 : fo_tail + FO_PTR_W'(1);
-      if (fo_queue_pop)
-        fo_head <= (fo_head == FO_PTR_W'(FO_QUEUE - 1)) ? '0 : fo_head + FO_PTR_W'(1);
-      fo_count <= fo_count + FO_CNT_W'(fo_push) - FO_CNT_W'(fo_pop);
-      if (fo_out_free) featop_valid <= fo_push || !fo_queue_empty;
+      if (fo_push) fo_tail <= fo_tail + FO_PTR_W'(1);
+      if (fo_pop) fo_read <= {fo_read[FO_DEPTH-2:0], fo_read[FO_DEPTH-1]};
+      fo_count     <= fo_count + FO_CNT_W'(fo_push) - FO_CNT_W'(fo_pop);
+      featop_valid <= fo_push || (fo_count > FO_CNT_W'(fo_pop));
     end
   end
 
-  // Head place, read without an index past the three places
-  always_comb begin
-    fo_head_data = fo_mem[0];
-    for (int place = 1; place < FO_QUEUE; place++) begin
-      if (fo_head == FO_PTR_W'(place)) fo_head_data = fo_mem[place];
-    end
-  end
-
-  // The tail place is written on every push, even one that goes straight to
-  // the output register, to keep featop_ready off the queue's write enables.
-  // It is free then, or it is the head that moves out on this edge.
+  // A push into a full queue comes only beside a pop, which takes the head
+  // place in the cycle that the push overwrites it
   always_ff @(posedge clk) begin
     if (fo_push) fo_mem[fo_tail] <= fo_next;
-    if (fo_out_free) featop_data <= fo_queue_empty ? fo_next : fo_head_data;
+  end
+
+  // The read pointer is one-hot, so the port sees an AND-OR of the places
+  // with no decoder in front
+  always_comb begin
+    featop_data = '0;
+    for (int place = 0; place < FO_DEPTH; place++) begin
+      if (fo_read[place]) featop_data = featop_data | fo_mem[place];
+    end
   end
 
   // ===========================================================================
