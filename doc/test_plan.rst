@@ -13,6 +13,11 @@ The top level is checked against the transaction-level reference model in
 ``scipy.ndimage.label`` with the 8-connected structure. Bound checker
 modules in ``rtl/chk`` carry the handshake, FIFO and invariant assertions in
 every test. Each test has a fixed seed and is listed in ``dv/tests.list``.
+Before the tests, ``make test`` checks the verdicts of the known-failure
+reader (``dv/scripts/known_failures_check.py``): a listed miss alone is a
+known failure, and an entry that names no figure, a failed assertion, a
+testbench error, a miss of a figure not listed, a watchdog stop and a
+simulator crash are not.
 
 2 Tests by Area
 ===============
@@ -100,8 +105,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        dust at width 8,192 in the labeling core, store and completion, with
        any input stall failing the test. A burst of completed roots held
        back and then freed two a clock in random lane patterns, where ready
-       may be low on at most 2% of the paired clocks
+       may be low on at most 2% of the paired clocks. The done queue alone,
+       at 32 and at 8 entries, with paired dones, frame ends in either lane
+       and links ahead of dones, while done.ready toggles at random, comes in
+       stretches of up to 300 clocks or stays high, and through a reset in
+       mid-traffic. A push-order scoreboard checks that no done is lost,
+       doubled or offered ahead of an older link, that the credits all come
+       back, and that two dones a clock pass with ready held high
      - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``feat_close_rate``,
+       ``feat_done_queue``, ``feat_done_queue_bursty``,
+       ``feat_done_queue_depth8``,
        ``core_store_checker``, ``core_store_comb2``, ``core_tp_dust``,
        ``core_tp_dust_long``, ``label_free_burst``, ``top_faults``,
        ``top_stages_cuts``
