@@ -59,6 +59,12 @@ ifneq ($(filter usk_top usk_label_core_syn usk_equiv_table usk_labeler usk_featu
 export CORE_UTILIZATION    = 35
 endif
 
+# At 50% the relabel engine's macros leave an M2 channel that the power grid
+# cannot fill, and at 55% setup and hold fail.
+ifeq ($(DESIGN_NAME),usk_relabel)
+export CORE_UTILIZATION    = 45
+endif
+
 # The label image is mostly macro area, so a low utilization gives a die
 # whose port-to-port wires alone miss the clock.
 ifeq ($(DESIGN_NAME),usk_label_image)
