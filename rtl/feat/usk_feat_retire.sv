@@ -66,7 +66,6 @@ module usk_feat_retire
   logic          [ROB_DEPTH-1:0] wait_hot;
   logic          [    ROB_W-1:0] rob_head;
   logic          [      ROB_W:0] rob_used;
-  logic          [      ROB_W:0] rob_used_next;
   logic          [LANES_UPD-1:0] ready_pair;
   logic          [LANES_UPD-1:0] run_leave;
   logic          [      ROB_W:0] allocated;
@@ -79,11 +78,10 @@ module usk_feat_retire
     ready_pair[1] = ready_pair[0] && rob_used > (ROB_W + 1)'(1) && filled[rob_head+ROB_W'(1)];
   end
 
-  assign allocated     = (ROB_W + 1)'(rob_alloc);
-  assign rob_used_next = rob_used + allocated - retired;
-  assign retired       = (ROB_W + 1)'(run_leave[0]) + (ROB_W + 1)'(run_leave[1]);
-  assign hot_now       = capture_valid || (hot_valid && !rob_open);
-  assign hot_now_pid   = capture_valid ? capture_pid : hot_pid;
+  assign allocated   = (ROB_W + 1)'(rob_alloc);
+  assign retired     = (ROB_W + 1)'(run_leave[0]) + (ROB_W + 1)'(run_leave[1]);
+  assign hot_now     = capture_valid || (hot_valid && !rob_open);
+  assign hot_now_pid = capture_valid ? capture_pid : hot_pid;
 
   logic [ROB_DEPTH-1:0] filled_next;
   logic [ROB_DEPTH-1:0] wait_hot_next;
@@ -121,7 +119,7 @@ module usk_feat_retire
     end else begin
       rob_head <= rob_head + ROB_W'(retired);
       rob_tail <= rob_tail + ROB_W'(allocated);
-      rob_used <= rob_used_next;
+      rob_used <= rob_used + allocated - retired;
       filled   <= filled_next;
       wait_hot <= wait_hot_next;
     end
@@ -162,8 +160,7 @@ module usk_feat_retire
   logic                                     run_room;
   logic                                     run_top;
   logic                                     run_taken;
-  logic          [      1:0]                run_behind_next;
-  logic                                     run_read_next;
+  logic          [      1:0]                run_behind;
 
   assign run_write = run_read ^ run_full[run_read][0];
   assign run_room  = !run_full[run_write][0];
@@ -185,7 +182,7 @@ module usk_feat_retire
       run_read <= 1'b0;
     end else begin
       run_full <= run_full_next;
-      run_read <= run_read_next;
+      run_read <= run_read ^ run_taken;
     end
   end
 
@@ -202,20 +199,9 @@ module usk_feat_retire
 
   // Runs in the pair behind the read pointer still count as buffer entries,
   // so the room that dispatch sees does not depend on how early that pair
-  // was filled. The room is a register formed from the next state, because
-  // dispatch's decision to go reads it and reaches the done banks in the
-  // same cycle.
-  assign run_read_next = run_read ^ run_taken;
-  assign run_behind_next = 2'(run_full_next[!run_read_next][0]) +
-      2'(run_full_next[!run_read_next][1]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rob_free <= (ROB_W + 1)'(ROB_DEPTH);
-    end else begin
-      rob_free <= (ROB_W + 1)'(ROB_DEPTH) - rob_used_next - (ROB_W + 1)'(run_behind_next);
-    end
-  end
+  // was filled
+  assign run_behind     = 2'(run_full[!run_read][0]) + 2'(run_full[!run_read][1]);
+  assign rob_free       = (ROB_W + 1)'(ROB_DEPTH) - rob_used - (ROB_W + 1)'(run_behind);
 
   assign limg.run_valid = run_full[run_read];
   assign limg.run       = run_pair[run_read];
