@@ -407,8 +407,8 @@ The table below lists every finding.
        stall behind an aborted job)
      - No input stall with relabeling on or off. Both tests miss the
        latency bound of 4,416 cycles, on three frames by up to 4,967 cycles
-       with relabeling off and 5,549 with it on, and on four frames by up to
-       9,218 and 10,431 (known issues)
+       with relabeling off and 5,884 with it on, and on four frames by up to
+       9,266 and 11,051 (known issues)
    * - E5
      - Serious
      - DECERR on a final-image write halted the camera's ring or was logged

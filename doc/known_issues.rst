@@ -255,42 +255,47 @@ fails the run as it does for any other test.
        branches (2,118 of 2,136), and all 72 cover points of the plan.
    * - Timing of full-size synthesis
      - In the synthesis estimate of this release, under the even port budgets,
-       the minimal build meets 575 MHz by 5.3 ps (``make synth``), on a path in
-       a lane of the feature store's apply stage from its source register
-       (``u_apply.source``) to its carry register (``u_apply.mid_carry``), and
-       the default build meets it by 9.5 ps (``make synth SYN_BUILD=default``),
-       on the path from ``rst_n`` to ``irq_cam[3]``, which has the reset's
-       budget of 20% of the period. Note that the estimate of the default build
-       moves by up to 120 ps after changes far from its worst path, so each
-       margin rests on one run. A run on the RTL one change earlier, which
-       differed only in how the label image's write queues compare their
-       levels, missed by 109.1 ps on a path of depth 36 in the free lists, from
-       the release queue's head (``u_free.rel_head``) through the choice of the
-       roots that go back to a list macro's write data. That path was not
-       changed.
+       the minimal build meets 575 MHz by 27.1 ps (``make synth``), on a path
+       in a lane of the feature store's apply stage, from
+       ``u_apply.mid_takes_out`` to its output record (``u_apply.out_rec``).
+       The default build misses it by 5.0 ps (``make synth
+       SYN_BUILD=default``), on a path of depth 38 from the run pair read
+       pointer of the feature store's retirement (``u_retire.run_read``)
+       through the room that dispatch reads (``rob_free``) and dispatch's
+       decision to go, to the output queue of a done bank
+       (``u_retire.g_bank[1].u_done_fifo``). Registering that room, formed
+       from the next state, gave +30.2 ps in the default build, but the
+       feature store's layout of that RTL missed setup at the slow corner by
+       106.6 ps (next item), so the change was not kept. Note that the
+       estimate of the default build moves by up to 120 ps after changes far
+       from its worst path, so each figure rests on one run. An earlier run of
+       this release missed by 109.1 ps on a path of depth 36 in the free
+       lists, from the release queue's head (``u_free.rel_head``) through the
+       choice of the roots that go back to a list macro's write data, and that
+       path was not changed.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
-       the labeler and the equivalence table as one block (``label_core``). The
-       labeling core, the feature store, the completion and the label image
-       were laid out on the RTL of this release, and the other eleven blocks on
-       an earlier RTL of this release, which differs for them only in a package
+       the labeler and the equivalence table as one block (``label_core``).
+       Eleven blocks were laid out on the RTL of this release, and the
+       histogram, the registers, the error log and the context unit on an
+       earlier RTL of this release, which differs for them only in a package
        constant and a package type that none of them uses. All use the port
        budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with
-       no DRC violation and no unrouted net, meet hold at both corners and pass
-       both equivalence proofs, and 14 meet setup at both corners.
-
-       The feature store misses setup at the slow corner by 19.2 ps, with a
-       total of -392.3 ps, and meets it at the fast one (``make pnr-block
-       BLOCK=feature_store PNR_CORES=4``, ``make pnr-report``, 27 minutes wall
-       and 12.0 GB at its peak). Its worst paths run from the ``done.ready``
-       input, which has half the period, to the enables of the done queue's
-       port pair (``u_retire.out``), about 1,480 registers. This is the better
-       of two layouts of this RTL's done queue.
-
-       The labeling core meets setup by 39.9 ps. Note that this margin rests on
-       one layout: an earlier layout of the same labeler loop, from the
-       window's held runs (``u_window.held``) to the sweep's merge register
-       (``u_sweep.merge_q``), missed by 110.6 ps.
+       no DRC violation and no unrouted net, meet setup and hold at both
+       corners and pass both equivalence proofs. Each margin rests on one
+       layout. The feature store meets setup by 25.0 ps, and a layout of the
+       same RTL with the dispatch room registered (previous item) missed by
+       106.6 ps (-19,776.6 ps total), on the path from dispatch
+       (``u_dispatch.head_pending``) through the frame end to the write data
+       of a done bank's RAM, and by 64.4 ps on ``done.data``, behind a buffer
+       tree of 24 stages from the done pair's read pointer
+       (``u_retire.pair_read``), which selects every bit of the port. The
+       labeling core meets setup by 19.3 ps, and an earlier layout
+       of the same labeler loop, from the window's held runs
+       (``u_window.held``) to the sweep's merge register (``u_sweep.merge_q``),
+       missed by 110.6 ps. The relabel engine is laid out at 45% utilization,
+       because at 50% the power grid could not be completed between its
+       macros and at 55% it missed setup by 36.3 ps and hold by 71.8 ps.
    * - Port timing in layout
      - Ports are timed against a virtual clock that follows the block's own
        clock tree at each corner (``tools/README.rst``, section 4). Its early
@@ -332,10 +337,10 @@ fails the run as it does for any other test.
        checkerboard, spiral and 327 blobs), first with relabeling off and then
        with each frame relabeled while the next one is labeled, with the bus
        ready 70% of the time (review E4). Neither pass stalls the input, and
-       all four final images are correct. A record leaves up to 9,218 cycles
+       all four final images are correct. A record leaves up to 9,266 cycles
        after the block input beat that completes its last pixel's windows with
-       relabeling off and up to 10,431 with it on (means 4,852 and 6,034),
-       against 4,416, and up to 8,217 and 8,865 cycles after its last pixel
+       relabeling off and up to 11,051 with it on (means 4,852 and 6,461),
+       against 4,416, and up to 8,265 and 8,574 cycles after its last pixel
        entered the run encoder (``make test``). Counted from the run encoder
        input, every late record belongs to the spiral, or to the blobs frame
        behind it. The spiral's last row ends about 512 components while the
@@ -346,21 +351,21 @@ fails the run as it does for any other test.
        which section 12 of the specification states the bound, so the test
        holds the design to more than the specification asks. The same test on
        three frames (``top_relabel_rate_idle``), with the spiral last and
-       followed by idle, keeps every record within 3,961 and 3,943 cycles of
+       followed by idle, keeps every record within 3,961 and 4,006 cycles of
        the run encoder input, but misses the bound from the block input (next
        item). Record writes take priority on the address channel only, so a
        record's data waits behind the label-image bursts granted before it
-       (interface specification, section 7.4). The record DMA takes the
-       label-image writers' addresses and data, and the final-image data,
-       through bypass buffers whose readies are registers, and a final-image
-       address granted from registered state goes ahead of a label-image
-       address of the same cycle. Whether this adds to the latency with
-       relabeling on was not traced. Whether the pattern or the bound of this
-       test changes is open. The pass with relabeling on depends on the
-       testbench's register traffic. With a relabel watcher that made three
-       APB accesses a poll instead of one, it stalled the input 45 cycles and its
-       worst record came 11,517 cycles after its reference beat. The cause was
-       not traced.
+       (interface specification, section 7.4). Only a record address may enter
+       the record DMA's address stage beside an address that waits on the
+       bus, so an address of the label image, the remap table or the final
+       image that follows another address reaches the bus a cycle after a
+       record address would. Whether this adds to the latency with relabeling
+       on was not traced. Whether the pattern or the bound of this test
+       changes is open. The pass with relabeling on depends on the
+       testbench's register traffic. On an earlier RTL of this release, with a
+       relabel watcher that made three APB accesses a poll instead of one, it
+       stalled the input 45 cycles and its worst record came 11,517 cycles
+       after its reference beat. The cause was not traced.
    * - Record latency from the block input
      - Section 12 of the interface specification counts a record's latency
        from the block input beat that completes the 3x3 windows of its
@@ -382,7 +387,7 @@ fails the run as it does for any other test.
        least 698 cycles after input pixel (13, 3), more than the three rows
        and three columns that the stages are credited, and the cause was not
        traced. test ``top_relabel_rate_idle`` (misses ``latency``) misses at 4,967 cycles with
-       relabeling off and 5,549 with it on, against 4,416, on the last row of
+       relabeling off and 5,884 with it on, against 4,416, on the last row of
        the spiral, its third frame. The worst record of each frame grows from
        the first frame to the third (2,211, 3,976 and 4,967 cycles with
        relabeling off), which suggests that the lag left by each switch adds
