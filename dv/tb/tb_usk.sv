@@ -1223,6 +1223,7 @@ module tb_usk;
   `include "usk_tb_tests_latency.svh"
   `include "usk_tb_tests_dust_rate.svh"
   `include "usk_tb_tests_pair.svh"
+  `include "usk_tb_tests_spec.svh"
 
   // ===========================================================================
   // Test entries
@@ -1298,6 +1299,15 @@ module tb_usk;
   task automatic run_dust_rate();       /*verilator no_inline_task*/ test_dust_rate();      endtask
   task automatic run_dust_cams();       /*verilator no_inline_task*/ test_dust_cams();      endtask
   task automatic run_pair();            /*verilator no_inline_task*/ test_pair();           endtask
+  task automatic run_spec_lut();        /*verilator no_inline_task*/ test_spec_lut();       endtask
+  task automatic run_spec_publish();    /*verilator no_inline_task*/ test_spec_publish();   endtask
+  task automatic run_spec_restart();    /*verilator no_inline_task*/ test_spec_restart();   endtask
+  task automatic run_spec_regs();       /*verilator no_inline_task*/ test_spec_regs();      endtask
+  task automatic run_spec_order();      /*verilator no_inline_task*/ test_spec_order();     endtask
+  task automatic run_spec_exhaust();    /*verilator no_inline_task*/ test_spec_exhaust();   endtask
+  task automatic run_spec_drop();       /*verilator no_inline_task*/ test_spec_drop();      endtask
+  task automatic run_spec_areas();      /*verilator no_inline_task*/ test_spec_areas();     endtask
+  task automatic run_spec_final();      /*verilator no_inline_task*/ test_spec_final();     endtask
 
   // ===========================================================================
   // Main
@@ -1397,6 +1407,15 @@ module tb_usk;
       "dust_rate":      run_dust_rate();
       "dust_cams":      run_dust_cams();
       "pair":           run_pair();
+      "spec_lut":       run_spec_lut();
+      "spec_publish":   run_spec_publish();
+      "spec_restart":   run_spec_restart();
+      "spec_regs":      run_spec_regs();
+      "spec_order":     run_spec_order();
+      "spec_exhaust":   run_spec_exhaust();
+      "spec_drop":      run_spec_drop();
+      "spec_areas":     run_spec_areas();
+      "spec_final":     run_spec_final();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
