@@ -56,8 +56,15 @@ minimal build (``top_*``), in the default build (``top_default_*``,
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
        Sobel shift, erode, dilate and pass with random masks, narrower and
-       wider frames back to back
-     - ``classifier*``, ``gray*``, ``morph*``, ``top_stages_*``
+       wider frames back to back. Runs of LUT_DATA writes from index 4,092
+       of page 0 into page 1 and from page 1 around to page 0, over entries
+       first written with the opposite bits, with LUT_ADDR read after each
+       run, then frames of gray values at both ends of the range under every
+       combination code on both pages, codes 5 to 7 included, LUT sources of
+       codes 0 and 5 to 7 and morphology mode 3, in the minimal and the
+       default build
+     - ``classifier*``, ``gray*``, ``morph*``, ``top_stages_*``,
+       ``top_spec_lut``, ``top_default_spec_lut``
    * - Run encoder
      - Every width modulo 4, pieces and markers, tallies, window totals,
        two-sided comb stream
@@ -111,21 +118,46 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        stretches of up to 300 clocks or stays high, and through a reset in
        mid-traffic. A push-order scoreboard checks that no done is lost,
        doubled or offered ahead of an older link, that the credits all come
-       back, and that two dones a clock pass with ready held high
+       back, and that two dones a clock pass with ready held high. A frame
+       whose row 0 holds 1,100 one-pixel components in a build of 1,024
+       labels, with shapes on rows 5 to 8, read from the ring by the test:
+       status bit 1 alone set, every record a component of the model with
+       the overflowed flag on each that ends below row 0, a shape of every
+       later row recorded, the record areas and the unlabeled pixels adding
+       up to fg_pixels, and the EXHAUSTED entry for row 0. In the default
+       build the label image holds an ID on the recorded pixels alone,
+       status bit 7 is clear and the relabel job ends INVALID without a bus
+       access. A frame after it is exact
      - ``feat*``, ``feat_rate``, ``feat_pid_full``, ``feat_close_rate``,
        ``feat_done_queue``, ``feat_done_queue_bursty``,
        ``feat_done_queue_depth8``,
        ``core_store_checker``, ``core_store_comb2``, ``core_tp_dust``,
        ``core_tp_dust_long``, ``label_free_burst``, ``top_faults``,
-       ``top_stages_cuts``
+       ``top_stages_cuts``, ``top_spec_exhaust``, ``top_default_spec_exhaust``
    * - Histogram
      - Back-to-back frames, both buffers held, reset in mid-frame, a commit
        in the first cycle after reset
      - ``hist*``, ``hist_first*``
    * - Record DMA and rings
      - Ring full mid-frame, SLVERR and DECERR then restart, stray
-       responses, reset mid-burst, frame end behind many records
-     - ``dma*``, ``top_ring``, ``top_reset``
+       responses, reset mid-burst, frame end behind many records. Write
+       responses held while a frame of 24 to 40 records is written: RING_HEAD,
+       CAM_IRQ.FRAME and irq_cam stay put, STATUS shows the slot in use and
+       16 bursts are outstanding, no more, and once the responses return at
+       3% of the cycles the pin rises only after the camera's last one. A
+       frame of one pixel on camera 1 after the frame-end record of a frame
+       of 30 records on camera 0, with response latencies of up to 1,200
+       cycles, published after camera 0 although its responses come first.
+       CAM_CTRL written with RESTART every few cycles while four cameras
+       stream, with every frame published and nothing dropped, halted or
+       logged. With relabeling on in every set, a frame dropped for a full
+       ring and then halted by an SLVERR on its own label image, restarted
+       while it streams, counted once and not logged again, and four DECERR
+       responses held on one frame's records logged once, with a frame
+       discarded while halted writing nothing and neither counted nor given
+       a job
+     - ``dma*``, ``top_ring``, ``top_reset``, ``top_spec_publish``,
+       ``top_spec_order``, ``top_spec_restart``, ``top_default_spec_drop``
    * - Registers and error log
      - Reset values, ID 0x55530101, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
@@ -134,8 +166,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        an empty and a full log, access right after reset. INJECT at the top bit
        of every memory taken, and at the codeword width, at bit 1023 and
        with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
-       injection cancelled, and bits kept through an INJECT_BITS write
-     - ``regs*``
+       injection cancelled, and bits kept through an INJECT_BITS write.
+       At the top level in the minimal, stats and default builds: BUILD from
+       the build's options, reserved bits of CTRL, LUT_ADDR, CAM_CTRL and
+       CAM_IRQ_EN, FINAL_BASE, FINAL_STRIDE, RELABEL_STATUS and RELABEL_DROPS
+       at reset, read back on every camera, and refused with PSLVERR and no
+       effect on any other register without RELABEL, SET_OPTIONS bit 1 as
+       written and bit 2 only with RELABEL, and a set with every option
+       through a reset, whose next frame has no label image and no job
+     - ``regs*``, ``top_spec_regs``, ``top_stats_spec_regs``,
+       ``top_default_spec_regs``
    * - Register access under load
      - Four cameras send 16 frames back to back with 0 to 8 cycles of
        blanking after each line, with the gray stage, both LUT pages, pair
@@ -411,8 +451,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        reported invalid with no access, on combs whose teeth each take an ID
        (review E6). Reset in the middle of a job, with an access in the first
        cycle after it. Random frames with relabeling in
-       half of the sets
-     - ``top_relabel_*``
+       half of the sets. A later image written right behind the remap blocks
+       a job reads, or right below the last row of a cut frame, or at the
+       remap base of a job with no IDs, with the job done, and one block or
+       one row further in, with the job aborted. A job with few IDs run after
+       one with many, whose label image and remap table are written by the
+       test before its reads with IDs at and past ids, IDs of kept and
+       dropped components on background pixels, 0xFFFF on foreground pixels
+       and nonzero entries past ids, each final pixel checked against the
+       table of the specification
+     - ``top_relabel_*``, ``top_default_spec_areas``, ``top_default_spec_final``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames
        of every camera are dropped while the others publish, with the frames
