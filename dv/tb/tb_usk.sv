@@ -1308,6 +1308,7 @@ module tb_usk;
   task automatic run_spec_drop();       /*verilator no_inline_task*/ test_spec_drop();      endtask
   task automatic run_spec_areas();      /*verilator no_inline_task*/ test_spec_areas();     endtask
   task automatic run_spec_final();      /*verilator no_inline_task*/ test_spec_final();     endtask
+  task automatic run_spec_wait();       /*verilator no_inline_task*/ test_spec_wait();      endtask
 
   // ===========================================================================
   // Main
@@ -1416,6 +1417,7 @@ module tb_usk;
       "spec_drop":      run_spec_drop();
       "spec_areas":     run_spec_areas();
       "spec_final":     run_spec_final();
+      "spec_wait":      run_spec_wait();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once

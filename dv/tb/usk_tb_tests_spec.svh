@@ -376,6 +376,83 @@ task automatic test_spec_order();
 endtask
 
 // ===========================================================================
+// Restart while an earlier frame waits for publication
+// ===========================================================================
+// Camera 0's frame of 30 records gets its responses 1,500 cycles or more
+// after each write, so the two one-pixel frames of camera 1 that follow it
+// wait for its publication. The first of them is written without error and
+// the record of the second meets SLVERR, which halts the ring. RESTART comes
+// while both still hold their slots: the first will still be published and
+// is kept, and the second is dropped, counted and logged as RESTART_DROP.
+task automatic test_spec_wait();
+  usk_tb_frame        waiting;
+  usk_tb_frame        kept;
+  usk_tb_frame        hit;
+  usk_tb_frame        job;
+  logic        [31:0] head   [2];
+  logic        [31:0] data;
+  longint unsigned    addr;
+
+  for (int c = 0; c < 2; c++) begin
+    usk_ref_ctx ctx;
+    ctx             = make_ctx(c == 0 ? 32 : 4, c == 0 ? 14 : 1);
+    ctx.label_image = 0;
+    program_set(c, 1, ctx);
+    select_set(c, 1);
+    apb.rd(cam_reg(c, RING_HEAD), head[c]);
+  end
+  apb.wr(cam_reg(0, CAM_IRQ), 32'h1F);
+  apb.wr(cam_reg(0, CAM_IRQ_EN), 32'h1);
+
+  // Slow responses for camera 0's frame, quick ones after its frame end
+  set_backpressure(100, 100, 100, 1500, 2000);
+  waiting = new_frame(0, 1);
+  put_dots(waiting, 30);
+  waiting.name = "answered late";
+  send(waiting);
+  addr = ring_base[0] + 64 * ((head[0][23:0] + 30) % ring_size[0]);
+  while (!mem.written_at.exists(addr)) @(posedge clk);
+  set_backpressure(100, 100, 100, 2, 12);
+
+  kept = new_frame(1, 1);
+  kept.fill_random(0);
+  kept.put(1, 0, 1);
+  kept.vblank = 0;
+  kept.name   = "written before the error";
+  send(kept);
+  hit = new_frame(1, 1);
+  hit.fill_random(0);
+  hit.put(2, 0, 1);
+  hit.may_drop  = 1;
+  hit.must_drop = 1;
+  hit.name      = "halted by its record";
+  addr          = ring_base[1] + 64 * ((head[1][23:0] + 2) % ring_size[1]);
+  mem.add_error_range(addr, addr + 63, 2'b10, 1);
+  send(hit);
+  expect_error(ERR_SLVERR, 1, hit.seq, 0);
+  expect_error(ERR_RESTART_DROP, 1, hit.seq, 0);
+  poll_reg(cam_reg(1, CAM_STATUS), 32'h1, 32'h1, 20_000, "spec_wait halt");
+  apb.rd(cam_reg(1, RING_HEAD), data);
+  if (data !== head[1] || irq_cam[0] !== 1'b0)
+    fail("spec_wait: a frame was published before the restart, test too weak");
+  apb.wr(cam_reg(1, CAM_CTRL), 32'h3);
+  if (irq_cam[0] !== 1'b0) fail("spec_wait: camera 0 published before the restart, test too weak");
+
+  // The kept frame is published behind camera 0's, the other is dropped,
+  // and the next frame reports the drop
+  job = new_frame(1, 1);
+  job.fill_random(0);
+  job.put(3, 0, 1);
+  job.name = "after the restart";
+  send(job);
+  wait_done(50_000, "spec_wait");
+  expect_reg(cam_reg(1, CAM_DROPS), '1, 1, "spec_wait: CAM_DROPS");
+  expect_reg(cam_reg(1, CAM_IRQ), 32'h2, 32'h2, "spec_wait: CAM_IRQ.DROP");
+  apb.wr(cam_reg(0, CAM_IRQ_EN), 32'h0);
+  check_error_log("spec_wait");
+endtask
+
+// ===========================================================================
 // RESTART of a ring that is not halted
 // ===========================================================================
 // Four cameras stream while CAM_CTRL is written with ENABLE and RESTART
