@@ -155,9 +155,14 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        while it streams, counted once and not logged again, and four DECERR
        responses held on one frame's records logged once, with a frame
        discarded while halted writing nothing and neither counted nor given
-       a job
+       a job. Two one-pixel frames of camera 1 waiting behind a frame of
+       camera 0 whose responses come 1,500 cycles or more late, the second
+       halted by SLVERR and RESTART written while both hold their slots: the
+       first published, the second dropped, counted and logged as
+       RESTART_DROP
      - ``dma*``, ``top_ring``, ``top_reset``, ``top_spec_publish``,
-       ``top_spec_order``, ``top_spec_restart``, ``top_default_spec_drop``
+       ``top_spec_order``, ``top_spec_restart``, ``top_spec_wait``,
+       ``top_default_spec_drop``
    * - Registers and error log
      - Reset values, ID 0x55530101, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
