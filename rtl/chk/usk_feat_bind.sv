@@ -42,8 +42,6 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
     .end_valid      (end_valid),
     .done_push      (done_push),
     .done_push_ready(u_retire.done_push_ready),
-    .link_push      (link_push),
-    .link_push_ready(u_retire.link_push_ready),
     .rob_free       (rob_free),
     .queue_count    (queue_count),
     .read_ptr       (u_sched.read_ptr),

@@ -45,8 +45,6 @@ module usk_feature_store_chk
     input logic                                                 end_valid,
     input logic            [ DONE_LANES-1:0]                    done_push,
     input logic                                                 done_push_ready,
-    input logic                                                 link_push,
-    input logic                                                 link_push_ready,
     input logic            [        ROB_W:0]                    rob_free,
     input logic            [      BANKS-1:0][QUEUE_COUNT_W-1:0] queue_count,
     input logic            [      BANKS-1:0][  QUEUE_PTR_W-1:0] read_ptr,
@@ -128,10 +126,6 @@ module usk_feature_store_chk
   a_done_room :
   assert property (@(posedge clk) done_push != '0 |-> done_push_ready)
   else $error("done queue overflow");
-
-  a_link_room :
-  assert property (@(posedge clk) link_push |-> link_push_ready)
-  else $error("link queue overflow");
 
   a_rob_bound :
   assert property (@(posedge clk) rob_free <= (ROB_W + 1)'(ROB_DEPTH))

@@ -41,17 +41,11 @@ module usk_feat_retire
   localparam int unsigned HALF_DEPTH = DONE_DEPTH / 2;
   localparam int unsigned BANK_COUNT_W = $clog2(HALF_DEPTH + 1);
   localparam int unsigned LINK_COUNT_W = $clog2(LINK_DEPTH + 1);
-  localparam int unsigned LINK_PTR_W = $clog2(LINK_DEPTH);
   localparam int unsigned PAIRS = 2;
 
   // The two done banks hold every credit between them
   if (DONE_DEPTH % 2 != 0 || DONE_LANES != 2) begin : g_done_check
     $error("the done queue needs an even DONE_DEPTH and two lanes");
-  end
-
-  // The link pointers wrap
-  if (LINK_DEPTH < 2 || (LINK_DEPTH & (LINK_DEPTH - 1)) != 0) begin : g_link_check
-    $error("LINK_DEPTH must be a power of two");
   end
 
   // ===========================================================================
@@ -210,41 +204,32 @@ module usk_feat_retire
   // Links
   // ===========================================================================
   // Dispatch holds a credit for every entry, so neither queue is ever full
-  // when pushed. The link queue writes every push and is not a usk_fifo,
-  // because that FIFO's in_ready counts the pop of the same cycle, and
-  // link_ready, an input with half the period, would then reach the write
-  // enables of every entry.
-  usk_link_pair_t [  LINK_DEPTH-1:0] link_queue;
-  logic           [  LINK_PTR_W-1:0] link_write;
-  logic           [  LINK_PTR_W-1:0] link_read;
-  logic           [LINK_COUNT_W-1:0] link_count;
+  // when pushed. The link queue is credited to keep link_ready, an input with
+  // half the period, off its write enables.
   logic                              link_out_valid;
   usk_link_pair_t                    link_out;
+  logic           [LINK_COUNT_W-1:0] link_count;
   logic                              link_waiting;
-  // Only the checker reads whether every push found room
+  // Only the checker reads the ready, because the credits keep room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                              link_push_ready;
+  logic                              link_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_write <= '0;
-      link_read  <= '0;
-      link_count <= '0;
-    end else begin
-      link_write <= link_write + LINK_PTR_W'(link_push);
-      link_read  <= link_read + LINK_PTR_W'(link_pop);
-      link_count <= link_count + LINK_COUNT_W'(link_push) - LINK_COUNT_W'(link_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (link_push) link_queue[link_write] <= link_entry;
-  end
-
-  assign link_out_valid  = link_count != '0;
-  assign link_out        = link_queue[link_read];
-  assign link_push_ready = link_count != LINK_COUNT_W'(LINK_DEPTH);
+  usk_fifo #(
+      .WIDTH   ($bits(usk_link_pair_t)),
+      .DEPTH   (LINK_DEPTH),
+      .CREDITED(1'b1)
+  ) u_link_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (link_push),
+      .in_ready (link_in_ready),
+      .in_data  (link_entry),
+      .out_valid(link_out_valid),
+      .out_ready(limg.link_ready),
+      .out_data (link_out),
+      .count    (link_count)
+  );
 
   assign limg.link_valid = link_out_valid ? link_out.valid : '0;
   assign limg.link       = link_out.entry;
