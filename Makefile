@@ -23,7 +23,7 @@ DEFS_default :=
 plusdefs     = $(addprefix +define+,$(DEFS_$(1)))
 dashdefs     = $(addprefix -D,$(DEFS_$(1)))
 
-.PHONY: all lint test test-times elab clean versions check-tools
+.PHONY: all lint test test-release test-full test-times elab clean versions check-tools
 all: lint test elab
 
 # =============================================================================
@@ -40,18 +40,36 @@ lint-%:
 # =============================================================================
 # Tests
 # =============================================================================
-# The longest tests start first, weighed by the previous run in the build
-# folder or else by dv/tests.times, which make test-times writes from the
-# last run. The known-failure reader is checked first, because a wrong verdict
-# would pass a failing test.
-test:
-	@mkdir -p $(BUILD_DIR)/test
-	dv/scripts/known_failures_check.py
-	$(SIM_ENV) TEST_TIMES=dv/tests.times KNOWN_ISSUES=doc/known_issues.rst \
-	  dv/scripts/run_tests.sh dv/tests.list $(BUILD_DIR)/test $(JOBS)
+# CI runs dv/tests.list. The release list holds the longest tests and the
+# repeats of CI tests in other builds, and runs before a release. Every
+# target runs in the same folder, so make test-times takes the last run of
+# any of them. The longest tests start first, weighed by the previous run in
+# the build folder or else by dv/tests.times. The known-failure reader is
+# checked first, because a wrong verdict would pass a failing test.
+TEST_LISTS  := dv/tests.list dv/tests_release.list
+TEST_DIR    := $(BUILD_DIR)/test
+run_tests    = $(SIM_ENV) TEST_TIMES=dv/tests.times KNOWN_ISSUES=doc/known_issues.rst \
+               dv/scripts/run_tests.sh $(1) $(TEST_DIR) $(JOBS)
 
+test:
+	@mkdir -p $(TEST_DIR)
+	dv/scripts/known_failures_check.py
+	$(call run_tests,dv/tests.list)
+
+test-release:
+	@mkdir -p $(TEST_DIR)
+	dv/scripts/known_failures_check.py
+	$(call run_tests,dv/tests_release.list)
+
+test-full:
+	@mkdir -p $(TEST_DIR)
+	dv/scripts/known_failures_check.py
+	cat $(TEST_LISTS) >$(TEST_DIR)/full.list
+	$(call run_tests,$(TEST_DIR)/full.list)
+
+# Times of the last run replace their tests' entries, and the others are kept
 test-times:
-	dv/scripts/test_times.sh $(BUILD_DIR)/test/times.txt >dv/tests.times.new
+	dv/scripts/test_times.sh $(TEST_DIR)/times.txt dv/tests.times $(TEST_LISTS) >dv/tests.times.new
 	mv dv/tests.times.new dv/tests.times
 
 # =============================================================================

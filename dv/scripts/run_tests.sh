@@ -12,6 +12,15 @@ out=$2
 jobs=${3:-4}
 [ "$jobs" -ge 1 ] 2>/dev/null || { echo "run_tests.sh: JOBS takes a number of 1 or more" >&2; exit 2; }
 mkdir -p "$out"
+[ -f "$list" ] || { echo "run_tests.sh: no test list $list" >&2; exit 2; }
+
+# A name listed twice, as in two joined lists, would share one log
+twice=$(grep -v '^[[:space:]]*#' "$list" | cut -d'|' -f1 | tr -d ' \t' | grep -v '^$' | sort | uniq -d | xargs)
+if [ -n "$twice" ]; then
+  echo "run_tests.sh: listed twice in $list: $twice"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4 random=$5 args=$6
