@@ -2,8 +2,10 @@
 # coverage.mk : line and branch coverage of the test lists
 # =============================================================================
 
+# Both test lists, because dv/coverage_skip.txt was chosen over the whole
+# suite and keeps two tests of the release list
 COVERAGE_DIR        ?= $(BUILD_DIR)/coverage
-COVERAGE_LISTS      ?= dv/tests.list
+COVERAGE_LISTS      ?= dv/tests.list dv/tests_release.list
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COVERAGE_MIN        ?= 90
 COVERAGE_JOBS       ?= $(JOBS)
@@ -58,10 +60,11 @@ COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with th
 
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 512 rows of 8,192 pixels and the staircase tests
-# chain 4,096 merges, and the full forms still run in make test. The skip list
-# leaves out every rate and staircase test, known failures included, so the
-# short forms serve make coverage-survey alone. The nested U shapes of 140 rows
-# missed five branches that 256 rows reach, so they have no short form.
+# chain 4,096 merges, and the full forms still run in make test or make
+# test-release. The skip list leaves out every rate and staircase test, known
+# failures included, so the short forms serve make coverage-survey alone. The
+# nested U shapes of 140 rows missed five branches that 256 rows reach, so
+# they have no short form.
 COVERAGE_SHORTEN    ?= '^top_(default_)?rate_(comb|comb2|checker|chain)$$:+rate_height=140' \
                        '^top_stair_:+stair_steps=512'
 
