@@ -36,6 +36,9 @@ BUILD_OPTIONS = [
     "--unroll-count", "512", "--unroll-stmts", "1000000", "--output-groups", "0",
 ]
 
+# Files of a build that its linked model no longer needs
+GENERATED = (".cpp", ".h", ".o", ".a", ".gch")
+
 # Error lines of a Verilator run: $error, $fatal and failed assertions
 ERROR_PATTERN = r"%(Error|Fatal)"
 
@@ -123,6 +126,23 @@ def memory_held_by(root):
         if ancestor == root:
             total += size
     return total
+
+
+def prune_build(folder):
+    """Remove the generated C++, objects and precompiled headers of a linked build.
+
+    Only the linked model, the build log and the make and dependency files are
+    kept, because CI once ran out of disk in the coverage folder. A failed
+    build keeps its files for the log.
+    """
+    model = os.path.join(folder, "obj")
+    removed = 0
+    for name in os.listdir(model):
+        path = os.path.join(model, name)
+        if name.endswith(GENERATED) and os.path.isfile(path):
+            removed += os.path.getsize(path)
+            os.remove(path)
+    return removed
 
 
 def parse_folds(texts):
@@ -490,8 +510,10 @@ def main():
             folder = os.path.join(args.out, "builds", item.key)
             if code == 0 and os.access(os.path.join(folder, "sim"), os.X_OK):
                 item.state = "built"
+                pruned = prune_build(folder)
                 print(f"built  {item.key} ({item.seconds:.0f} s, {item.cpu:.0f} s cpu, "
-                      f"{item.memory / (1 << 30):.1f} GB peak, {len(item.tests)} tests)", flush=True)
+                      f"{item.memory / (1 << 30):.1f} GB peak, {len(item.tests)} tests, "
+                      f"{pruned / (1 << 20):.0f} MB of build files removed)", flush=True)
                 ready_tests.extend(item.tests)
             elif item.tries < 2 and re.search(
                     r"(Killed|Terminated) signal|threw signal",
