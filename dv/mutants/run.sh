@@ -227,6 +227,16 @@ run_mutant() {
   esac
 }
 
+# A mutant's copy of the tree goes once its verdict is written, and its logs,
+# diff and result stay. The copy of a mutant that does not build is kept
+# beside its log.
+prune_copy() {
+  local dir=$1
+  [ -f "$dir/result" ] || return 0
+  [ "$(cut -f2 "$dir/result")" = build-error ] && return 0
+  rm -rf "${dir:?}/rtl" "$dir/dv" "$dir/tools"
+}
+
 # Mutants of the longest tests start first, in table order among equals
 while IFS= read -r row; do
   printf '%s\t%s\n' "${clean_seconds[$(cut -f9 <<<"$row")]}" "$row"
@@ -234,7 +244,7 @@ done <"$rows_file" | sort -t "$(printf '\t')" -s -k1,1nr | cut -f 2- >"$out/orde
 
 while IFS=$'\t' read -r id file number old new _ _ _ name _ _; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_mutant "$id" "$file" "$number" "$old" "$new" "$name" &
+  { run_mutant "$id" "$file" "$number" "$old" "$new" "$name"; prune_copy "$out/$id"; } &
 done <"$out/order.tsv"
 wait
 
