@@ -11,8 +11,8 @@ fixes followed. A change of the equivalence table to per-row merge sets was
 reviewed in the same way (M1 to M5), and so was the relabel engine when it
 was added (E1 to E6). Each finding below names the failing case, its
 severity, the fix in the plan, and the test or run that covers it. The
-status column says what ``make test`` showed for that test in this release,
-or that the fix has not been built.
+status column says what ``make test-full`` showed for that test in this
+release, or that the fix has not been built.
 
 2 Findings
 ==========

@@ -1588,7 +1588,7 @@ these components start on k + 1 different rows, and the chain takes k + 1
 rows to build. One row holds at most 4,095 chained merges (a staircase of
 4,096 steps), which flatten in 2,065 cycles. The run FIFO takes 512 of
 them, so the lag at the run encoder input peaks near 1,553 cycles (1,529 in
-``top_stair_chain``, ``make test``), well inside the elastic buffer. The
+``top_stair_chain``, ``make test-release``), well inside the elastic buffer. The
 dense rows that follow recover the part of their blanking that the sweep
 leaves (section 12.3), so the lag is gone within a few hundred rows, long
 before the 4,096 rows that the next chain of that length needs.

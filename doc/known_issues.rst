@@ -10,10 +10,11 @@ in this release, one line each with its reason. A failing test is named here
 as test ``NAME`` (misses ``FIGURE``), where the figure is ``stall`` for input
 stall cycles, ``latency`` for record latency or ``overhead`` for the worst
 overhead of a frame's densest rows, and figures are joined by "and". Such a
-test does not fail ``make test`` or ``make coverage`` when every error it
-reports is a miss of a figure named for it, and it is then reported
-on a line of its own. Any other error, a failed assertion or a watchdog stop
-fails the run as it does for any other test.
+test does not fail a test target (``make test``, ``make test-release`` or
+``make test-full``) or ``make coverage`` when every error it reports is a
+miss of a figure named for it, and it is then reported on a line of its
+own. Any other error, a failed assertion or a watchdog stop fails the run as
+it does for any other test.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +28,8 @@ fails the run as it does for any other test.
        for nearly the whole flatten. A single row of 4,095 chained merges stays
        inside the elastic buffer, with the lag behind the block input peaking
        at 1,529 cycles in ``top_stair_chain`` and 1,526 in ``top_stair_split``
-       (``make test``). Chains of 3 to 63 merges repeated as often as their
-       ranks allow are not kept up with (interface specification, section
+       (``make test-release``). Chains of 3 to 63 merges repeated as often as
+       their ranks allow are not kept up with (interface specification, section
        12.2). test ``top_rate_chain`` (misses ``stall`` and ``latency``) and
        test ``top_default_rate_chain`` (misses ``stall`` and ``latency``), with
        64 chains of 63 merges every 67 rows over 268 rows, stall the input
@@ -104,18 +105,23 @@ fails the run as it does for any other test.
        and its random test reaches a frame end behind the next frame's
        first row only two to six times a run.
    * - CI processor time
-     - ``.ci/run`` takes more than its budget of 100 processor-minutes. On a
-       clean clone of this release with an empty HOME on eight cores of this
-       machine it took 183.9 processor-minutes, 129.1 of them in ``make test``
-       (README, section 4). The release before took 100.3 to 107.6 on the
-       machine that measured it. This machine runs the same tests about twice
-       as slowly: ``top_relabel_bank`` and ``top_rate_three_hop`` took 172
-       processor seconds together on the testbench and RTL of the release
+     - ``.ci/run`` takes more than its budget of 100 processor-minutes. A
+       clean run on eight cores of this machine took 178.0 processor-minutes,
+       121.0 of them in ``make test`` while it ran both test lists (README,
+       section 4). The longest tests and the repeats of CI tests in other
+       builds now run in ``make test-release``, which took 31.0
+       processor-minutes with ``JOBS=2``. ``make test`` is estimated at 89.3
+       processor-minutes from its tests' processor seconds in that clean run,
+       which puts CI at about 146. The release before took 100.3 to 107.6 on
+       the machine that measured it. This machine runs the same tests about
+       twice as slowly: ``top_relabel_bank`` and ``top_rate_three_hop`` took
+       172 processor seconds together on the testbench and RTL of the release
        before and 173 on those of this release, one run beside the other,
        against 53 in ``dv/tests.times``. The processor time of one test also
        moves by up to four fifths between runs, with the run order and the
        simulator's build cache. Running half as many tests side by side gave
-       72.7 for ``make test`` on the earlier machine and was not kept.
+       72.7 processor-minutes for the whole test list on the earlier machine
+       and was not kept.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the

@@ -12,12 +12,16 @@ The top level is checked against the transaction-level reference model in
 ``dv/model`` and, for the directed images, against expected records from
 ``scipy.ndimage.label`` with the 8-connected structure. Bound checker
 modules in ``rtl/chk`` carry the handshake, FIFO and invariant assertions in
-every test. Each test has a fixed seed and is listed in ``dv/tests.list``.
-Before the tests, ``make test`` checks the verdicts of the known-failure
-reader (``dv/scripts/known_failures_check.py``): a listed miss alone is a
-known failure, and an entry that names no figure, a failed assertion, a
-testbench error, a miss of a figure not listed, a watchdog stop and a
-simulator crash are not.
+every test. Each test has a fixed seed and is listed either in
+``dv/tests.list``, which CI runs (``make test``), or in
+``dv/tests_release.list``, which runs before a release
+(``make test-release``). The release list holds passing tests whose scenario
+a test of the CI list runs in another build or on a smaller frame (README,
+section 4). Before the tests, each test target checks the verdicts of the
+known-failure reader (``dv/scripts/known_failures_check.py``): a listed miss
+alone is a known failure, and an entry that names no figure, a failed
+assertion, a testbench error, a miss of a figure not listed, a watchdog stop
+and a simulator crash are not.
 
 2 Tests by Area
 ===============
@@ -646,11 +650,11 @@ gives each cover point, its case and tests that hit it.
 4 Coverage Test List
 ====================
 
-``make coverage`` runs the tests of ``dv/tests.list`` under Verilator, less
+``make coverage`` runs the tests of both lists under Verilator, less
 the tests named in ``dv/coverage_skip.txt`` and the rules of ``coverage.mk``.
 A test that the skip list does not name is run, so a new test is covered
 from its first run. The skip list is written by ``make coverage-select``
-from the per-test data of a coverage run of the whole list. ``make
+from the per-test data of a coverage run of both lists. ``make
 coverage-survey`` makes such a run, with each short form of
 ``COVERAGE_SHORTEN`` beside its full form, and then the selection. Tests are
 kept in order of new points per processor second, a build counted with its
@@ -692,6 +696,7 @@ Tests are also left out by rule, as the table below gives.
        the stats test with the same arguments
    * - Short form
      - ``COVERAGE_SHORTEN`` gives shorter frames for the long rate and
-       staircase tests, which run the same checks. ``make test`` runs the
-       full forms. The skip list of this release leaves out every rate
-       and staircase test, so none of the short forms runs
+       staircase tests, which run the same checks. ``make test`` and
+       ``make test-release`` run the full forms. The skip list of this
+       release leaves out every rate and staircase test, so none of the
+       short forms runs
