@@ -1223,6 +1223,7 @@ module tb_usk;
   `include "usk_tb_tests_latency.svh"
   `include "usk_tb_tests_dust_rate.svh"
   `include "usk_tb_tests_pair.svh"
+  `include "usk_tb_tests_meet.svh"
 
   // ===========================================================================
   // Test entries
@@ -1298,6 +1299,16 @@ module tb_usk;
   task automatic run_dust_rate();       /*verilator no_inline_task*/ test_dust_rate();      endtask
   task automatic run_dust_cams();       /*verilator no_inline_task*/ test_dust_cams();      endtask
   task automatic run_pair();            /*verilator no_inline_task*/ test_pair();           endtask
+  task automatic run_meet_reset();      /*verilator no_inline_task*/ test_meet_reset();     endtask
+  task automatic run_meet_irq();        /*verilator no_inline_task*/ test_meet_irq();       endtask
+  task automatic run_meet_commit();     /*verilator no_inline_task*/ test_meet_commit();    endtask
+  task automatic run_meet_restart();    /*verilator no_inline_task*/ test_meet_restart();   endtask
+  task automatic run_meet_tail();       /*verilator no_inline_task*/ test_meet_tail();      endtask
+  task automatic run_meet_log();        /*verilator no_inline_task*/ test_meet_log();       endtask
+  task automatic run_meet_inject_bits(); /*verilator no_inline_task*/ test_meet_inject_bits(); endtask
+  task automatic run_meet_drops();      /*verilator no_inline_task*/ test_meet_drops();     endtask
+  task automatic run_meet_publish();    /*verilator no_inline_task*/ test_meet_publish();   endtask
+  task automatic run_meet_exhaust();    /*verilator no_inline_task*/ test_meet_exhaust();   endtask
 
   // ===========================================================================
   // Main
@@ -1397,6 +1408,16 @@ module tb_usk;
       "dust_rate":      run_dust_rate();
       "dust_cams":      run_dust_cams();
       "pair":           run_pair();
+      "meet_reset":     run_meet_reset();
+      "meet_irq":       run_meet_irq();
+      "meet_commit":    run_meet_commit();
+      "meet_restart":   run_meet_restart();
+      "meet_tail":      run_meet_tail();
+      "meet_log":       run_meet_log();
+      "meet_inject_bits": run_meet_inject_bits();
+      "meet_drops":     run_meet_drops();
+      "meet_publish":   run_meet_publish();
+      "meet_exhaust":   run_meet_exhaust();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
