@@ -50,9 +50,15 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        toggled twice inside a discarded frame, also across a pause longer
        than the timeout, and cleared inside an accepted frame. A long last
        line without TLAST cut by a timeout or by the next start of frame,
-       in both builds
+       in both builds. A CAM_SELECT write and a threshold write to the
+       selected set placed cycle by cycle around a commit, whose cycle a
+       CAM_FRAMES clear placed the same way finds two cycles before the
+       count. A write before the commit must reach it and one in its cycle
+       or later must not. Long lines on three rows of one frame, each logged
+       with its row, and three and two lines after the ends of two frames,
+       each run logged once
      - ``ingress*``, ``top_faults``, ``top_contexts``, ``top_tail_*``,
-       ``top_default_tail_*``
+       ``top_default_tail_*``, ``top_meet_commit``, ``top_meet_log``
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
        Sobel shift, erode, dilate and pass with random masks, narrower and
@@ -80,10 +86,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        ninth root finds the watch list full: one WATCH_FULL entry, eight
        records poisoned, the ninth record, component and pixels missing from
        the frame, and its label neither released nor allocated again while
-       240 labels of a 64-label build are taken in later frames
+       240 labels of a 64-label build are taken in later frames. At the top
+       level, in a build of 1,024 labels, a frame of 8,192 x 3 that opens
+       2,048 components on its first row logs EXHAUSTED once with row 0 and
+       reports the overflow. The areas of its records and its unlabeled
+       pixels must add up to its foreground pixels, every record below row 0
+       must be flagged overflowed, and the next frame must be exact
      - ``label*``, ``label_wide_inject``, ``label_lost``,
        ``label_inject_mark``, ``core_*``, ``core_lanes``, ``core_lab_*``,
-       ``core_watch``, ``core_ecc_queue``, ``core_watch_full``
+       ``core_watch``, ``core_ecc_queue``, ``core_watch_full``,
+       ``top_meet_exhaust``
    * - Labeler stream rules
      - Tallies sent ahead of the scan column by a run-stream model with lazy
        pieces, which the labeler's checker must catch for the test to pass.
@@ -124,8 +136,15 @@ minimal build (``top_*``), in the default build (``top_default_*``,
      - ``hist*``, ``hist_first*``
    * - Record DMA and rings
      - Ring full mid-frame, SLVERR and DECERR then restart, stray
-       responses, reset mid-burst, frame end behind many records
-     - ``dma*``, ``top_ring``, ``top_reset``
+       responses, reset mid-burst, frame end behind many records. RING_TAIL
+       written while a frame is being written that needs the slots it frees,
+       and the frame then published whole. CAM_CTRL.RESTART taking effect
+       one cycle before, in, and one and four cycles after an SLVERR
+       response, with the write responses held and released to place the
+       error. The ring must stay halted in the first two cases, with no frame
+       dropped at the restart that ends the halt, and be running in the last
+     - ``dma*``, ``top_ring``, ``top_reset``, ``top_meet_tail``,
+       ``top_meet_restart``
    * - Registers and error log
      - Reset values, ID 0x55530101, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
@@ -134,8 +153,25 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        an empty and a full log, access right after reset. INJECT at the top bit
        of every memory taken, and at the codeword width, at bit 1023 and
        with memory 6 or 7 refused with ARM clear, REFUSED set and an armed
-       injection cancelled, and bits kept through an INJECT_BITS write
-     - ``regs*``
+       injection cancelled, and bits kept through an INJECT_BITS write. At
+       the top level, every global and camera register of the build reads
+       its reset value after a reset of an idle block and after a one-cycle
+       reset in four-camera traffic, in the minimal and the default build.
+       Before each reset, counters, interrupt causes and enables, a halted
+       ring, a full log with lost entries, ECC counts, LUT_ADDR and an armed
+       injection are moved from their reset values, and with the relabel
+       engine jobs wait in its queue. The outputs of the last reset cycle
+       must be low. In the first cycle after reset a CTRL write and a start
+       of frame on three cameras must be taken. Frames on every camera then
+       publish with no ECC event, and beats without a start of frame log
+       NO_SOF with sequence number 0. The interrupt pins are timed against
+       the writes that move them: irq_cam at the edge that ends the first
+       access cycle of a CAM_IRQ_EN write, irq_err one cycle after that edge
+       for an ERR_IRQ_EN write, and both at that edge for a W1C write. A
+       truncated frame dropped for a full ring is counted in CAM_TRUNCS and
+       CAM_DROPS and sets no CAM_IRQ.TRUNC
+     - ``regs*``, ``top_meet_reset_*``, ``top_default_meet_reset_*``,
+       ``top_meet_irq``
    * - Register access under load
      - Four cameras send 16 frames back to back with 0 to 8 cycles of
        blanking after each line, with the gray stage, both LUT pages, pair
@@ -346,9 +382,14 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        may follow, or replaced by a single-bit injection of bit 3 into the
        free lists, which must clear ARM and be counted once in ECC_CORR with
        nothing else. Two frames of 64 x 12 random pixels follow, in the
-       minimal and the default build
+       minimal and the default build. INJECT_BITS rewritten while an
+       injection is armed, to bit 3 twice under a double-bit injection of
+       bits 2 and 9 into the table, and out of range under a single-bit
+       injection of bit 5 into the merge log. The armed bits must strike
+       once and be counted once
      - ``top_inject_refused``, ``top_inject_replaced``,
-       ``top_default_inject_refused``, ``top_default_inject_replaced``
+       ``top_default_inject_refused``, ``top_default_inject_replaced``,
+       ``top_meet_inject_bits``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with
@@ -411,7 +452,13 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        reported invalid with no access, on combs whose teeth each take an ID
        (review E6). Reset in the middle of a job, with an access in the first
        cycle after it. Random frames with relabeling in
-       half of the sets
+       half of the sets. With four jobs held, a RELABEL_DROPS clear and a
+       CAM_IRQ.RELABEL W1C placed one cycle before, in and after the drop of
+       a published frame's job, the count reading 1 and the bit set in the
+       first two. A frame published 30 cycles and one cycle before, in and
+       one cycle after the end of the running job, whose first read answers
+       SLVERR. Its job must be queued and done from the cycle of the end on,
+       and dropped 30 cycles before it
      - ``top_relabel_*``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames
