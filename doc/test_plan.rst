@@ -455,10 +455,10 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        half of the sets. With four jobs held, a RELABEL_DROPS clear and a
        CAM_IRQ.RELABEL W1C placed one cycle before, in and after the drop of
        a published frame's job, the count reading 1 and the bit set in the
-       first two. A frame published 30 cycles and one cycle before, in and
-       one cycle after the end of the running job, whose first read answers
-       SLVERR. Its job must be queued and done from the cycle of the end on,
-       and dropped 30 cycles before it
+       first two. A frame published while the running job waits for reads,
+       and one cycle before, in and one cycle after the end of that job,
+       whose first read answers SLVERR. Its job must be dropped in the first
+       case and queued and done from the cycle of the end on
      - ``top_relabel_*``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames

@@ -1286,16 +1286,16 @@ endtask
 // Reads are refused while job J0 of camera 0 and three jobs of camera 2 are
 // queued, so the queue is full. Frame P of camera 1 then waits with its write
 // responses held. J0's first read answers SLVERR, so J0 ends soon after reads
-// are let through. The responses of P are let through so that P is published
-// 30 cycles or one cycle before, in, or one cycle after the cycle J0 ends,
-// from delays found in a first trial. The end is seen on irq_cam[0]
-// (CAM_IRQ.RELABEL alone enabled) and the publication on irq_cam[1]
-// (CAM_IRQ.FRAME alone). In the cycle J0 ends it frees its place first, so
-// P's job must be queued and done, as it must be a cycle later. Thirty cycles
-// earlier the queue is full and the job must be dropped. The trial a cycle
-// earlier is printed and not held to an outcome, because the cycle that
-// queues a job is not tied to the cycle CAM_IRQ.FRAME is set. Each trial is
-// judged by the distance measured on the pins.
+// are let through. In a first trial P is published while reads are still
+// refused, so its job must be dropped, and the delays of both events are
+// found. The responses of P are then let through so that P is published one
+// cycle before, in, or one cycle after the cycle J0 ends. The end is seen on
+// irq_cam[0] (CAM_IRQ.RELABEL alone enabled) and the publication on
+// irq_cam[1] (CAM_IRQ.FRAME alone). In the cycle J0 ends it frees its place
+// first, so P's job must be queued and done, as it must be a cycle later.
+// The trial a cycle earlier is printed and not held to an outcome, because
+// the cycle that queues a job is not tied to the cycle CAM_IRQ.FRAME is set.
+// Each trial is judged by the distance measured on the pins.
 function automatic usk_tb_frame meet_publish_frame(int c, string name);
   usk_tb_frame job;
   job = new_frame(c, 1);
@@ -1311,7 +1311,7 @@ function automatic usk_tb_frame meet_publish_frame(int c, string name);
 endfunction
 
 task automatic test_meet_publish();
-  int                 offsets       [$] = '{99, -30, -1, 0, 1};
+  int                 offsets       [$] = '{99, -1, 0, 1};
   int                 end_delay;
   bit                 hit           [int];
   int                 publish_delay;
@@ -1439,15 +1439,6 @@ task automatic test_meet_publish();
            "%s: published %0d cycles after J0's end, P's job %s, expected done",
            what,
            measured,
-           relabel_outcome_str(
-               late.relabel_outcome
-           )
-           ));
-    if (!calibrate && measured <= -20 && late.relabel_outcome != RL_DROPPED)
-      fail($sformatf(
-           "%s: published %0d cycles before J0's end, P's job %s, expected dropped",
-           what,
-           -measured,
            relabel_outcome_str(
                late.relabel_outcome
            )
