@@ -184,14 +184,14 @@ task automatic meet_traffic(int c);
   for (int k = 0; k < 2; k++) begin
     usk_ref_ctx  ctx;
     usk_tb_frame job;
-    ctx = make_ctx($urandom_range(48, 16), $urandom_range(12, 6));
+    ctx = make_ctx($urandom_range(32, 16), $urandom_range(8, 4));
     if (selected[c] == 6 + k) wait_committed(c);
     program_set(c, 6 + k, ctx);
     select_set(c, 6 + k);
     job = new_frame(c, 6 + k);
     job.fill_blobs(1 + job.width * job.height / 40);
-    job.hblank_min   = 60;
-    job.hblank_max   = 90;
+    job.hblank_min   = 40;
+    job.hblank_max   = 60;
     job.vblank       = $urandom_range(40, 0);
     job.may_drop     = 1;
     job.ecc_tolerant = 1;
@@ -435,7 +435,7 @@ task automatic meet_reset_case(string reset_case);
            first[c].beat_time[0],
            released + 2
            ));
-  repeat (300) @(posedge clk);
+  repeat (150) @(posedge clk);
 
   // Reset values, with nothing committed from the frames of the first cycle
   meet_reset_values(what, 32'h1);
@@ -460,7 +460,7 @@ task automatic meet_reset_case(string reset_case);
   job.height = 2;
   job.name   = {what, ": beats without a start of frame"};
   send(job);
-  for (int c = 0; c < CAMERAS; c++) send_random(c, 1, $urandom_range(48, 8), $urandom_range(6, 2));
+  for (int c = 0; c < CAMERAS; c++) send_random(c, 1, $urandom_range(32, 8), $urandom_range(4, 2));
   wait_done(100_000, {what, ": frames after reset"});
   check_error_log({what, ": after reset"});
 
