@@ -54,9 +54,15 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        toggled twice inside a discarded frame, also across a pause longer
        than the timeout, and cleared inside an accepted frame. A long last
        line without TLAST cut by a timeout or by the next start of frame,
-       in both builds
+       in both builds. A CAM_SELECT write and a threshold write to the
+       selected set placed cycle by cycle around a commit, whose cycle a
+       CAM_FRAMES clear placed the same way finds two cycles before the
+       count. A write before the commit must reach it and one in its cycle
+       or later must not. Long lines on three rows of one frame, each logged
+       with its row, and three and two lines after the ends of two frames,
+       each run logged once
      - ``ingress*``, ``top_faults``, ``top_contexts``, ``top_tail_*``,
-       ``top_default_tail_*``
+       ``top_default_tail_*``, ``top_meet_commit``, ``top_meet_log``
    * - Classifier, gray stage, morphology
      - Threshold, LUT pages and pair addressing, ROI union, every source,
        Sobel shift, erode, dilate and pass with random masks, narrower and
@@ -91,10 +97,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        ninth root finds the watch list full: one WATCH_FULL entry, eight
        records poisoned, the ninth record, component and pixels missing from
        the frame, and its label neither released nor allocated again while
-       240 labels of a 64-label build are taken in later frames
+       240 labels of a 64-label build are taken in later frames. At the top
+       level, in a build of 1,024 labels, a frame of 8,192 x 3 that opens
+       2,048 components on its first row logs EXHAUSTED once with row 0 and
+       reports the overflow. The areas of its records and its unlabeled
+       pixels must add up to its foreground pixels, every record below row 0
+       must be flagged overflowed, and the next frame must be exact
      - ``label*``, ``label_wide_inject``, ``label_lost``,
        ``label_inject_mark``, ``core_*``, ``core_lanes``, ``core_lab_*``,
-       ``core_watch``, ``core_ecc_queue``, ``core_watch_full``
+       ``core_watch``, ``core_ecc_queue``, ``core_watch_full``,
+       ``top_meet_exhaust``
    * - Labeler stream rules
      - Tallies sent ahead of the scan column by a run-stream model with lazy
        pieces, which the labeler's checker must catch for the test to pass.
@@ -163,10 +175,16 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        camera 0 whose responses come 1,500 cycles or more late, the second
        halted by SLVERR and RESTART written while both hold their slots: the
        first published, the second dropped, counted and logged as
-       RESTART_DROP
+       RESTART_DROP. RING_TAIL written while a frame is being written that
+       needs the slots it frees, and the frame then published whole.
+       CAM_CTRL.RESTART taking effect one cycle before, in, and one and four
+       cycles after an SLVERR response, with the write responses held and
+       released to place the error. The ring must stay halted in the first
+       two cases, with no frame dropped at the restart that ends the halt, and
+       be running in the last two
      - ``dma*``, ``top_ring``, ``top_reset``, ``top_spec_publish``,
        ``top_spec_order``, ``top_spec_restart``, ``top_spec_wait``,
-       ``top_default_spec_drop``
+       ``top_default_spec_drop``, ``top_meet_tail``, ``top_meet_restart``
    * - Registers and error log
      - Reset values, ID 0x55530101, read-back, PSLVERR, W1C and counter
        collisions, log order and overflow (a full log, a partly lost cycle,
@@ -182,9 +200,26 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        at reset, read back on every camera, and refused with PSLVERR and no
        effect on any other register without RELABEL, SET_OPTIONS bit 1 as
        written and bit 2 only with RELABEL, and a set with every option
-       through a reset, whose next frame has no label image and no job
+       through a reset, whose next frame has no label image and no job. At
+       the top level, every global and camera register of the build reads
+       its reset value after a reset of an idle block and after a one-cycle
+       reset in four-camera traffic, in the minimal and the default build.
+       Before each reset, counters, interrupt causes and enables, a halted
+       ring, a full log with lost entries, ECC counts, LUT_ADDR and an armed
+       injection are moved from their reset values, and with the relabel
+       engine jobs wait in its queue. The outputs of the last reset cycle
+       must be low. In the first cycle after reset a CTRL write and a start
+       of frame on three cameras must be taken. Frames on every camera then
+       publish with no ECC event, and beats without a start of frame log
+       NO_SOF with sequence number 0. The interrupt pins are timed against
+       the writes that move them: irq_cam at the edge that ends the first
+       access cycle of a CAM_IRQ_EN write, irq_err one cycle after that edge
+       for an ERR_IRQ_EN write, and both at that edge for a W1C write. A
+       truncated frame dropped for a full ring is counted in CAM_TRUNCS and
+       CAM_DROPS and sets no CAM_IRQ.TRUNC
      - ``regs*``, ``top_spec_regs``, ``top_stats_spec_regs``,
-       ``top_default_spec_regs``
+       ``top_default_spec_regs``, ``top_meet_reset_*``,
+       ``top_default_meet_reset_*``, ``top_meet_irq``
    * - Register access under load
      - Four cameras send 16 frames back to back with 0 to 8 cycles of
        blanking after each line, with the gray stage, both LUT pages, pair
@@ -395,9 +430,14 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        may follow, or replaced by a single-bit injection of bit 3 into the
        free lists, which must clear ARM and be counted once in ECC_CORR with
        nothing else. Two frames of 64 x 12 random pixels follow, in the
-       minimal and the default build
+       minimal and the default build. INJECT_BITS rewritten while an
+       injection is armed, to bit 3 twice under a double-bit injection of
+       bits 2 and 9 into the table, and out of range under a single-bit
+       injection of bit 5 into the merge log. The armed bits must strike
+       once and be counted once
      - ``top_inject_refused``, ``top_inject_replaced``,
-       ``top_default_inject_refused``, ``top_default_inject_replaced``
+       ``top_default_inject_refused``, ``top_default_inject_replaced``,
+       ``top_meet_inject_bits``
    * - Label image
      - Every pixel and remap entry of every published frame checked against
        the reference model, a comb of scattered IDs joined by one bar with
@@ -468,7 +508,13 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        test before its reads with IDs at and past ids, IDs of kept and
        dropped components on background pixels, 0xFFFF on foreground pixels
        and nonzero entries past ids, each final pixel checked against the
-       table of the specification
+       table of the specification. With four jobs held, a RELABEL_DROPS clear
+       and a CAM_IRQ.RELABEL W1C placed one cycle before, in and after the
+       drop of a published frame's job, the count reading 1 and the bit set in
+       the first two. A frame published while the running job waits for reads,
+       and one cycle before, in and one cycle after the end of that job,
+       whose first read answers SLVERR. Its job must be dropped in the first
+       case and queued and done from the cycle of the end on
      - ``top_relabel_*``, ``top_default_spec_areas``, ``top_default_spec_final``
    * - Four cameras under stress
      - Small rings on four cameras whose readers stop at random, so frames

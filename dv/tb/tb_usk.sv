@@ -1224,6 +1224,7 @@ module tb_usk;
   `include "usk_tb_tests_dust_rate.svh"
   `include "usk_tb_tests_pair.svh"
   `include "usk_tb_tests_spec.svh"
+  `include "usk_tb_tests_meet.svh"
 
   // ===========================================================================
   // Test entries
@@ -1309,6 +1310,16 @@ module tb_usk;
   task automatic run_spec_areas();      /*verilator no_inline_task*/ test_spec_areas();     endtask
   task automatic run_spec_final();      /*verilator no_inline_task*/ test_spec_final();     endtask
   task automatic run_spec_wait();       /*verilator no_inline_task*/ test_spec_wait();      endtask
+  task automatic run_meet_reset();      /*verilator no_inline_task*/ test_meet_reset();     endtask
+  task automatic run_meet_irq();        /*verilator no_inline_task*/ test_meet_irq();       endtask
+  task automatic run_meet_commit();     /*verilator no_inline_task*/ test_meet_commit();    endtask
+  task automatic run_meet_restart();    /*verilator no_inline_task*/ test_meet_restart();   endtask
+  task automatic run_meet_tail();       /*verilator no_inline_task*/ test_meet_tail();      endtask
+  task automatic run_meet_log();        /*verilator no_inline_task*/ test_meet_log();       endtask
+  task automatic run_meet_inject_bits(); /*verilator no_inline_task*/ test_meet_inject_bits(); endtask
+  task automatic run_meet_drops();      /*verilator no_inline_task*/ test_meet_drops();     endtask
+  task automatic run_meet_publish();    /*verilator no_inline_task*/ test_meet_publish();   endtask
+  task automatic run_meet_exhaust();    /*verilator no_inline_task*/ test_meet_exhaust();   endtask
 
   // ===========================================================================
   // Main
@@ -1418,6 +1429,16 @@ module tb_usk;
       "spec_areas":     run_spec_areas();
       "spec_final":     run_spec_final();
       "spec_wait":      run_spec_wait();
+      "meet_reset":     run_meet_reset();
+      "meet_irq":       run_meet_irq();
+      "meet_commit":    run_meet_commit();
+      "meet_restart":   run_meet_restart();
+      "meet_tail":      run_meet_tail();
+      "meet_log":       run_meet_log();
+      "meet_inject_bits": run_meet_inject_bits();
+      "meet_drops":     run_meet_drops();
+      "meet_publish":   run_meet_publish();
+      "meet_exhaust":   run_meet_exhaust();
       default: begin
 `ifdef VERILATOR
         // The dispatch of the included files inlines every test it names once
