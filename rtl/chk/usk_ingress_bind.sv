@@ -11,8 +11,6 @@ bind usk_ingress usk_ingress_chk u_ingress_chk (
     .out_data     (out.data),
     .elastic_push (check_valid),
     .elastic_ready(elastic_in_ready),
-    .event_push   (event_valid),
-    .event_ready  (event_ready),
     .commit_req   (commit.req),
     .commit_cam   (commit.cam),
     .commit_ack   (commit.ack)

@@ -13,8 +13,6 @@ module usk_ingress_chk
     input usk_beat_t               out_data,
     input logic                    elastic_push,
     input logic                    elastic_ready,
-    input logic                    event_push,
-    input logic                    event_ready,
     input logic                    commit_req,
     input logic      [  CAM_W-1:0] commit_cam,
     input logic                    commit_ack
@@ -53,9 +51,6 @@ module usk_ingress_chk
   // ===========================================================================
   a_elastic_no_overflow :
   assert property (@(posedge clk) elastic_push |-> elastic_ready);
-
-  a_event_no_overflow :
-  assert property (@(posedge clk) event_push |-> event_ready);
 
   // ===========================================================================
   // Commit request

@@ -62,7 +62,6 @@ module usk_ingress
   logic                                check_ready;
   usk_ebeat_t                          check_beat;
   logic                                event_valid;
-  logic                                event_ready;
   usk_err_t                            event_data;
   logic       [CAMERAS-1:0][SEQ_W-1:0] cam_seq;
 
@@ -81,7 +80,6 @@ module usk_ingress
       .beat_ready (check_ready),
       .beat       (check_beat),
       .event_valid(event_valid),
-      .event_ready(event_ready),
       .event_data (event_data),
       .cam_seq    (cam_seq),
       .frame_start(frame_start),
@@ -159,7 +157,6 @@ module usk_ingress
       .clk        (clk),
       .rst_n      (rst_n),
       .event_valid(event_valid),
-      .event_ready(event_ready),
       .event_data (event_data),
       .no_sof     (no_sof),
       .extra      (extra),

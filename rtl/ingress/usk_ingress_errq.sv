@@ -4,44 +4,36 @@
 
 module usk_ingress_errq
   import usk_pkg::*;
-  import usk_ingress_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   event_valid,
-    output logic                                   event_ready,
-    input  usk_err_t                               event_data,
-    input  logic          [CAMERAS-1:0]            no_sof,
-    input  logic          [CAMERAS-1:0]            extra,
-    input  logic          [CAMERAS-1:0][SEQ_W-1:0] cam_seq,
-           usk_err_if.src                          err
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   event_valid,
+    input usk_err_t                               event_data,
+    input logic          [CAMERAS-1:0]            no_sof,
+    input logic          [CAMERAS-1:0]            extra,
+    input logic          [CAMERAS-1:0][SEQ_W-1:0] cam_seq,
+          usk_err_if.src                          err
 );
 
   // ===========================================================================
   // Frame events
   // ===========================================================================
-  logic                                 queue_valid;
-  logic                                 queue_ready;
-  usk_err_t                             queue_data;
-  // The fill level is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [$clog2(EVENT_DEPTH+1)-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The log port always takes a frame event in the cycle after it is raised,
+  // so one register holds it and the frame arbiter never waits.
+  logic     frame_valid;
+  usk_err_t frame_event;
 
-  usk_fifo #(
-      .WIDTH($bits(usk_err_t)),
-      .DEPTH(EVENT_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (event_valid),
-      .in_ready (event_ready),
-      .in_data  (event_data),
-      .out_valid(queue_valid),
-      .out_ready(queue_ready),
-      .out_data (queue_data),
-      .count    (queue_count)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_valid <= 1'b0;
+    end else begin
+      frame_valid <= event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_valid) frame_event <= event_data;
+  end
 
   // ===========================================================================
   // Stray-beat events
@@ -74,8 +66,6 @@ module usk_ingress_errq
     end
   end
 
-  assign queue_ready = 1'b1;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_no_sof <= '0;
@@ -83,10 +73,10 @@ module usk_ingress_errq
     end else begin
       for (int c = 0; c < CAMERAS; c++) begin
         if (no_sof[c]) pend_no_sof[c] <= 1'b1;
-        else if (!queue_valid && pick_valid && !pick_extra && pick_cam == CAM_W'(c))
+        else if (!frame_valid && pick_valid && !pick_extra && pick_cam == CAM_W'(c))
           pend_no_sof[c] <= 1'b0;
         if (extra[c]) pend_extra[c] <= 1'b1;
-        else if (!queue_valid && pick_valid && pick_extra && pick_cam == CAM_W'(c))
+        else if (!frame_valid && pick_valid && pick_extra && pick_cam == CAM_W'(c))
           pend_extra[c] <= 1'b0;
       end
     end
@@ -100,9 +90,9 @@ module usk_ingress_errq
       err.valid <= 1'b0;
       err.err   <= '0;
     end else begin
-      err.valid <= queue_valid | pick_valid;
-      if (queue_valid) begin
-        err.err <= queue_data;
+      err.valid <= frame_valid | pick_valid;
+      if (frame_valid) begin
+        err.err <= frame_event;
       end else begin
         err.err.code   <= pick_extra ? ERR_EXTRA_LINE : ERR_NO_SOF;
         err.err.cam    <= pick_cam;

@@ -20,7 +20,6 @@ module usk_ingress_frame
     input  logic                                          beat_ready,
     output usk_ebeat_t                                    beat,
     output logic                                          event_valid,
-    input  logic                                          event_ready,
     output usk_err_t                                      event_data,
     output logic                 [CAMERAS-1:0][SEQ_W-1:0] cam_seq,
     output logic                 [CAMERAS-1:0]            frame_start,
@@ -149,17 +148,15 @@ module usk_ingress_frame
 
       F_RUN: begin
         if (early_sof || timed_out) begin
-          if (event_ready) begin
-            raise            = 1'b1;
-            raise_code       = early_sof ? ERR_EARLY_SOF : ERR_TIMEOUT;
-            cut              = 1'b1;
-            status.truncated = 1'b1;
-            status.early_sof = early_sof;
-            status.timeout   = timed_out;
-            // A cut at a row boundary still needs a row that carries last_row
-            state_next       = (col == '0) ? F_PADROW : F_PAD;
-          end
-        end else if (hv && beat_ready && (event_ready || !(short_line || long_line))) begin
+          raise            = 1'b1;
+          raise_code       = early_sof ? ERR_EARLY_SOF : ERR_TIMEOUT;
+          cut              = 1'b1;
+          status.truncated = 1'b1;
+          status.early_sof = early_sof;
+          status.timeout   = timed_out;
+          // A cut at a row boundary still needs a row that carries last_row
+          state_next       = (col == '0) ? F_PADROW : F_PAD;
+        end else if (hv && beat_ready) begin
           pop  = 1'b1;
           push = 1'b1;
           if (short_line) begin
@@ -198,19 +195,17 @@ module usk_ingress_frame
           finish_mode = DROP_TAIL;
           state_next  = F_IDLE;
         end else if (early_sof || timed_out) begin
-          if (event_ready) begin
-            raise            = 1'b1;
-            raise_code       = early_sof ? ERR_EARLY_SOF : ERR_TIMEOUT;
-            cut              = 1'b1;
-            cut_row          = row + 1'b1;
-            cut_col          = '0;
-            status.truncated = 1'b1;
-            status.early_sof = early_sof;
-            status.timeout   = timed_out;
-            col_clear        = 1'b1;
-            row_step         = 1'b1;
-            state_next       = F_PADROW;
-          end
+          raise            = 1'b1;
+          raise_code       = early_sof ? ERR_EARLY_SOF : ERR_TIMEOUT;
+          cut              = 1'b1;
+          cut_row          = row + 1'b1;
+          cut_col          = '0;
+          status.truncated = 1'b1;
+          status.early_sof = early_sof;
+          status.timeout   = timed_out;
+          col_clear        = 1'b1;
+          row_step         = 1'b1;
+          state_next       = F_PADROW;
         end else if (hv) begin
           pop = 1'b1;
           if (hd.eol) begin

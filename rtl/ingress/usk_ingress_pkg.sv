@@ -10,7 +10,6 @@ package usk_ingress_pkg;
   // ===========================================================================
   localparam int unsigned PORT_DEPTH = 8;
   localparam int unsigned ELASTIC_DEPTH = LINE_BEATS + LINE_BEATS / 4;
-  localparam int unsigned EVENT_DEPTH = 2;
 
   // Only a 3x3 stage needs the gap before a narrower row
   localparam bit WIDTH_HOLD = (NUM_3X3 > 0);
