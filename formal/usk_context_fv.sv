@@ -89,7 +89,8 @@ module usk_context_fv
       .overflow_valid(1'b0),
       .overflow_cam  ('0),
       .overflow_seq  ('0),
-      .hist_free     (hist_free)
+      .hist_free     (hist_free),
+      .remap_free    (1'b1)
   );
 
   usk_context_prop u_prop (

@@ -194,15 +194,32 @@ module usk_record_dma_fv
       .OUTSTANDING(2),
       .QUEUE_DEPTH(2)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec          (rec),
-      .axi          (axi),
-      .cam_cfg      (cam_cfg),
-      .cam_stat     (cam_stat),
-      .cam_trunc_pub(cam_trunc_pub),
-      .slots        (slots),
-      .err          (err)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rec             (rec),
+      .axi             (axi),
+      .cam_cfg         (cam_cfg),
+      .cam_stat        (cam_stat),
+      .cam_trunc_pub   (cam_trunc_pub),
+      .slots           (slots),
+      .err             (err),
+      .limg_aw_valid   ('0),
+      .limg_aw_id      ('0),
+      .limg_aw_addr    ('0),
+      .limg_aw_len     ('0),
+      .limg_aw_slot    ('0),
+      .limg_w_valid    ('0),
+      .limg_w_data     ('0),
+      .limg_w_strb     ('0),
+      .limg_w_last     ('0),
+      .limg_done       ('0),
+      .relabel_aw_valid(1'b0),
+      .relabel_aw_addr ('0),
+      .relabel_aw_len  ('0),
+      .relabel_w_valid (1'b0),
+      .relabel_w_data  ('0),
+      .relabel_w_strb  ('0),
+      .relabel_w_last  (1'b0)
   );
 
   usk_record_dma_prop #(

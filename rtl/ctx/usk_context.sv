@@ -15,7 +15,7 @@ module usk_context
     input logic             [  CAM_W-1:0] overflow_cam,
     input logic             [  SEQ_W-1:0] overflow_seq,
     input logic                           hist_free,
-    input logic                           remap_free = 1'b1
+    input logic                           remap_free
 );
 
   // ===========================================================================

@@ -25,18 +25,18 @@ module usk_record_dma
     usk_err_if.src  err,
 
     // Label image and remap table bursts, each with all its beats ready
-    input  logic [LIMG_PORTS-1:0]                 limg_aw_valid = '0,
+    input  logic [LIMG_PORTS-1:0]                 limg_aw_valid,
     output logic [LIMG_PORTS-1:0]                 limg_aw_ready,
-    input  logic [LIMG_PORTS-1:0][  AXI_ID_W-1:0] limg_aw_id = '0,
-    input  logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] limg_aw_addr = '0,
-    input  logic [LIMG_PORTS-1:0][           7:0] limg_aw_len = '0,
-    input  logic [LIMG_PORTS-1:0][    SLOT_W-1:0] limg_aw_slot = '0,
-    input  logic [LIMG_PORTS-1:0]                 limg_w_valid = '0,
+    input  logic [LIMG_PORTS-1:0][  AXI_ID_W-1:0] limg_aw_id,
+    input  logic [LIMG_PORTS-1:0][AXI_ADDR_W-1:0] limg_aw_addr,
+    input  logic [LIMG_PORTS-1:0][           7:0] limg_aw_len,
+    input  logic [LIMG_PORTS-1:0][    SLOT_W-1:0] limg_aw_slot,
+    input  logic [LIMG_PORTS-1:0]                 limg_w_valid,
     output logic [LIMG_PORTS-1:0]                 limg_w_ready,
-    input  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data = '0,
-    input  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb = '0,
-    input  logic [LIMG_PORTS-1:0]                 limg_w_last = '0,
-    input  logic [     SLOTS-1:0]                 limg_done = '0,
+    input  logic [LIMG_PORTS-1:0][AXI_DATA_W-1:0] limg_w_data,
+    input  logic [LIMG_PORTS-1:0][AXI_STRB_W-1:0] limg_w_strb,
+    input  logic [LIMG_PORTS-1:0]                 limg_w_last,
+    input  logic [     SLOTS-1:0]                 limg_done,
 
     // Frame publication and first label image bursts, seen by the relabel engine
     output logic              publish_valid,
@@ -45,15 +45,15 @@ module usk_record_dma
     output logic [SLOT_W-1:0] limg_start_slot,
 
     // Final-image bursts at the lowest priority, each with all its beats ready
-    input  logic                  relabel_aw_valid = 1'b0,
+    input  logic                  relabel_aw_valid,
     output logic                  relabel_aw_ready,
-    input  logic [AXI_ADDR_W-1:0] relabel_aw_addr = '0,
-    input  logic [           7:0] relabel_aw_len = '0,
-    input  logic                  relabel_w_valid = 1'b0,
+    input  logic [AXI_ADDR_W-1:0] relabel_aw_addr,
+    input  logic [           7:0] relabel_aw_len,
+    input  logic                  relabel_w_valid,
     output logic                  relabel_w_ready,
-    input  logic [AXI_DATA_W-1:0] relabel_w_data = '0,
-    input  logic [AXI_STRB_W-1:0] relabel_w_strb = '0,
-    input  logic                  relabel_w_last = 1'b0,
+    input  logic [AXI_DATA_W-1:0] relabel_w_data,
+    input  logic [AXI_STRB_W-1:0] relabel_w_strb,
+    input  logic                  relabel_w_last,
     output logic                  relabel_b_valid,
     output logic [           1:0] relabel_b_resp
 );

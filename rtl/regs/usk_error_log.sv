@@ -16,10 +16,10 @@ module usk_error_log
           usk_err_if.dst                  dma_err,
           usk_err_if.dst                  ecc_err,
     // Errors that the labeler's queue had no room for
-    input logic          [ECC_LOST_W-1:0] labeler_lost = '0,
+    input logic          [ECC_LOST_W-1:0] labeler_lost,
     // Relabel engine entries, absent in builds without it
-    input logic                           relabel_valid = 1'b0,
-    input usk_err_t                       relabel_entry = '0,
+    input logic                           relabel_valid,
+    input usk_err_t                       relabel_entry,
 
     input  logic                           pop,
     input  logic     [                1:0] irq_clear,

@@ -135,7 +135,8 @@ module usk_ingress_tb;
       .overflow_valid(1'b0),
       .overflow_cam  ('0),
       .overflow_seq  ('0),
-      .hist_free     (1'b1)
+      .hist_free     (1'b1),
+      .remap_free    (1'b1)
   );
 
   // ===========================================================================

@@ -117,6 +117,8 @@ module tb_usk_regs;
       .dma_err       (source_err[3]),
       .ecc_err       (source_err[4]),
       .labeler_lost  (labeler_lost),
+      .relabel_valid (1'b0),
+      .relabel_entry ('0),
       .pop           (log_pop),
       .irq_clear     (log_irq_clear),
       .irq_enable    (log_irq_enable),
