@@ -64,7 +64,7 @@ SYN_LIST_label_core    := -f rtl/label.f
 SYN_LIST_gray_stage    := rtl/morph/usk_row_window.sv -f rtl/gray.f
 SYN_LIST_morph         := -f rtl/morph.f
 SYN_LIST_histogram     := -f rtl/hist.f
-SYN_LIST_label_image   := rtl/ingress/usk_ingress_pkg.sv -f rtl/limg.f
+SYN_LIST_label_image   := rtl/ingress/usk_ingress_pkg.sv rtl/relabel/usk_relabel_pkg.sv -f rtl/limg.f
 SYN_LIST_relabel       := rtl/ingress/usk_ingress_pkg.sv -f rtl/relabel.f
 
 SYN_UNITS := ingress context classifier run_encoder labeler equiv_table label_core \
