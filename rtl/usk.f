@@ -23,8 +23,8 @@ rtl/if/usk_slot_if.sv
 -f rtl/label.f
 -f rtl/feat.f
 -f rtl/dma.f
--f rtl/limg.f
 -f rtl/relabel.f
+-f rtl/limg.f
 rtl/regs/usk_regs_counter.sv
 rtl/regs/usk_regs_cam.sv
 rtl/regs/usk_regs.sv

@@ -52,9 +52,6 @@ module usk_dma_ring
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int unsigned STATUS_LSB = 72;
-  localparam int unsigned DROPPED_BIT = STATUS_LSB + 8;
-  localparam int unsigned TRUNC_BIT = STATUS_LSB + 0;
   localparam logic [1:0] SETTLE_CYCLES = 2'd2;
   localparam int unsigned ORDER_W = $clog2(SLOTS);
   localparam int unsigned LEVEL_W = $clog2(SLOTS + 1);
@@ -142,6 +139,24 @@ module usk_dma_ring
   // ===========================================================================
   // Issue stage
   // ===========================================================================
+  // Frames dropped since the last frame end are flagged in the next one
+  usk_end_rec_t      end_rec;
+  usk_frame_status_t end_status;
+  logic              mark_dropped;
+  usk_frame_status_t issue_status;
+  usk_end_rec_t      issue_rec;
+
+  assign end_rec      = usk_end_rec_t'(rec_entry.data);
+  assign end_status   = usk_frame_status_t'(end_rec.status);
+  assign mark_dropped = entry_end && dropped_since[entry_cam];
+
+  always_comb begin
+    issue_status                = end_status;
+    issue_status.dropped_before = end_status.dropped_before || mark_dropped;
+    issue_rec                   = end_rec;
+    issue_rec.status            = issue_status;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
@@ -155,8 +170,7 @@ module usk_dma_ring
       issue_cam   <= entry_cam;
       issue_slot  <= entry_slot;
       issue_index <= write_ptr[entry_cam];
-      issue_data  <= rec_entry.data;
-      if (entry_end && dropped_since[entry_cam]) issue_data[DROPPED_BIT] <= 1'b1;
+      issue_data  <= issue_rec;
     end
   end
 
@@ -400,7 +414,7 @@ module usk_dma_ring
       if (take_write && entry_end) begin
         end_written[entry_slot] <= 1'b1;
         frame_end[entry_slot]   <= write_next[entry_cam];
-        truncated[entry_slot]   <= rec_entry.data[TRUNC_BIT];
+        truncated[entry_slot]   <= end_status.truncated;
       end
 
       if (take_drop) begin

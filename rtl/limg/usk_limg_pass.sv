@@ -31,8 +31,9 @@ module usk_limg_pass
 );
 
   localparam logic [PID_W-1:0] BLANK = PID_NONE;
-  localparam int unsigned BLOCK_ENTRIES = 32;
-  localparam int unsigned BLOCK_ENTRY_W = $clog2(BLOCK_ENTRIES);
+  // Same table block as the remap area of the relabel engine
+  localparam int unsigned BLOCK_ENTRY_W = usk_relabel_pkg::REMAP_BLOCK_IDS_W;
+  localparam int unsigned BLOCK_ENTRIES = 1 << BLOCK_ENTRY_W;
   localparam int unsigned BLOCK_BEATS_W = BLOCK_ENTRY_W - BANK_W;
   localparam logic [PID_COUNT_W-1:0] MAX_IDS = PID_COUNT_W'(PID_MAX_IDS);
 

@@ -6,6 +6,7 @@ rtl/if/usk_slot_if.sv
 rtl/if/usk_err_if.sv
 -f rtl/prim.f
 rtl/ingress/usk_ingress_pkg.sv
+rtl/relabel/usk_relabel_pkg.sv
 -f rtl/dma.f
 -f rtl/limg.f
 -f dv/models/models.f
