@@ -273,10 +273,10 @@ fails the run as it does for any other test.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Eleven blocks were laid out on the RTL of this release, and the
-       histogram, the registers, the error log and the context unit on an
-       earlier RTL of this release, which differs for them only in a package
-       constant and a package type that none of them uses. All use the port
+       Twelve blocks were laid out on the RTL of this release, and the
+       histogram, the registers and the relabel engine on an earlier RTL of
+       this release, which differs for them only in package constants and a
+       package type that none of them uses. All use the port
        budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with
        no DRC violation and no unrouted net, meet setup and hold at both
        corners and pass both equivalence proofs. Each margin rests on one
