@@ -93,6 +93,23 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        overlap and that the rightmost-run table is read only for roots
        written in the row before
      - ``core_tally_ahead``, every test that contains the labeler
+   * - Flatten merges after the retirement of their row
+     - A row whose flatten starts while the release of the merge log two
+       rows up is still running, so that its row_ready comes after the
+       flatten has started. The flatten of the row before holds the row's
+       closes until 16 of them are queued, with the upper runs of two
+       components A and B behind them, each with a tally, and the row joins
+       B into the older A. The log two rows up outlasts the log of the row
+       before by 16, 40, 100 and 300 merges, and it has an early release
+       pass alone or also a late one for a stored source. One more frame
+       queues 16 closes and none behind them. Every record is checked
+       against the core's reference labeling, and the feature operation
+       rules of ``formal/usk_feat_rules.sv`` are bound in the testbench.
+       Every labeling-core test fails on a flatten merge taken while its row
+       still retires. These two also fail when the flatten never starts in
+       that window with the close queue full, and they print the cycles of
+       the window and of those with the queue full
+     - ``core_flat_order``, ``core_flat_order_late``, every ``core_*`` test
    * - Feature store and filter
      - Merge chains, back-to-back merges, truncation rule, filter, ECC
        injection, per-frame ECC counts, two operations per clock on comb and

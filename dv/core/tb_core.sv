@@ -312,6 +312,20 @@ module tb_core;
   end
 
   // ===========================================================================
+  // Flatten merges against the retirement of their row
+  // ===========================================================================
+  // A tally names its upper run's root as of the row before, so no merge of
+  // the row just swept may reach the store while that row still retires.
+  // The window is open once the table has started the flatten of the row
+  // handed over last, while the labeler still waits for row_ready and the
+  // row still retires.
+  bit     swept_flat;
+  longint window_cycles;
+  longint window_full_cycles;
+  longint window_merges;
+  bit     need_window;
+
+  // ===========================================================================
   // Run stream driver
   // ===========================================================================
   typedef struct {
@@ -2199,6 +2213,51 @@ module tb_core;
     list.push_back(f);
   endtask
 
+  // Rows 1 to 4 of this frame are rows r - 3 to r of the retirement window.
+  // Row 2 joins a bar over long_merges + 1 dots, so the release of its log
+  // outlasts the flatten of row 3, which joins a bar over short_merges + 1
+  // dots and holds the closes of row 4 meanwhile. With stored set, row 2 also
+  // logs a merge whose source a run of its own row names, which gives that
+  // log a late release pass. Row 3 ends in singles one-pixel components and
+  // the runs of A and B, and row 4 joins B into the older A with one run that
+  // leaves a tally on each.
+  function automatic core_frame flat_order_frame(
+      string name, int w, int long_merges, int short_merges, int singles, bit stored, int shift);
+    core_frame f;
+    int        col;
+    f   = new(name, w, 7);
+    col = 0;
+
+    // Long log of row 2
+    for (int x = 0; x <= 2 * long_merges; x += 2) f.put(x, 1);
+    f.rect(0, 2, 2 * long_merges, 2);
+    col = 2 * long_merges + 4;
+
+    // Stored source on row 2
+    if (stored) begin
+      f.rect(col + 8, 0, col + 8, 1);
+      f.rect(col, 1, col + 4, 1);
+      f.put(col, 2);
+      f.rect(col + 4, 2, col + 8, 2);
+      col += 12;
+    end
+
+    // Short log of row 3
+    for (int x = 0; x <= 2 * short_merges; x += 2) f.put(col + x, 2);
+    f.rect(col, 3, col + 2 * short_merges, 3);
+    col += 2 * short_merges + 4 + shift;
+
+    // Closes of row 4
+    for (int k = 0; k < singles; k++) f.put(col + 2 * k, 3);
+    col += 2 * singles + 2;
+
+    // A, then B, joined on row 4
+    f.rect(col, 1, col + 2, 3);
+    f.rect(col + 6, 2, col + 8, 3);
+    f.rect(col + 1, 4, col + 7, 4);
+    return f;
+  endfunction
+
   // Half-row fields of 2,048 dots on every other column, each closed by a
   // bar on the next row, on the left and right halves in turn, so every
   // other row logs 2,047 merges and every fourth row's bar starts at column 0
@@ -2574,6 +2633,20 @@ module tb_core;
         list.push_back(u_recycled_frame($sformatf("u_recycled_%0d", v), v));
       end
       "both_sides_sets": build_both_sides_sets(list);
+      "flat_order": begin
+        // The long log outlasts the short one by a few sizes, so the flatten
+        // of row 4 starts at several points of the release
+        bit stored;
+        int extra  [4] = '{16, 40, 100, 300};
+        stored      = $test$plusargs("stored");
+        need_window = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+          string name;
+          name = $sformatf("flat_order_%0d", extra[k]);
+          list.push_back(flat_order_frame(name, 2048, 200 + extra[k], 200, 17, stored, k));
+        end
+        list.push_back(flat_order_frame("flat_order_fifteen", 2048, 400, 200, 15, stored, 0));
+      end
       "m2": begin
         rate_mode        = 1'b1;
         need_labels_home = 1'b1;
@@ -2769,6 +2842,7 @@ module tb_core;
     need_rename_union_clock = 1'b0;
     need_hops               = 0;
     need_labels_home        = 1'b0;
+    need_window             = 1'b0;
     sets_trace              = $test$plusargs("sets_trace");
     if (!$value$plusargs("max_stall=%d", max_input_stalls)) max_input_stalls = -1;
 
@@ -2805,6 +2879,13 @@ module tb_core;
     if (need_lanes && (same_root_pairs == 0 || shared_uppers == 0 || piece_pairs == 0 ||
                        lane_forwards == 0))
       fail("a two-lane event was never seen");
+    if (need_window) begin
+      $display(
+          "STATS %s: retirement window open %0d cycles, %0d with the close queue full, %0d flatten merges taken in it",
+          test_name, window_cycles, window_full_cycles, window_merges);
+      if (window_full_cycles == 0)
+        fail("the flatten start never fell in the retirement window with the close queue full");
+    end
     if (tally_rule_broken) begin
       $display("STATS %s: %0d tallies ahead of the scan column caught by the checker", test_name,
                u_labeler.u_labeler_chk.tally_ahead_count);
@@ -2820,6 +2901,33 @@ module tb_core;
     end else begin
       $display("FAIL %s: %s", test_name, first_error);
       $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  // Flatten order against retirement. This is the last process of the
+  // module, so that the random streams of the others keep their seeds.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swept_flat <= 1'b0;
+    end else begin
+      if (u_labeler.u_sweep.row_begin) swept_flat <= 1'b0;
+      else if (u_table.u_flatten.swap) swept_flat <= 1'b1;
+
+      if (swept_flat && u_labeler.retiring && !u_labeler.row_swapped) begin
+        window_cycles++;
+        if (u_labeler.u_retire.close_count == 5'(u_labeler.u_retire.CLOSE_DEPTH))
+          window_full_cycles++;
+      end
+      if (swept_flat && u_labeler.retiring && eqt.flat_valid != '0 && eqt.flat_ready) begin
+        int lane;
+        lane = eqt.flat_valid[0] ? 0 : 1;
+        window_merges++;
+        fail($sformatf(
+             "flatten merge of label %0d into %0d taken while its row still retires",
+             eqt.flat_loser[lane],
+             eqt.flat_winner[lane]
+             ));
+      end
     end
   end
 
