@@ -47,7 +47,9 @@ interface usk_eqt_if (
   logic        [  EQT_LANES-1:0]                  merge_stored;
   logic                                           merge_hold;
 
-  // Row end, flatten and the merges it hands to the feature store
+  // Row end, flatten and the merges it hands to the feature store. A
+  // flatten presents its merges only from the cycle after the row_ready that
+  // follows its row_done.
   logic                                           row_done;
   logic                                           row_ready;
   logic                                           flat_active;

@@ -375,6 +375,22 @@ module usk_eqt_flatten
   assign swap = start;
   assign active = busy || start_pending;
 
+  // A flatten offers its merges only from the cycle after its row's
+  // row_ready, where the labeler starts to hold them while the row still
+  // retires. A release of the bank that the next row writes can keep
+  // row_ready low after the flatten has started.
+  logic flat_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flat_open <= 1'b0;
+    end else if (start) begin
+      flat_open <= 1'b0;
+    end else if (row_ready) begin
+      flat_open <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_cur       <= '0;
@@ -530,6 +546,10 @@ module usk_eqt_flatten
   // ===========================================================================
   // Flatten pipeline
   // ===========================================================================
+  logic [1:0] replay_valid;
+
+  assign flat_valid = flat_open ? replay_valid : 2'b00;
+
   usk_eqt_replay #(
       .GROUP_W(GROUP_W)
   ) u_replay (
@@ -554,8 +574,8 @@ module usk_eqt_flatten
       .table_waddr    (table_waddr),
       .table_wparent  (table_wparent),
       .table_wrank    (table_wrank),
-      .flat_valid     (flat_valid),
-      .flat_ready     (flat_ready),
+      .flat_valid     (replay_valid),
+      .flat_ready     (flat_ready && flat_open),
       .flat_winner    (flat_winner),
       .flat_loser     (flat_loser),
       .flat_poison    (flat_poison),
