@@ -7,16 +7,18 @@
 module usk_label_core_syn
   import usk_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-           usk_run_if.dst    runs,
-           usk_featop_if.src featop,
-           usk_err_if.src    err,
-           usk_slot_if.user  slots,
-           usk_free_if.dst   free,
-    input  usk_inject_t      inject,
-    output logic             ecc_corr,
-    output logic             ecc_uncorr
+    input  logic                              clk,
+    input  logic                              rst_n,
+           usk_run_if.dst                     runs,
+           usk_featop_if.src                  featop,
+           usk_err_if.src                     err,
+           usk_slot_if.user                   slots,
+           usk_free_if.dst                    free,
+    input  usk_inject_t                       inject,
+    output logic                              ecc_corr,
+    output logic                              ecc_uncorr,
+    // Errors that the labeler's error queue had no room for
+    output logic             [ECC_LOST_W-1:0] err_lost
 );
 
   usk_eqt_if eqt (
@@ -25,13 +27,14 @@ module usk_label_core_syn
   );
 
   usk_labeler u_labeler (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .runs  (runs),
-      .featop(featop),
-      .eqt   (eqt),
-      .err   (err),
-      .slots (slots)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .runs    (runs),
+      .featop  (featop),
+      .eqt     (eqt),
+      .err     (err),
+      .slots   (slots),
+      .err_lost(err_lost)
   );
 
   usk_equiv_table u_equiv_table (
