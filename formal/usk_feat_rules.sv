@@ -271,40 +271,36 @@ module usk_feat_rules
     assign unused_ok = hold_ok ^ (^add_ok) ^ (^merge_ok) ^ (^close_ok) ^ end_ok ^ clean ^ free_ok;
 
   end else begin : g_sim
-    default clocking @(posedge clk);
-    endclocking
-    // verilog_format: off
-    default disable iff (!$sampled(rst_n));
-    // verilog_format: on
-
+    // Each property names its clock and reset, because Verilator does not
+    // build a default clocking block inside a generate block
     p_hold :
-    assert property (hold_ok)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) hold_ok)
     else $error("usk_feat_rules: feature operation changed or dropped while held");
 
     for (genvar i = 0; i < FEAT_ADD_LANES; i++) begin : g_add
       p_add :
-      assert property (add_ok[i])
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) add_ok[i])
       else $error("usk_feat_rules: add lane %0d breaks the stream rules", i);
     end
 
     for (genvar i = 0; i < FEAT_MERGE_LANES; i++) begin : g_merge
       p_merge :
-      assert property (merge_ok[i])
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) merge_ok[i])
       else $error("usk_feat_rules: merge lane %0d of a label that is not open", i);
     end
 
     for (genvar i = 0; i < FEAT_CLOSE_LANES; i++) begin : g_close
       p_close :
-      assert property (close_ok[i])
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) close_ok[i])
       else $error("usk_feat_rules: close lane %0d of a label that is not open", i);
     end
 
     p_end :
-    assert property (end_ok)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) end_ok)
     else $error("usk_feat_rules: frame ended with a component still open");
 
     p_free_closed :
-    assert property (free_ok)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) free_ok)
     else $error("usk_feat_rules: completion offers a label that is not closed");
 
     // An injected uncorrectable error poisons operations by design, so clean
