@@ -67,6 +67,8 @@ module usk_comp_format
   // ===========================================================================
   assign euler_sum = EULER_W'(feat.q1) - EULER_W'(feat.q3) - (EULER_W'(feat.qd) << 1);
 
+  // The corner count is left at 0, because the completion adds it across its
+  // stage register
   always_comb begin
     rec                  = '0;
     rec.flags.kind       = KIND_COMPONENT;
@@ -89,7 +91,6 @@ module usk_comp_format
     rec.sum_xy           = REC_XY_W'(feat.sum_xy);
     rec.span_xpy         = REC_SPAN_W'(feat.xpy_max - feat.xpy_min);
     rec.span_xmy         = REC_SPAN_W'(feat.xmy_max - feat.xmy_min);
-    rec.quad_corner      = REC_QUAD_W'(feat.q1 + feat.q3);
     rec.quad_edge        = REC_QUAD_W'(feat.q2);
     rec.quad_diag        = REC_QUAD_W'(feat.qd);
     rec.euler            = REC_EULER_W'(euler_sum >>> 2);
