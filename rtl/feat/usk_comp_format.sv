@@ -14,19 +14,22 @@ module usk_comp_format
     output logic          drop
 );
 
-  localparam int unsigned REACH = NUM_3X3;
-  localparam int unsigned CMP_W = 16;
   localparam int unsigned EULER_W = F_QUAD_W + 3;
 
+  // Largest coordinate with the reach and one more added
+  localparam int unsigned REACH = NUM_3X3;
+  localparam int unsigned SIDE_W = ROW_W > COL_W ? ROW_W : COL_W;
+  localparam int unsigned CMP_W = $clog2((1 << SIDE_W) + REACH + 1);
+
   // Record field widths
-  localparam int unsigned REC_AREA_W = 27;
-  localparam int unsigned REC_GSUM_W = 38;
-  localparam int unsigned REC_SUM_W = 38;
-  localparam int unsigned REC_SQ_W = 51;
-  localparam int unsigned REC_XY_W = 50;
-  localparam int unsigned REC_SPAN_W = 14;
-  localparam int unsigned REC_QUAD_W = 27;
-  localparam int unsigned REC_EULER_W = 26;
+  localparam int unsigned REC_AREA_W = $bits(rec.area);
+  localparam int unsigned REC_GSUM_W = $bits(rec.gray_sum);
+  localparam int unsigned REC_SUM_W = $bits(rec.sum_x);
+  localparam int unsigned REC_SQ_W = $bits(rec.sum_x2);
+  localparam int unsigned REC_XY_W = $bits(rec.sum_xy);
+  localparam int unsigned REC_SPAN_W = $bits(rec.span_xpy);
+  localparam int unsigned REC_QUAD_W = $bits(rec.quad_edge);
+  localparam int unsigned REC_EULER_W = $bits(rec.euler);
 
   usk_feat_t                 feat;
   logic                      border;
