@@ -33,6 +33,7 @@ bind usk_feature_store usk_feature_store_chk u_feature_store_chk (
     .out_valid      (out_valid),
     .out_ctl        (out_ctl),
     .wr_en          (wr_en),
+    .wr_label       (wr_label),
     .done_pair      (u_retire.pair),
     .done_pair_full (u_retire.pair_full),
     .done_pair_read (u_retire.pair_read),

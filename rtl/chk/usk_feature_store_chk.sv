@@ -36,6 +36,7 @@ module usk_feature_store_chk
     input logic            [  LANES_UPD-1:0]                    out_valid,
     input usk_fop_ctl_t    [  LANES_UPD-1:0]                    out_ctl,
     input logic            [  LANES_UPD-1:0]                    wr_en,
+    input logic            [  LANES_UPD-1:0][      LABEL_W-1:0] wr_label,
     input usk_done_store_t [            1:0][   DONE_LANES-1:0] done_pair,
     input logic            [            1:0][   DONE_LANES-1:0] done_pair_full,
     input logic                                                 done_pair_read,
@@ -272,6 +273,25 @@ module usk_feature_store_chk
   a_bank_port :
   assert property (@(posedge clk) (bank_rd_en & bank_write) == '0)
   else $error("read and write of one bank in one cycle");
+
+  // The banks keep one lane's write per bank, so a second write to the same
+  // bank in that cycle would be lost
+  logic bank_write_clash;
+
+  always_comb begin
+    bank_write_clash = 1'b0;
+    for (int l = 0; l < LANES_UPD; l++) begin
+      for (int k = l + 1; k < LANES_UPD; k++) begin
+        if (wr_en[l] && wr_en[k] && wr_label[l][BANK_W-1:0] == wr_label[k][BANK_W-1:0]) begin
+          bank_write_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_bank_write :
+  assert property (@(posedge clk) !bank_write_clash)
+  else $error("two lanes write bank %0d in one cycle", wr_label[0][BANK_W-1:0]);
 
   // A label is never read from its bank while a write of it is in flight
   logic [LANES_UPD-1:0]              wb_valid;
