@@ -44,5 +44,7 @@ bind usk_relabel usk_relabel_chk u_relabel_chk (
     .end_taken        (u_queue.end_taken),
     .end_taken_slot   (u_queue.taken_slot),
     .publish_valid    (publish_valid),
-    .publish_slot     (publish_slot)
+    .publish_slot     (publish_slot),
+    .range_valid      (u_queue.range_valid),
+    .slot_started     (u_queue.started)
 );

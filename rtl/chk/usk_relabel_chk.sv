@@ -57,7 +57,10 @@ module usk_relabel_chk
     input logic              end_taken,
     input logic [SLOT_W-1:0] end_taken_slot,
     input logic              publish_valid,
-    input logic [SLOT_W-1:0] publish_slot
+    input logic [SLOT_W-1:0] publish_slot,
+
+    input logic [SLOTS-1:0] range_valid,
+    input logic [SLOTS-1:0] slot_started
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
@@ -179,6 +182,12 @@ module usk_relabel_chk
   a_end_stored_first :
   assert property (@(posedge clk) end_taken |-> !(publish_valid && publish_slot == end_taken_slot))
   else $error("usk_relabel: frame published before its frame-end record was stored");
+
+  // A released frame protects nothing, so a slot's overwrite area is kept
+  // only from its first label-image grant until its release
+  a_range_started :
+  assert property (@(posedge clk) (range_valid & ~slot_started) == '0)
+  else $error("usk_relabel: overwrite area kept for a released slot");
 
   // ===========================================================================
   // Cover points

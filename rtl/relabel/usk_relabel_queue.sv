@@ -327,11 +327,15 @@ module usk_relabel_queue
   assign push = ev4_valid && ev4_publish && ev4_wanted && (!job_valid[job_tail] || pop);
   assign drop = ev4_valid && ev4_publish && ev4_wanted && job_valid[job_tail] && !pop;
 
+  // A frame whose first label-image burst is also its last write can
+  // release its slot before its start leaves the pipeline. Its area is kept
+  // only while the slot is still started, and its start still aborts the
+  // jobs it overlaps.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       range_valid <= '0;
     end else begin
-      if (ev4_valid && !ev4_publish) range_valid[ev4_slot] <= 1'b1;
+      if (ev4_valid && !ev4_publish && started[ev4_slot]) range_valid[ev4_slot] <= 1'b1;
       if (release_valid) range_valid[release_slot] <= 1'b0;
     end
   end
