@@ -260,8 +260,8 @@ module usk_relabel
   // ===========================================================================
   // Status and log
   // ===========================================================================
-  // A drop and a job end of one camera in one cycle both raise the interrupt,
-  // and the status keeps the drop.
+  // A job end waits a cycle behind a drop, so after a drop and an end that
+  // met, the status shows the job that ended.
   logic end_logged;
 
   assign end_logged = end_outcome == RELABEL_ABORTED || end_outcome == RELABEL_READ_ERROR ||
