@@ -516,7 +516,11 @@ minimal build (``top_*``), in the default build (``top_default_*``,
        the relabel ID (review E5). 65,534 IDs relabeled and 65,535 IDs
        reported invalid with no access, on combs whose teeth each take an ID
        (review E6). Reset in the middle of a job, with an access in the first
-       cycle after it. Random frames with relabeling in
+       cycle after it. A one-row frame whose only label-image burst waits
+       behind its own records and is its last write, released while its
+       start is still in the queue's area pipeline, over seven offsets of the
+       publication of the frame ahead of it, with the later job over its
+       image area done. Random frames with relabeling in
        half of the sets. A later image written right behind the remap blocks
        a job reads, or right below the last row of a cut frame, or at the
        remap base of a job with no IDs, with the job done, and one block or

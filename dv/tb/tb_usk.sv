@@ -1287,6 +1287,7 @@ module tb_usk;
   task automatic run_relabel_errors();  /*verilator no_inline_task*/ test_relabel_errors(); endtask
   task automatic run_relabel_ids();     /*verilator no_inline_task*/ test_relabel_ids();    endtask
   task automatic run_relabel_reset();   /*verilator no_inline_task*/ test_relabel_reset();  endtask
+  task automatic run_relabel_range();   /*verilator no_inline_task*/ test_relabel_range();  endtask
   task automatic run_dust_filtered();   /*verilator no_inline_task*/ test_dust_filtered();  endtask
   task automatic run_lut_load();        /*verilator no_inline_task*/ test_lut_load();       endtask
   task automatic run_inj_refused();     /*verilator no_inline_task*/ test_inject_refused(); endtask
@@ -1406,6 +1407,7 @@ module tb_usk;
       "relabel_errors": run_relabel_errors();
       "relabel_ids":    run_relabel_ids();
       "relabel_reset":  run_relabel_reset();
+      "relabel_range":  run_relabel_range();
       "dust_filtered":  run_dust_filtered();
       "lut_load":       run_lut_load();
       "inj_refused":    run_inj_refused();

@@ -61,6 +61,9 @@ module usk_tb_axi_mem (
   int unsigned relabel_max_writes = 8;
   int unsigned relabel_max_reads = 4;
   int unsigned relabel_boundary = 256;
+  // Responses of bursts to these addresses wait until released, and with
+  // them every later response of the same ID
+  longint unsigned hold_addrs[$];
 
   typedef struct {
     longint unsigned low;
@@ -126,6 +129,7 @@ module usk_tb_axi_mem (
     logic [1:0]      resp;
     int              area;
     longint unsigned due;
+    bit              held;
   } resp_t;
 
   logic            [127:0] mem                     [longint unsigned];
@@ -319,6 +323,7 @@ module usk_tb_axi_mem (
     r.resp = 2'b00;
     r.area = -1;
     r.due  = cycle;
+    r.held = 0;
     pending.push_back(r);
   endfunction
 
@@ -632,6 +637,8 @@ module usk_tb_axi_mem (
           r.resp = response_for(a.addr);
           r.area = a.area;
           r.due  = cycle + $urandom_range(latency_max, latency_min);
+          r.held = 0;
+          foreach (hold_addrs[k]) if (hold_addrs[k] == a.addr) r.held = 1;
           pending.push_back(r);
           bursts++;
           if (a.ring)
@@ -670,7 +677,8 @@ module usk_tb_axi_mem (
           eligible.delete();
           foreach (seen_id[i]) seen_id[i] = 0;
           foreach (pending[i]) begin
-            if (!seen_id[pending[i].id] && pending[i].due <= cycle) eligible.push_back(i);
+            if (!seen_id[pending[i].id] && !pending[i].held && pending[i].due <= cycle)
+              eligible.push_back(i);
             seen_id[pending[i].id] = 1;
           end
           if (eligible.size() > 0 && $urandom_range(99, 0) < b_valid_percent) begin
@@ -963,6 +971,12 @@ module usk_tb_axi_mem (
     end
     written = wmask[word][lane] && wmask[word][lane+1];
     return mem[word][8*lane+:16];
+  endfunction
+
+  // Let every held response go from the next cycle on
+  function void release_held();
+    hold_addrs.delete();
+    foreach (pending[i]) pending[i].held = 0;
   endfunction
 
   function bit quiet();

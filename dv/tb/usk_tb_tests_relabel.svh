@@ -1520,3 +1520,151 @@ task automatic test_limg_poison();
     limg_poison_case("poison twice", 4, 8'b0110, 1, stuck);
   limg_watch_stop = 1;
 endtask
+
+// ===========================================================================
+// 12 release of a frame inside its start's area pipeline
+// ===========================================================================
+// The queue turns a frame's first label-image grant into its overwrite area
+// over a pipeline of four stages, and a publication that meets the start
+// holds it back a cycle. A frame whose only label-image burst is also its
+// last write releases its slot six cycles after that grant, so the release
+// can overtake its own start. The area of a released frame must then be
+// gone, and a later job over it must end done.
+int range_window_cycles = 0;
+int range_window_releases = 0;
+
+// Cycles in which a start of a released slot is still in the area pipeline,
+// and releases that land on a start taken but not yet stored
+`ifndef USK_GATE_LEVEL
+if (RELABEL_BUILT) begin : g_range_window
+  always @(posedge clk) begin
+    logic [usk_pkg::SLOTS-1:0]                      started;
+    logic [               4:0]                      start;
+    logic [               4:0][usk_pkg::SLOT_W-1:0] slot;
+    started  = dut.g_relabel.u_relabel.u_queue.started;
+    start[0] = dut.g_relabel.u_relabel.u_queue.start_take &&
+        !dut.g_relabel.u_relabel.u_queue.publish_valid;
+    slot[0]  = dut.g_relabel.u_relabel.u_queue.start_pick;
+    start[1] = dut.g_relabel.u_relabel.u_queue.ev1_valid &&
+        !dut.g_relabel.u_relabel.u_queue.ev1_publish;
+    slot[1]  = dut.g_relabel.u_relabel.u_queue.ev1_slot;
+    start[2] = dut.g_relabel.u_relabel.u_queue.ev2_valid &&
+        !dut.g_relabel.u_relabel.u_queue.ev2_publish;
+    slot[2]  = dut.g_relabel.u_relabel.u_queue.ev2_slot;
+    start[3] = dut.g_relabel.u_relabel.u_queue.ev3_valid &&
+        !dut.g_relabel.u_relabel.u_queue.ev3_publish;
+    slot[3]  = dut.g_relabel.u_relabel.u_queue.ev3_slot;
+    start[4] = dut.g_relabel.u_relabel.u_queue.ev4_valid &&
+        !dut.g_relabel.u_relabel.u_queue.ev4_publish;
+    slot[4]  = dut.g_relabel.u_relabel.u_queue.ev4_slot;
+    if (rst_n) begin
+      for (int k = 1; k <= 4; k++) if (start[k] && !started[slot[k]]) range_window_cycles++;
+      for (int k = 0; k < 4; k++)
+      if (dut.g_relabel.u_relabel.u_queue.release_valid && start[k] &&
+          slot[k] == dut.g_relabel.u_relabel.u_queue.release_slot)
+        range_window_releases++;
+    end
+  end
+end
+`endif
+
+// Camera 1 sends an empty frame with its frame-end response held, and
+// camera 0 a single empty row behind it. Addresses are let through one at a
+// time, slower than the histogram makes records, so the stage is never
+// empty and the row's burst waits until camera 0's frame-end record is on
+// the bus. That record and the held response then go, offset by a number of
+// cycles. At offset 0 the held frame is published in the cycle the row's
+// start would be taken. Camera 2 then writes over the row's image area and
+// relabels it.
+task automatic relabel_range_case(int offset, longint unsigned image);
+  localparam int PULSE_CYCLES = 25;
+  string           what;
+  usk_ref_ctx      ctx;
+  usk_tb_frame     ahead;
+  usk_tb_frame     lone;
+  usk_tb_frame     later;
+  longint unsigned end_addr;
+  longint unsigned start;
+  longint unsigned next_pulse;
+  int              cycles;
+  int              releases;
+
+  what     = $sformatf("relabel_range offset %0d", offset);
+  cycles   = range_window_cycles;
+  releases = range_window_releases;
+  relabel_fix(0, image, limg_alloc(0, REMAP_BYTES), 0, 64);
+
+  // Nothing is outstanding, so each empty frame's frame-end record takes the
+  // slot after its histogram records
+  end_addr = ring_base[0] + 64 * longint'((reader_tail[0] + HIST_RECORDS) % ring_size[0]);
+  mem.hold_addrs.push_back(ring_base[1] +
+                           64 * longint'((reader_tail[1] + HIST_RECORDS) % ring_size[1]));
+  @(negedge clk);
+  mem.aw_ready_percent = 0;
+  ctx                  = relabel_ctx(8, 1, 0);
+  ctx.label_image      = 0;
+  relabel_send(1, 1, ctx, 7, "ahead, frame end held", ahead);
+  start = cycle;
+  while (!(m_axi_awvalid && m_axi_awid == 4'd1)) begin
+    @(posedge clk);
+    if (cycle - start > 20_000) begin
+      fail($sformatf("%s: no record of camera 1 on the bus", what));
+      break;
+    end
+  end
+  ctx = relabel_ctx(8, 1, 0);
+  relabel_send(0, 1, ctx, 7, "lone row", lone);
+
+  // Let the records pile up, then take one every PULSE_CYCLES
+  repeat (400) @(posedge clk);
+  start      = cycle;
+  next_pulse = cycle;
+  forever begin
+    @(negedge clk);
+    if (m_axi_awvalid && m_axi_awaddr == end_addr) break;
+    if (cycle - start > 20_000) begin
+      fail($sformatf("%s: camera 0's frame-end record never reached the bus", what));
+      break;
+    end
+    if (cycle >= next_pulse) begin
+      mem.aw_ready_percent = 100;
+      @(negedge clk);
+      mem.aw_ready_percent = 0;
+      next_pulse           = cycle + PULSE_CYCLES;
+    end
+  end
+  if (mem.areas[lone.limg_area].bursts != 0)
+    fail($sformatf("%s: the row was written before its frame-end record, test too weak", what));
+
+  fork
+    begin
+      repeat (3) @(negedge clk);
+      mem.aw_ready_percent = 100;
+    end
+    begin
+      repeat (3 + offset) @(negedge clk);
+      mem.release_held();
+    end
+  join
+  wait_done(100_000, what);
+
+  // A later frame over the row's image area
+  relabel_fix(2, image, limg_alloc(2, REMAP_BYTES), 0, 64);
+  ctx = relabel_ctx(8, 4, 1);
+  relabel_send(2, 1, ctx, 1, "over the lone row", later);
+  relabel_wait_end(later, 200_000, what);
+  relabel_unfix();
+  $display("[%0d] %s: window open %0d cycles, %0d releases in it, later job %s", cycle, what,
+           range_window_cycles - cycles, range_window_releases - releases,
+           relabel_outcome_str(later.relabel_outcome));
+endtask
+
+task automatic test_relabel_range();
+  longint unsigned image;
+  relabel_start();
+  set_backpressure(100, 100, 100, 0, 0);
+  image = limg_alloc(0, 4096);
+  for (int offset = -3; offset <= 3; offset++) relabel_range_case(offset, image);
+  if (range_window_releases == 0) fail("relabel_range: no release met its start, test too weak");
+  relabel_end("relabel_range");
+endtask
