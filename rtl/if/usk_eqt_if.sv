@@ -9,7 +9,8 @@
 // merges may still be presented in its first two cycles, and no later ones
 // until it falls. Allocation offers the first labels of the table's
 // buffer. The labeler registers the number it took, and the table removes
-// them one cycle later. Completions must wait while flat_active is set.
+// them one cycle later. While flat_active is set, completions wait until
+// the table has given row_ready for the row it flattens.
 interface usk_eqt_if (
     input logic clk,
     input logic rst_n

@@ -340,8 +340,8 @@ module usk_label_ops
     end
   end
 
-  // A push into a full queue comes only beside a pop, which takes the head
-  // place in the cycle that the push overwrites it
+  // A push never meets a full queue, because go needs at most two entries
+  // held and a late push adds at most two
   always_ff @(posedge clk) begin
     if (fo_push) fo_mem[fo_tail] <= fo_next;
   end
