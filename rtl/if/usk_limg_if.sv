@@ -22,14 +22,14 @@ interface usk_limg_if (
   localparam int unsigned LANES_RUN = 2;
 
   // Labeled runs from the feature store
-  logic            [LANES_RUN-1:0] run_valid;
-  usk_limg_run_t   [LANES_RUN-1:0] run;
-  logic                            run_ready;
+  logic            [ LANES_RUN-1:0] run_valid;
+  usk_limg_run_t   [ LANES_RUN-1:0] run;
+  logic                             run_ready;
 
   // Merged IDs from the feature store
-  logic            [LANES_RUN-1:0] link_valid;
-  usk_remap_t      [LANES_RUN-1:0] link;
-  logic                            link_ready;
+  logic            [ LANES_RUN-1:0] link_valid;
+  usk_remap_t      [ LANES_RUN-1:0] link;
+  logic                             link_ready;
 
   // Completed roots and frame ends from the completion unit
   logic            [DONE_LANES-1:0] done_valid;

@@ -302,14 +302,14 @@ module usk_equiv_table
   // Each decoder's flags are registered before they are counted, because
   // the decoders sit beside their banks all over the block and the sum
   // gathers them in one place. Errors reach the error queue a cycle later.
-  logic [READS-1:0]                  flag_single;
-  logic [READS-1:0][            1:0] flag_double;
-  logic                              flag_log_corr;
-  logic [ECC_EVENT_W-1:0]            flag_log_uncorr;
-  logic                              flag_list_corr;
-  logic [ECC_EVENT_W-1:0]            flag_list_uncorr;
-  logic                              flag_mark_corr;
-  logic                              flag_mark_uncorr;
+  logic [      READS-1:0]      flag_single;
+  logic [      READS-1:0][1:0] flag_double;
+  logic                        flag_log_corr;
+  logic [ECC_EVENT_W-1:0]      flag_log_uncorr;
+  logic                        flag_list_corr;
+  logic [ECC_EVENT_W-1:0]      flag_list_uncorr;
+  logic                        flag_mark_corr;
+  logic                        flag_mark_uncorr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -6,32 +6,32 @@ module usk_label_geometry
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // Head events and the pieces that can reach the head lanes next cycle
-    input  usk_lab_event_t [ LAB_LANES-1:0]                 event_data,
-    input  logic           [           5:0][     COL_W-1:0] event_ahead_start,
-    input  logic           [           5:0][     COL_W-1:0] event_ahead_end,
+    input  usk_lab_event_t [ LAB_LANES-1:0]                      event_data,
+    input  logic           [           5:0][     COL_W-1:0]      event_ahead_start,
+    input  logic           [           5:0][     COL_W-1:0]      event_ahead_end,
     input  logic           [           3:0][ LAB_LANES-1:0][5:0] event_ahead_pick,
     // Window entries that can reach a slot next cycle
-    input  logic           [           4:0][     COL_W-1:0] slot_ahead_start,
-    input  logic           [           4:0][     COL_W-1:0] slot_ahead_end,
+    input  logic           [           4:0][     COL_W-1:0]      slot_ahead_start,
+    input  logic           [           4:0][     COL_W-1:0]      slot_ahead_end,
     // Steps of this cycle and the row counts
-    input  logic           [           1:0]                 takes,
-    input  logic           [           1:0]                 passes_total,
-    input  logic                                            row_begin,
-    input  logic                                            row_finish,
-    input  logic           [   RUN_IDX_W:0]                 run_count,
-    input  logic           [   RUN_IDX_W:0]                 upper_count,
-    input  logic           [   RUN_IDX_W:0]                 passed,
+    input  logic           [           1:0]                      takes,
+    input  logic           [           1:0]                      passes_total,
+    input  logic                                                 row_begin,
+    input  logic                                                 row_finish,
+    input  logic           [   RUN_IDX_W:0]                      run_count,
+    input  logic           [   RUN_IDX_W:0]                      upper_count,
+    input  logic           [   RUN_IDX_W:0]                      passed,
     // Registered compares for the next cycle's step plan
-    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0] left,
-    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0] right,
-    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0] covers,
-    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0] beyond,
-    output logic           [LAB_WINDOW-1:0]                 exists,
-    output logic           [           3:0]                 left_equal,
-    output logic           [LAB_WINDOW-1:0]                 scan_ok
+    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0]      left,
+    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0]      right,
+    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0]      covers,
+    output logic           [ LAB_LANES-1:0][LAB_WINDOW-1:0]      beyond,
+    output logic           [LAB_WINDOW-1:0]                      exists,
+    output logic           [           3:0]                      left_equal,
+    output logic           [LAB_WINDOW-1:0]                      scan_ok
 );
 
   // ===========================================================================
@@ -134,7 +134,7 @@ module usk_label_geometry
   logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_right;
   logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_covers;
   logic [3:0][3:0][LAB_LANES-1:0][WINDOW-1:0] cand_beyond;
-  logic [3:0][3:0][WINDOW-1:0]                cand_scan;
+  logic [3:0][3:0][   WINDOW-1:0]             cand_scan;
 
   always_comb begin
     for (int take = 0; take < 4; take++) begin

@@ -6,25 +6,25 @@ module usk_label_input
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-           usk_run_if.dst                             runs,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+           usk_run_if.dst                                      runs,
     // Events to the sweep, one run or piece each, oldest in lane 0
-    output logic           [LAB_LANES-1:0]            event_valid,
-    input  logic           [          1:0]            event_take,
-    output usk_lab_event_t [LAB_LANES-1:0]            event_data,
+    output logic           [LAB_LANES-1:0]                     event_valid,
+    input  logic           [          1:0]                     event_take,
+    output usk_lab_event_t [LAB_LANES-1:0]                     event_data,
     // Pieces that can reach the two head lanes next cycle, and which do
-    output logic           [          5:0][COL_W-1:0] ahead_start,
-    output logic           [          5:0][COL_W-1:0] ahead_end,
+    output logic           [          5:0][    COL_W-1:0]      ahead_start,
+    output logic           [          5:0][    COL_W-1:0]      ahead_end,
     output logic           [          3:0][LAB_LANES-1:0][5:0] ahead_pick,
     // Tallies in upper-run order, oldest in lane 0
-    output logic           [LAB_LANES-1:0]            tally_valid,
-    input  logic           [          1:0]            tally_take,
-    output usk_lab_tally_t [LAB_LANES-1:0]            tally_data,
-    output logic                                      tally_empty,
+    output logic           [LAB_LANES-1:0]                     tally_valid,
+    input  logic           [          1:0]                     tally_take,
+    output usk_lab_tally_t [LAB_LANES-1:0]                     tally_data,
+    output logic                                               tally_empty,
     // Input stays closed after a row end until the sweep starts the next row
-    input  logic                                      row_release,
-    output logic                                      stalled
+    input  logic                                               row_release,
+    output logic                                               stalled
 );
 
   // ===========================================================================

@@ -231,7 +231,7 @@ module usk_label_retire
   // entry is written and set by later touches. This keeps the bitmap read
   // off the retirement decision.
   logic [HEAD_DEPTH-1:0] head_cont;
-  logic [LAB_LANES-1:0]  head_cont_now;
+  logic [ LAB_LANES-1:0] head_cont_now;
 
   function automatic logic touched(input logic [LABEL_W-1:0] root, input logic [2:0] valid,
                                    input logic [2:0][LABEL_W-1:0] roots);
@@ -318,7 +318,7 @@ module usk_label_retire
   always_comb begin
     tally_take = 2'd0;
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      lost[lane] = retire[lane] && head[lane].poison && (head[lane].root != NO_LABEL);
+      lost[lane]   = retire[lane] && head[lane].poison && (head[lane].root != NO_LABEL);
       folded[lane] = closes[lane] && tally_valid[lane] && !head[lane].poison;
       if ((retire[lane] || drain) && tally_valid[lane]) tally_take = 2'(lane + 1);
       add_valid[lane] = (retire[lane] && tally_valid[lane] && (head[lane].root != NO_LABEL) &&
@@ -385,11 +385,11 @@ module usk_label_retire
     usk_lab_tally_t     carry;
   } close_entry_t;
 
-  close_entry_t           close_mem  [CLOSE_DEPTH];
-  close_entry_t           close_entry[LAB_LANES];
-  logic [CLOSE_PTR_W-1:0] close_rd;
-  logic [CLOSE_PTR_W-1:0] close_wr;
-  logic [            1:0] close_pop;
+  close_entry_t                   close_mem  [CLOSE_DEPTH];
+  close_entry_t                   close_entry[  LAB_LANES];
+  logic         [CLOSE_PTR_W-1:0] close_rd;
+  logic         [CLOSE_PTR_W-1:0] close_wr;
+  logic         [            1:0] close_pop;
 
   always_comb begin
     close_pop = 2'd0;
@@ -424,7 +424,8 @@ module usk_label_retire
     if (closes[0]) close_mem[close_wr] <= close_entry[0];
     if (closes[1]) close_mem[close_wr+CLOSE_PTR_W'(closes[0])] <= close_entry[1];
     if (watch_close[0]) close_mem[close_wr] <= '{label: watch_close_root[0], carry: '0};
-    if (watch_close[1]) close_mem[close_wr+CLOSE_PTR_W'(1)] <= '{label: watch_close_root[1], carry: '0};
+    if (watch_close[1])
+      close_mem[close_wr+CLOSE_PTR_W'(1)] <= '{label: watch_close_root[1], carry: '0};
   end
 
   assign empty = (pass_q == 2'd0) && (stored == '0) && (head_count == '0) && (read_count_q == 2'd0) &&

@@ -6,62 +6,62 @@ module usk_label_sweep
   import usk_pkg::*;
   import usk_label_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // Events from the input stage
-    input  logic            [LAB_LANES-1:0]                event_valid,
-    output logic            [          1:0]                event_take,
-    input  usk_lab_event_t  [LAB_LANES-1:0]                event_data,
-    input  logic            [          5:0][    COL_W-1:0] event_ahead_start,
-    input  logic            [          5:0][    COL_W-1:0] event_ahead_end,
+    input  logic            [LAB_LANES-1:0]                     event_valid,
+    output logic            [          1:0]                     event_take,
+    input  usk_lab_event_t  [LAB_LANES-1:0]                     event_data,
+    input  logic            [          5:0][    COL_W-1:0]      event_ahead_start,
+    input  logic            [          5:0][    COL_W-1:0]      event_ahead_end,
     input  logic            [          3:0][LAB_LANES-1:0][5:0] event_ahead_pick,
-    output logic                                           row_release,
+    output logic                                                row_release,
     // Upper-run window
-    input  logic            [          2:0]                slot_valid,
-    input  usk_lab_upper_t  [          2:0]                slot_info,
-    input  usk_lab_star_t   [          2:0]                slot_star,
-    input  logic            [          2:0][  LABEL_W-1:0] slot_held,
-    input  logic            [          4:0][    COL_W-1:0] slot_ahead_start,
-    input  logic            [          4:0][    COL_W-1:0] slot_ahead_end,
-    output logic            [          1:0]                pass_count,
-    output usk_lab_merges_t                                decision,
-    output usk_lab_merges_t                                merge_q,
+    input  logic            [          2:0]                     slot_valid,
+    input  usk_lab_upper_t  [          2:0]                     slot_info,
+    input  usk_lab_star_t   [          2:0]                     slot_star,
+    input  logic            [          2:0][  LABEL_W-1:0]      slot_held,
+    input  logic            [          4:0][    COL_W-1:0]      slot_ahead_start,
+    input  logic            [          4:0][    COL_W-1:0]      slot_ahead_end,
+    output logic            [          1:0]                     pass_count,
+    output usk_lab_merges_t                                     decision,
+    output usk_lab_merges_t                                     merge_q,
     // Upper rows and run lists
-    output logic                                           parity,
-    output logic                                           upper_start,
-    output logic            [  RUN_IDX_W:0]                upper_count,
-    output logic            [LAB_LANES-1:0]                run_we,
-    output logic            [LAB_LANES-1:0][RUN_IDX_W-1:0] run_index,
-    output usk_lab_run_t    [LAB_LANES-1:0]                run_entry,
+    output logic                                                parity,
+    output logic                                                upper_start,
+    output logic            [  RUN_IDX_W:0]                     upper_count,
+    output logic            [LAB_LANES-1:0]                     run_we,
+    output logic            [LAB_LANES-1:0][RUN_IDX_W-1:0]      run_index,
+    output usk_lab_run_t    [LAB_LANES-1:0]                     run_entry,
     // Merges, row sequencing and allocation towards the table
-    output logic            [LAB_LANES-1:0]                merge_stored,
-    output logic                                           row_done,
-    input  logic                                           row_ready,
-    input  logic            [          4:0]                alloc_count,
-    input  logic            [          3:0][  LABEL_W-1:0] alloc_label,
-    input  logic                                           alloc_dry,
-    output logic            [          1:0]                alloc_take,
+    output logic            [LAB_LANES-1:0]                     merge_stored,
+    output logic                                                row_done,
+    input  logic                                                row_ready,
+    input  logic            [          4:0]                     alloc_count,
+    input  logic            [          3:0][  LABEL_W-1:0]      alloc_label,
+    input  logic                                                alloc_dry,
+    output logic            [          1:0]                     alloc_take,
     // Table queues full, so no merge may be decided
-    input  logic                                           merge_hold,
+    input  logic                                                merge_hold,
     // Retirement and feature operations
-    input  logic                                           go,
-    input  logic                                           retire_empty,
-    input  logic                                           end_pending,
-    output logic                                           sweeping,
-    output logic                                           retiring,
-    output logic                                           row_swapped,
-    output logic                                           ending,
-    output logic                                           cur_first,
-    output logic                                           cur_flush,
-    output logic            [    ROW_W-1:0]                cur_row,
-    output logic            [   SLOT_W-1:0]                cur_slot,
-    output logic            [    ROW_W-1:0]                up_row,
-    output logic            [   SLOT_W-1:0]                up_slot,
-    output logic                                           row_begin,
-    output logic            [          2:0]                touch_mark,
-    output usk_lab_piece_t  [LAB_LANES-1:0]                piece_out,
+    input  logic                                                go,
+    input  logic                                                retire_empty,
+    input  logic                                                end_pending,
+    output logic                                                sweeping,
+    output logic                                                retiring,
+    output logic                                                row_swapped,
+    output logic                                                ending,
+    output logic                                                cur_first,
+    output logic                                                cur_flush,
+    output logic            [    ROW_W-1:0]                     cur_row,
+    output logic            [   SLOT_W-1:0]                     cur_slot,
+    output logic            [    ROW_W-1:0]                     up_row,
+    output logic            [   SLOT_W-1:0]                     up_slot,
+    output logic                                                row_begin,
+    output logic            [          2:0]                     touch_mark,
+    output usk_lab_piece_t  [LAB_LANES-1:0]                     piece_out,
     // Rank of each linked root, for the bound checker only
-    output logic            [LAB_LANES-1:0][   RANK_W-1:0] source_rank
+    output logic            [LAB_LANES-1:0][   RANK_W-1:0]      source_rank
 );
 
   // ===========================================================================
@@ -235,7 +235,7 @@ module usk_label_sweep
   // A window root is read before this cycle's merges move it, and the bits
   // of both merge targets are read beside it, which keeps the merge compare
   // off the bitmap read
-  logic [WINDOW-1:0]    held_bit;
+  logic [   WINDOW-1:0] held_bit;
   logic [LAB_LANES-1:0] target_bit;
 
   always_comb begin

@@ -115,8 +115,7 @@ module usk_label_watch
 
   always_comb begin
     for (int index = 0; index < ENTRIES; index++) begin
-      leaves[index]  = row_swept && entry[index].valid &&
-          (entry[index].continued || touched[index]);
+      leaves[index] = row_swept && entry[index].valid && (entry[index].continued || touched[index]);
       remains[index] = row_swept && entry[index].valid &&
           !(entry[index].continued || touched[index]);
     end

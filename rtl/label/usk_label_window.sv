@@ -118,19 +118,21 @@ module usk_label_window
 
   always_comb begin
     for (int lane = 0; lane < LAB_LANES; lane++) begin
-      via_a[lane] = lab_follow(lab_follow('{answer_miss_a[lane].target, answer_miss_a[lane].rank},
-                                          answer_miss_b), answer_miss_c);
-      via_b[lane] = lab_follow('{answer_miss_b[lane].target, answer_miss_b[lane].rank},
-                               answer_miss_c);
+      via_a[lane] = lab_follow(
+        lab_follow(
+          '{answer_miss_a[lane].target, answer_miss_a[lane].rank}, answer_miss_b
+        ),
+        answer_miss_c
+      );
+      via_b[lane] =
+          lab_follow('{answer_miss_b[lane].target, answer_miss_b[lane].rank}, answer_miss_c);
     end
   end
 
-  function automatic usk_lab_star_t replay(input usk_lab_star_t current,
-                                           input usk_lab_merges_t miss_a,
-                                           input usk_lab_merges_t miss_b,
-                                           input usk_lab_merges_t miss_c,
-                                           input usk_lab_star_t [LAB_LANES-1:0] through_a,
-                                           input usk_lab_star_t [LAB_LANES-1:0] through_b);
+  function automatic usk_lab_star_t replay(
+      input usk_lab_star_t current, input usk_lab_merges_t miss_a, input usk_lab_merges_t miss_b,
+      input usk_lab_merges_t miss_c, input usk_lab_star_t [LAB_LANES-1:0] through_a,
+      input usk_lab_star_t [LAB_LANES-1:0] through_b);
     usk_lab_star_t result;
     result = current;
     for (int lane = 0; lane < LAB_LANES; lane++) begin
@@ -151,10 +153,16 @@ module usk_label_window
     for (int lane = 0; lane < LAB_LANES; lane++) begin
       usk_lab_star_t from_base;
       usk_lab_star_t from_link;
-      from_base = replay(answer_base[lane], answer_miss_a, answer_miss_b, answer_miss_c, via_a,
-                         via_b);
-      from_link = replay('{link_parent[lane], link_rank[lane]}, answer_miss_a, answer_miss_b,
-                         answer_miss_c, via_a, via_b);
+      from_base =
+          replay(answer_base[lane], answer_miss_a, answer_miss_b, answer_miss_c, via_a, via_b);
+      from_link = replay(
+        '{link_parent[lane], link_rank[lane]},
+        answer_miss_a,
+        answer_miss_b,
+        answer_miss_c,
+        via_a,
+        via_b
+      );
       answer_now[lane] = (answer_asked[lane] && link_merged[lane]) ? from_link : from_base;
       answer_poison[lane] = answer_asked[lane] && link_poison[lane];
     end
@@ -208,7 +216,12 @@ module usk_label_window
         end
         for (int lane = 0; lane < LAB_LANES; lane++) begin
           if ((load_count > 2'(lane)) && (CNT_W'(index) == pass_kept + CNT_W'(lane))) begin
-            shifted[pass][index] = '{info: upper_data[lane], star: '0, age: 2'd1, lane: 1'(lane)};
+            shifted[pass][index] = '{
+                info: upper_data[lane],
+                star: '0,
+                age: 2'd1,
+                lane: 1'(lane)
+            };
           end
         end
       end

@@ -20,18 +20,18 @@ module usk_labeler
   // ===========================================================================
   // Input events and tallies
   // ===========================================================================
-  logic           [LAB_LANES-1:0]            event_valid;
-  logic           [          1:0]            event_take;
-  usk_lab_event_t [LAB_LANES-1:0]            event_data;
-  logic           [          5:0][COL_W-1:0] event_ahead_start;
-  logic           [          5:0][COL_W-1:0] event_ahead_end;
+  logic           [LAB_LANES-1:0]                     event_valid;
+  logic           [          1:0]                     event_take;
+  usk_lab_event_t [LAB_LANES-1:0]                     event_data;
+  logic           [          5:0][    COL_W-1:0]      event_ahead_start;
+  logic           [          5:0][    COL_W-1:0]      event_ahead_end;
   logic           [          3:0][LAB_LANES-1:0][5:0] event_ahead_pick;
-  logic           [LAB_LANES-1:0]            tally_valid;
-  logic           [          1:0]            tally_take;
-  usk_lab_tally_t [LAB_LANES-1:0]            tally_data;
-  logic                                      tally_empty;
-  logic                                      row_release;
-  logic                                      input_stalled;
+  logic           [LAB_LANES-1:0]                     tally_valid;
+  logic           [          1:0]                     tally_take;
+  usk_lab_tally_t [LAB_LANES-1:0]                     tally_data;
+  logic                                               tally_empty;
+  logic                                               row_release;
+  logic                                               input_stalled;
 
   usk_label_input u_input (
       .clk        (clk),

@@ -287,9 +287,9 @@ module usk_label_image
   // The halt flags are registered, because from the record DMA straight to
   // aw_valid they missed the clock. A burst can then still start in the cycle
   // after a halt, like a burst queued at the bus interface before it.
-  logic [CAMERAS-1:0]           halted;
-  logic [PORTS-1:0]             port_done;
-  logic [PORTS-1:0][SLOT_W-1:0] port_done_slot;
+  logic [CAMERAS-1:0]             halted;
+  logic [  PORTS-1:0]             port_done;
+  logic [  PORTS-1:0][SLOT_W-1:0] port_done_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

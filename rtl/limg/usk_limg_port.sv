@@ -65,7 +65,7 @@ module usk_limg_port
 
   // Outputs are held low by a register while reset is sampled low, so that
   // rst_n has no path through to them.
-  logic live;
+  logic                              live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,12 +193,12 @@ module usk_limg_port
   // Data beats
   // ===========================================================================
   // Beats of a dropped burst are taken one per cycle and thrown away.
-  assign w_valid   = live && order_valid && order_head_send && beat_out_valid;
-  assign w_data    = beat_out.data;
-  assign w_strb    = beat_out.strb;
-  assign w_last    = beat_out.last;
+  assign w_valid         = live && order_valid && order_head_send && beat_out_valid;
+  assign w_data          = beat_out.data;
+  assign w_strb          = beat_out.strb;
+  assign w_last          = beat_out.last;
 
-  assign beat_pop  = order_valid && beat_out_valid && (!order_head_send || w_ready);
-  assign order_pop = beat_pop && beat_out.last;
+  assign beat_pop        = order_valid && beat_out_valid && (!order_head_send || w_ready);
+  assign order_pop       = beat_pop && beat_out.last;
 
 endmodule

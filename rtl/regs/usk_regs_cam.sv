@@ -135,14 +135,14 @@ module usk_regs_cam
   logic [IRQ_BITS-1:0] irq_set;
   logic [IRQ_BITS-1:0] irq_clear;
 
-  assign irq_set[IRQ_FRAME]   = stat.frame_done;
-  assign irq_set[IRQ_DROP]    = stat.drop;
-  assign irq_set[IRQ_HALT]    = stat.halt;
-  assign irq_set[IRQ_TRUNC]   = publish_trunc;
+  assign irq_set[IRQ_FRAME] = stat.frame_done;
+  assign irq_set[IRQ_DROP]  = stat.drop;
+  assign irq_set[IRQ_HALT]  = stat.halt;
+  assign irq_set[IRQ_TRUNC] = publish_trunc;
   if (RELABEL) begin : g_relabel_irq
     assign irq_set[IRQ_RELABEL] = relabel.ended;
   end
-  assign irq_clear            = (write_enable && hit_irq) ? wdata[IRQ_BITS-1:0] : '0;
+  assign irq_clear = (write_enable && hit_irq) ? wdata[IRQ_BITS-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
