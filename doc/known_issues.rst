@@ -257,48 +257,104 @@ it does for any other test.
        survey's union held 99.9% of lines (3,442 of 3,444) and 99.2% of
        branches (2,118 of 2,136), and all 72 cover points of the plan.
    * - Timing of full-size synthesis
-     - In the synthesis estimate of this release, under the even port budgets,
-       the minimal build meets 575 MHz by 27.1 ps (``make synth``), on a path
-       in a lane of the feature store's apply stage, from
-       ``u_apply.mid_takes_out`` to its output record (``u_apply.out_rec``).
-       The default build misses it by 5.0 ps (``make synth
-       SYN_BUILD=default``), on a path of depth 38 from the run pair read
-       pointer of the feature store's retirement (``u_retire.run_read``)
-       through the room that dispatch reads (``rob_free``) and dispatch's
-       decision to go, to the output queue of a done bank
-       (``u_retire.g_bank[1].u_done_fifo``). Registering that room, formed
-       from the next state, gave +30.2 ps in the default build, but the
-       feature store's layout of that RTL missed setup at the slow corner by
-       106.6 ps (next item), so the change was not kept. Note that the
-       estimate of the default build moves by up to 120 ps after changes far
-       from its worst path, so each figure rests on one run. An earlier run of
-       this release missed by 109.1 ps on a path of depth 36 in the free
-       lists, from the release queue's head (``u_free.rel_head``) through the
-       choice of the roots that go back to a list macro's write data, and that
-       path was not changed.
+     - Both builds meet 575 MHz in the synthesis estimate of this release,
+       under the even port budgets: the minimal build by 53.8 ps (``make
+       synth``) and the default build by 13.5 ps (``make synth
+       SYN_BUILD=default``), on a path of depth 33 from the completion's stage
+       read pointer (``u_completion.c2_read``) to the write data of its output
+       queue's RAM. Each figure rests on one run, and the estimate of the
+       default build has moved by up to 120 ps after changes far from its
+       worst path. Earlier runs of this release missed by 5.0 ps, from the
+       feature store's run pair read pointer through the room that dispatch
+       reads to a done bank's queue, and by 109.1 ps in the free lists, and
+       neither path was changed since.
    * - Place and route
      - ``make pnr`` lays out the 2,048-pixel default build unit by unit, with
        the labeler and the equivalence table as one block (``label_core``).
-       Twelve blocks were laid out on the RTL of this release, and the
-       histogram, the registers and the relabel engine on an earlier RTL of
-       this release, which differs for them only in package constants and a
-       package type that none of them uses. All use the port
-       budgets of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with
-       no DRC violation and no unrouted net, meet setup and hold at both
-       corners and pass both equivalence proofs. Each margin rests on one
-       layout. The feature store meets setup by 25.0 ps, and a layout of the
-       same RTL with the dispatch room registered (previous item) missed by
-       106.6 ps (-19,776.6 ps total), on the path from dispatch
-       (``u_dispatch.head_pending``) through the frame end to the write data
-       of a done bank's RAM, and by 64.4 ps on ``done.data``, behind a buffer
-       tree of 24 stages from the done pair's read pointer
-       (``u_retire.pair_read``), which selects every bit of the port. The
-       labeling core meets setup by 19.3 ps, and an earlier layout
-       of the same labeler loop, from the window's held runs
-       (``u_window.held``) to the sweep's merge register (``u_sweep.merge_q``),
-       missed by 110.6 ps. The relabel engine is laid out at 45% utilization,
-       because at 50% the power grid could not be completed between its
-       macros and at 55% it missed setup by 36.3 ps and hold by 71.8 ps.
+       Thirteen blocks were laid out on the RTL of this release, and the
+       histogram and the registers on an earlier RTL of this release, which
+       differs for them only in package constants, a package type that
+       neither uses and the formatting of one file. All use the port budgets
+       of ``syn/usk_top.sdc`` (README, section 5.1). All 15 route with no DRC
+       violation and no unrouted net, meet setup and hold at both corners and
+       pass both equivalence proofs. Each margin rests on one layout, and
+       layouts of nearly the same RTL gave margins over 100 ps apart. The
+       feature store meets setup by 22.3 ps. A layout of it with the dispatch
+       room registered (previous item) missed by 106.6 ps, on the path from
+       dispatch (``u_dispatch.head_pending``) through the frame end to the
+       write data of a done bank's RAM, and by 64.4 ps on ``done.data``,
+       behind a buffer tree of 24 stages from the done pair's read pointer
+       (``u_retire.pair_read``), which selects every bit of the port. A
+       layout with three reading clean-ups (next item) missed by
+       45.9 ps inside the delta stages (``u_delta``), whose netlist those
+       changes left unchanged. The labeling core meets setup by 34.0 ps, and
+       an earlier layout of the same labeler loop, from the window's held
+       runs (``u_window.held``) to the sweep's merge register
+       (``u_sweep.merge_q``), missed by 110.6 ps. The relabel engine meets by
+       60.3 ps at 45% utilization, because at 50% the power grid could not be
+       completed between its macros and at 55% it missed setup by 36.3 ps and
+       hold by 71.8 ps. A layout of it with its read buffer credited missed
+       setup at the slow corner by 105.8 ps, on paths from the reset input to
+       its read and write valids behind buffers added for hold, so the buffer
+       was left as it was. The run FIFO between the run encoder and the
+       labeler and the glue logic of ``usk_top`` belong to no block and have
+       never been laid out (next item).
+   * - Findings of the RTL reading review
+     - A reading of the RTL of every unit in this release found the hazards
+       and reading faults below, which were left as they are. Two defects that
+       it found were reproduced and mended (``core_flat_order``,
+       ``top_relabel_range``). Nothing below was simulated, and the hazards
+       were not checked against a timing report unless a figure is given.
+
+       The run FIFO between the run encoder and the labeler (512 entries of
+       504 bits at full size, a RAM of 64 register-file macros) sits in
+       ``usk_top`` with the injection-done decode, the feature store's
+       ECC_DOUBLE entry and the EXHAUSTED decode, and no laid-out block holds
+       them. ``make synth`` times them at full size. The FIFO is not credited,
+       so the labeler's ``runs.ready`` reaches the run encoder's ``out.ready``
+       through it in the same cycle.
+
+       The labeling core keeps five bitmaps of one bit a label (``stored``,
+       ``continued``, ``merged_cur``, ``merged_prev`` and ``flat_written``),
+       about 41,000 flops at 8,192 labels with an 8,192-to-1 multiplexer for
+       each reader, and two of the reads are indexed by a RAM output in the
+       same cycle (``continued[head_read.root]`` in the retirement and
+       ``merged_prev[raw_parent]`` in the root lookup). These were laid out
+       only at 2,048 labels. The run stream's valid and data, which get half
+       the period at the labeling core's input, reach the event queue's load
+       selects, the tally RAMs' write enables and the geometry compares in
+       the same cycle.
+
+       In the feature store a frame end goes from dispatch's decision to the
+       done banks' RAM write in one cycle, which is the path of the layout
+       miss of 106.6 ps in the previous item, and ``list_ready`` reaches the
+       load enables of the seven delta stages, about 17,000 flops.
+       ``usk_fifo`` without ``CREDITED`` passes ``out_ready`` to ``in_ready``
+       and to its write enables, and besides the run FIFO some instances in
+       the ingress, the record DMA, the relabel engine and the label image use
+       it so. In the relabel engine ``m_axi_rvalid`` reaches the read buffer's
+       RAM write enable, and the buffer is not credited although the engine
+       keeps room for every beat it asks for. In the record DMA the writers'
+       valids pass through their bypass buffers to the address stage's load
+       enables. Its order FIFO is not credited, because the arbiter pushes
+       into it when full in the cycle of a pop (11 times in ``dma_default``),
+       and a credited FIFO would take those addresses a cycle later.
+
+       Reading faults left in the labeling core are a third close lane of the
+       watch list that can never act and would lose a root if it did, a
+       ``flat_poison`` port tied to zero (a merge-log entry lost in both
+       codewords vanishes with no poison mark, where the specification covers
+       one bad codeword), fourth variants of the shifted queues of the input,
+       the window and the geometry that the two-lane step never selects,
+       literal widths for the window and lane counts, and three throughput
+       counters and a ``source_rank`` port that only testbenches and checkers
+       read. In the feature store the apply stage keeps two pairs of equal
+       registers (synthesis merges them), the retirement drives an unread
+       ``link_pending`` output, and ``ACC_COUNT_W`` is a fixed 8 where the
+       queue sizes give 139 values at most. The registers keep a second copy
+       of each camera's sequence counter for CAM_SEQ, the relabel queue
+       repeats record bit positions as local constants, and the status field
+       of ``usk_end_rec_t`` is untyped.
    * - Port timing in layout
      - Ports are timed against a virtual clock that follows the block's own
        clock tree at each corner (``tools/README.rst``, section 4). Its early
