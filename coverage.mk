@@ -58,6 +58,13 @@ COVERAGE_SPARE_RATE ?= 15
 COVERAGE_SKIP        ?= ^top_twins_
 COVERAGE_SKIP_REASON ?= repeats of top-level tests of the same arguments with the formal twins bound
 
+# Tests added after the selection whose top-level build no kept test uses:
+# the minimal build and the builds of 1,024 labels. Each of those builds
+# took about 14 processor-minutes, against seconds for the tests. They run
+# in make test, and the next selection weighs them with the others.
+COVERAGE_SKIP_LATE        ?= ^top_(spec|meet)_|^top_default_spec_exhaust$$
+COVERAGE_SKIP_LATE_REASON ?= added after the selection, in a top-level build that no kept test uses
+
 # Tests run shorter, as REGEX:ARGS with ARGS put before the list's own. The
 # rate tests stream 256 to 512 rows of 8,192 pixels and the staircase tests
 # chain 4,096 merges, and the full forms still run in make test or make
@@ -82,6 +89,7 @@ COVERAGE_UNOPTIMISED ?= ^(usk_(secded|ram|ram_banked|fifo|lfsr|skid)_tb|tb_usk_r
 # the tests it matches and keeps the results of the others, to complete a run.
 COVERAGE_ONLY       ?=
 COVERAGE_RUN_FLAGS   = --timeout $(COVERAGE_TIMEOUT) --builds $(COVERAGE_BUILDS) $(if $(COVERAGE_SKIP),--skip '$(COVERAGE_SKIP):$(COVERAGE_SKIP_REASON)') \
+                       $(if $(COVERAGE_SKIP_LATE),--skip '$(COVERAGE_SKIP_LATE):$(COVERAGE_SKIP_LATE_REASON)') \
                        $(if $(COVERAGE_SKIP_FILE),--skip-file $(COVERAGE_SKIP_FILE)) \
                        $(foreach rule,$(COVERAGE_FOLD),--fold '$(rule)') \
                        $(if $(COVERAGE_ONLY),--only '$(COVERAGE_ONLY)') \
@@ -119,6 +127,8 @@ SURVEY_DIR          ?= $(BUILD_DIR)/coverage-survey
 SURVEY_LOG          ?= $(SURVEY_DIR).log
 SURVEY_SHORTEN      ?= $(COVERAGE_SHORTEN) '^top_(default_)?rate_nest$$:+rate_height=140'
 
+# The survey takes every test, those added since the last selection too
+coverage-survey: COVERAGE_SKIP_LATE =
 coverage-survey:
 	@mkdir -p $(SURVEY_DIR)
 	python3 dv/verilator/coverage_run.py $(COVERAGE_RUN_FLAGS) --survey \

@@ -803,6 +803,12 @@ Tests are also left out by rule, as the table below gives.
    * - Skip pattern
      - ``top_twins_*`` repeat top-level tests of the same arguments with the
        formal twins bound, which are not RTL
+   * - Late skip pattern
+     - ``top_spec_*``, ``top_meet_*`` and ``top_default_spec_exhaust`` were
+       added after the last selection in the minimal build or in builds of
+       1,024 labels, which no kept test uses. Each such build takes about 14
+       processor-minutes under Verilator, so they wait for the next selection
+       (``COVERAGE_SKIP_LATE``)
    * - Fold
      - Tests of the ``stages`` and ``stats`` builds run in the default build
        with the label image off in every set (``+limg=0``), which keeps their
