@@ -103,7 +103,13 @@ it does for any other test.
        the bus bandwidth, so their latency is printed and not checked. The
        label-image unit test draws its poisoned frames from a fixed seed,
        and its random test reaches a frame end behind the next frame's
-       first row only two to six times a run.
+       first row only two to six times a run. ``top_meet_reset_traffic``
+       resets the block at the first cycle, after a random wait, in which a
+       beat is offered while a write response is pending, among two short
+       frames on each camera. Under Verilator, whose random draws differ, the
+       frames had ended before that wait was over, and the test failed its
+       own check that such a cycle came. It passes in the simulator, and
+       coverage leaves it out (test plan, section 4).
    * - CI processor time
      - ``.ci/run`` takes more than its budget of 100 processor-minutes. A
        clean run on eight cores of this machine took 178.0 processor-minutes,
