@@ -112,22 +112,21 @@ it does for any other test.
        coverage leaves it out (test plan, section 4).
    * - CI processor time
      - ``.ci/run`` takes more than its budget of 100 processor-minutes. A
-       clean run on eight cores of this machine took 178.0 processor-minutes,
-       121.0 of them in ``make test`` while it ran both test lists (README,
-       section 4). The longest tests and the repeats of CI tests in other
-       builds now run in ``make test-release``, which took 31.0
-       processor-minutes with ``JOBS=2``. ``make test`` is estimated at 89.3
-       processor-minutes from its tests' processor seconds in that clean run,
-       which puts CI at about 146. The release before took 100.3 to 107.6 on
-       the machine that measured it. This machine runs the same tests about
+       clean run with an empty HOME on eight cores of this machine took 163.0
+       processor-minutes, 103.2 of them in ``make test``, 37.8 in ``make
+       coverage`` and 14.1 in ``make formal`` (README, section 4). The longest
+       tests and the repeats of CI tests in other builds already run in
+       ``make test-release`` (33.0 processor-minutes), outside CI. The 14
+       listed rate and latency tests alone take about 20 processor-minutes of
+       ``make test``, so meeting the budget would take about two thirds of the
+       remaining top-level test time out of CI. The release before took 100.3 to 107.6
+       on the machine that measured it. This machine runs the same tests about
        twice as slowly: ``top_relabel_bank`` and ``top_rate_three_hop`` took
        172 processor seconds together on the testbench and RTL of the release
        before and 173 on those of this release, one run beside the other,
        against 53 in ``dv/tests.times``. The processor time of one test also
        moves by up to four fifths between runs, with the run order and the
-       simulator's build cache. Running half as many tests side by side gave
-       72.7 processor-minutes for the whole test list on the earlier machine
-       and was not kept.
+       simulator's build cache.
    * - Frame sizes in a build narrower than the register fields
      - SET_FRAME_SIZE keeps only the bits that the build's MAX_WIDTH and
        MAX_HEIGHT need, so in a build with a smaller maximum, such as the
@@ -255,11 +254,11 @@ it does for any other test.
        alone merges its data, so the selection counts such data too. It keeps
        ``top_relabel_rate_idle`` for a cover point of the plan that only the
        two full-rate relabel tests reach, and leaves the other listed tests
-       out. Lines 341 and 342 of ``usk_eqt_replay.sv`` and 18 branches
-       (``usk_context.sv`` 5, ``usk_ingress_frame.sv`` 5,
-       ``usk_eqt_flatten.sv`` 5, one each in ``usk_feat_burst.sv``,
-       ``usk_limg_pass.sv`` and ``usk_regs.sv``) are hit by no test of the list
-       and have no exclusion. Which branches they are was not looked up. The
+       out. In the coverage run of this release, lines 341 and 342 of
+       ``usk_eqt_replay.sv`` and 16 branches (``usk_context.sv`` 5,
+       ``usk_eqt_flatten.sv`` 5, ``usk_ingress_frame.sv`` 3, one each in
+       ``usk_feat_burst.sv``, ``usk_limg_pass.sv`` and ``usk_regs.sv``) were
+       hit by no test that ran and have no exclusion. Which branches they are was not looked up. The
        survey's union held 99.9% of lines (3,442 of 3,444) and 99.2% of
        branches (2,118 of 2,136), and all 72 cover points of the plan.
    * - Timing of full-size synthesis
