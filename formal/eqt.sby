@@ -33,8 +33,7 @@
 #    root lookups' link copies, the releases and the free list's outputs
 #    to free inputs, which leaves every value the design can give them,
 #    and drops the lookup rules and the completion's lookup rule, which
-#    only narrow its inputs. Its induction step took under two minutes
-#    with bitwuzla.
+#    only narrow its inputs.
 #  - The copy task proves, by k-induction at depth 3, that each root copy,
 #    its write queues included, holds at the watched label the last root
 #    that the flatten wrote there, and that a granted read of the label on
@@ -89,14 +88,20 @@
 #    and is bounded. With the bmc task it checks every property of the
 #    table, the root lookups' included, on the whole table without helper
 #    invariants.
+#
+# The free, release and link tasks, which CI runs, keep the model at word
+# level and run bitwuzla, which takes about a third less processor time for
+# the three than the gate-level model did. Yices and boolector were slower
+# on the word-level model, and abc pdr decided none of the three in 15
+# minutes.
 
 [tasks]
 bmc: default
 cover
-free: default
-release: default
+free: default wordlevel
+release: default wordlevel
 table: default
-link: default
+link: default wordlevel
 copy
 forest
 word
@@ -131,7 +136,7 @@ root: depth 3
 bmc: abc bmc3
 cover: smtbmc yices
 free: smtbmc bitwuzla
-release: smtbmc yices
+release: smtbmc bitwuzla
 table: abc bmc3
 link: smtbmc bitwuzla
 copy: smtbmc bitwuzla
@@ -196,8 +201,12 @@ root: chformal -cover -remove
 
 memory_map
 opt -fast
-techmap
-opt -fast
+
+# Shifts are mapped to gates at word level too, so that setundef turns an
+# index out of range into a free input, as on the gate-level model.
+wordlevel: techmap t:$shiftx
+~wordlevel: techmap
+~wordlevel: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
