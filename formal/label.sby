@@ -9,7 +9,9 @@
 # completion.
 #
 # Task bmc, the one that CI runs, is bounded at depth 18, which ends before
-# the first merge. Its cover task reaches the first log swap at step 16, the
+# the first merge. It keeps the model at word level and runs bitwuzla,
+# which took about two thirds of the processor time of abc bmc3 on the
+# gate-level model. Its cover task reaches the first log swap at step 16, the
 # first frame end with foreground at step 21 and the first merge at step 28.
 # The frame tasks fix every frame to 4 x 2 pixels with a beat offered in
 # every cycle and any foreground. Their cover task reaches the first log
@@ -22,7 +24,7 @@
 # each.
 
 [tasks]
-bmc: default
+bmc: default wordlevel
 cover
 reach
 frame_cover
@@ -41,7 +43,7 @@ deep: mode bmc
 deep: depth 116
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 reach: smtbmc yices
 frame_cover: smtbmc yices
@@ -58,8 +60,12 @@ reach: read_slang --top usk_label_fv -DUSK_MAX_WIDTH=16 -DUSK_MAX_HEIGHT=2 -DUSK
 prep -top usk_label_fv
 memory_map
 opt -fast
-techmap
-opt -fast
+
+# Shifts are mapped to gates at word level too, so that setundef turns an
+# index out of range into a free input, as on the gate-level model.
+wordlevel: techmap t:$shiftx
+~wordlevel: techmap
+~wordlevel: opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 
