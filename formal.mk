@@ -14,7 +14,8 @@ FORMAL_CI     := fifo_d4 fifo_d5 error_log_d4 context record_dma label eqt-induc
 # The proofs run side by side, because the longest takes most of the time.
 # The table's bounded tasks (make formal-eqt-bounded) and the feature-store
 # proof (make formal-feat) are left out, to keep CI within its processor
-# time.
+# time. For the same reason the labeling and table tasks of CI take the
+# word-level model (tag wordlevel in their .sby files) and bitwuzla.
 formal:
 	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_CI))
 

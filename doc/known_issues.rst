@@ -114,9 +114,10 @@ it does for any other test.
      - ``.ci/run`` takes more than its budget of 100 processor-minutes. A
        clean run with an empty HOME on eight cores of this machine took 163.0
        processor-minutes, 103.2 of them in ``make test``, 37.8 in ``make
-       coverage`` and 14.1 in ``make formal`` (README, section 4). The longest
-       tests and the repeats of CI tests in other builds already run in
-       ``make test-release`` (33.0 processor-minutes), outside CI. The 14
+       coverage`` and 14.1 in ``make formal`` (README, section 4). ``make
+       formal`` has since dropped to about 10, which brings CI to about 159.
+       The longest tests and the repeats of CI tests in other builds already
+       run in ``make test-release`` (33.0 processor-minutes), outside CI. The 14
        listed rate and latency tests alone take about 20 processor-minutes of
        ``make test``, so meeting the budget would take about two thirds of the
        remaining top-level test time out of CI. The release before took 100.3 to 107.6
@@ -187,12 +188,12 @@ it does for any other test.
 
        The labeling proof (run encoder, labeler and table, 16 pixels wide, two
        rows high, frames of any size back to back with any gaps) is bounded at
-       depth 18, which ends before the first merge (``make formal``, 232
-       processor seconds, 46 of them in abc bmc3). Its cover task reaches the
-       first log swap at step 16, the first frame end with foreground at step
-       21 and the first merge at step 28 (``make formal-cover-label``). The
-       covers of frames fixed to 4 x 2 pixels (``make
-       formal-cover-label-frame``), the reach task (``make
+       depth 18, which ends before the first merge (``make formal``, 273 to
+       295 processor seconds, 170 to 190 of them in bitwuzla on the word-level
+       model). Its cover task reaches the first log swap at step 16, the first
+       frame end with foreground at step 21 and the first merge at step 28
+       (``make formal-cover-label``). The covers of frames fixed to 4 x 2
+       pixels (``make formal-cover-label-frame``), the reach task (``make
        formal-reach-label``) and ``make formal-deep`` (depth 116, two frames
        with merges) were run only on the RTL of release 1.0. There the frame
        covers reached the first close at step 35 and the first free at step 36,
