@@ -112,10 +112,10 @@ it does for any other test.
        coverage leaves it out (test plan, section 4).
    * - CI processor time
      - ``.ci/run`` takes more than its budget of 100 processor-minutes. A
-       clean run with an empty HOME on eight cores of this machine took 163.0
-       processor-minutes, 103.2 of them in ``make test``, 37.8 in ``make
-       coverage`` and 14.1 in ``make formal`` (README, section 4). ``make
-       formal`` has since dropped to about 10, which brings CI to about 159.
+       clean run with an empty HOME on eight cores of this machine took 146.7
+       processor-minutes, 93.4 of them in ``make test``, 36.8 in ``make
+       coverage`` and 9.0 in ``make formal`` (README, section 4), and the run
+       before it took 163.0 with 103.2 in ``make test``.
        The longest tests and the repeats of CI tests in other builds already
        run in ``make test-release`` (33.0 processor-minutes), outside CI. The 14
        listed rate and latency tests alone take about 20 processor-minutes of
